@@ -1,0 +1,261 @@
+Lumut-SCL microarchitecture
+===========================
+
+Lumut-SCL decodes 5G NR polar codes by CRC-aided successive-cancellation list
+(SCL) decoding. The code is a property of each job, so one datapath serves every
+mother code length from 32 to ``N_MAX``, every rate-matching mode of 3GPP TS
+38.212 and list sizes 1, 2, 4 and 8. Both variants, ``lmt_dl`` and ``lmt_ul``,
+wrap the same decoder core, ``lmt_core``. They differ in how jobs and LLRs
+arrive and how results leave. Everything runs on one clock, ``clk``, with one
+active-low asynchronous reset, ``rst_n``.
+
+This document is written for a new colleague. The first part describes the
+units and how jobs flow through them. The second part, `Decoding rules`_, gives
+every rule that the RTL and the fixed-point model must share bit for bit.
+
+Job flow
+--------
+
+A job is the decode of one codeword: one candidate of a downlink search or one
+uplink descriptor. It passes four stages, and consecutive jobs overlap.
+
+1. Intake. The front end (``lmt_search_ctrl`` or ``lmt_axi_mgr``) checks the
+   parameters and waits until the job's E LLRs are in the LLR buffer. It then
+   hands a job token (``lmt_job_t``) to the core.
+2. Preparation. ``lmt_code_ctor`` derives N and the rate-matching mode and
+   builds the job's tables. ``lmt_rate_recovery`` reads the LLR buffer and writes
+   N channel LLRs into one half of the channel memory. Both run for job n+1
+   while job n decodes.
+3. Decode. ``lmt_tree_seq`` walks the leaf schedule and drives the PE array,
+   the partial sums, the PM unit and the CRC unit.
+4. Result. ``lmt_result_writer`` traces the winning path back, assembles the
+   payload and hands the record to the front end while the next job decodes.
+
+Every structure that a later stage still reads is double-buffered. Each half
+carries a user count rather than an owner flag. Preparation adds a user when it
+builds a half, a job that reuses a half adds another, and each job's last reader
+removes one. A half is rewritten only when its count is zero. We need counts
+because a reusing job can still be decoding when the job that built the half
+has already released it.
+
+.. _Decoding rules:
+
+Decoding rules
+--------------
+
+The rules below are shared by the RTL and the model in ``dv/model``. A
+deviation in either is a bug.
+
+Number formats
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Format
+     - Rule
+   * - Channel LLR
+     - 6-bit two's complement, carried in a byte
+     - A byte outside [-31, 31] saturates to -31 or +31 at the input. Positive
+       means bit 0.
+   * - Internal LLR
+     - 8-bit two's complement
+     - Every result saturates to [-127, 127]. The value -128 never occurs.
+   * - Path metric (PM)
+     - 10-bit unsigned
+     - Every addition saturates at 1023.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+Let ``J`` be the sub-block interleaver of 38.212 section 5.4.1.1, so that the
+rate matcher's circular buffer holds ``y[n] = d[J(n)]``. With
+``U = N - E``, the received LLR ``e[t]``, t = 0 .. E-1, goes to the mother-code
+position below. Positions that receive nothing are filled.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Received LLR ``e[t]``
+     - Positions without an LLR
+   * - Repetition (E >= N)
+     - Added to ``d[J(t mod N)]``
+     - None
+   * - Puncturing
+     - Written to ``d[J(U + t)]``
+     - ``d[J(n)] = 0`` for n < U
+   * - Shortening
+     - Written to ``d[J(t)]``
+     - ``d[J(n)] = +127`` for n >= E
+
+Repetitions are combined in transmission order. The first LLR of a position is
+written as it is and every later one is added with saturation to [-127, 127]
+after each addition. For the uplink coded-bit interleaver (ilv = 1) the
+received sequence is first de-interleaved by 38.212 section 5.4.1.3, and
+``e[t]`` above is the de-interleaved sequence.
+
+Code construction
+~~~~~~~~~~~~~~~~~
+
+N, the mode and the frozen set follow 38.212 sections 5.3.1 and 5.4.1.1, with
+n_max = 9 for ``lmt_dl``, n_max = 10 for ``lmt_ul`` and n_min = 5. The mode is
+repetition when E >= N, puncturing when E < N and 16K <= 7E, and shortening
+otherwise. The forced-frozen set is:
+
+* puncturing: ``J(n)`` for n < U, and also every position below
+  ``ceil(3N/4 - E/2)`` when E >= 3N/4, or below ``ceil(9N/16 - E/4)`` when
+  E < 3N/4;
+* shortening: ``J(n)`` for n >= E;
+* repetition: none.
+
+The information set is the K most reliable positions below N, by the
+reliability sequence of 38.212 Table 5.3.1.2-1, that are not forced frozen. The
+uplink variant sends no parity-check bits, so every position is frozen or
+information.
+
+The K information positions in increasing order carry ``c'[0] .. c'[K-1]``. On
+the downlink, ``c'[k] = c[Π(k)]`` with the CRC interleaver Π of 38.212 section
+5.3.1.1 (I_IL = 1). On the uplink, ``c' = c``. In both cases ``c`` is the
+payload ``a[0] .. a[A-1]`` followed by the CRC bits ``p[0] .. p[L_crc-1]``.
+
+Polar transform and tree
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder works on the binary tree of the polar transform ``x = u G_N`` with
+``G_N`` the n-fold Kronecker power of ``[[1, 0], [1, 1]]`` and no bit reversal,
+as in 38.212 section 5.3.1.2. A node at stage s covers M = 2^s bits. Given the
+node's LLRs ``α[0 .. M-1]``, the left child receives
+``f(α[i], α[i + M/2])`` and, once the left child's partial sums ``β_left`` are
+known, the right child receives ``g(α[i], α[i + M/2], β_left[i])``. The node's
+partial sums are ``β[i] = β_left[i] xor β_right[i]`` and
+``β[i + M/2] = β_right[i]``. The root's LLRs are the channel LLRs ``d[0 .. N-1]``.
+
+* ``f(a, b) = sign(a) sign(b) min(|a|, |b|)``, where the result is 0 when
+  either input is 0.
+* ``g(a, b, u) = sat(b + a)`` when u = 0 and ``sat(b - a)`` when u = 1, with
+  ``sat`` clamping to [-127, 127].
+* The hard decision of an LLR α is 0 when α >= 0 and 1 otherwise.
+
+Leaves
+~~~~~~
+
+A node becomes a leaf by the first rule that applies, checked from the root
+down.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Condition
+     - Size
+   * - R0
+     - every bit frozen
+     - any
+   * - R1
+     - every bit information
+     - 2 to 32
+   * - REP
+     - only the last bit is information
+     - 2 to 32
+   * - SPC
+     - only the first bit is frozen, size at least 4
+     - 4 to 32
+   * - BIT
+     - one information bit
+     - 1
+
+A node that matches none of these is split. A frozen bit on its own is an R0
+leaf of size 1. The leaf schedule lists the leaves in decoding order, each with
+its class, size and first bit index.
+
+The current RTL builds bit leaves only: every leaf has size 1 and is R0 or BIT.
+The model has a switch for this (``leaves="bit"``), and the top-level tests use
+it until the special leaves land.
+
+Path metrics and forks
+~~~~~~~~~~~~~~~~~~~~~~
+
+The PM of a path grows by ``|α|`` for every bit whose value differs from the
+hard decision of its LLR α. All additions saturate at 1023.
+
+* An R0 leaf sets its bits to 0 and adds the sum of ``|α|`` over its negative
+  LLRs, saturated once at the end.
+* A BIT leaf takes one fork step on its LLR α. The kept child takes the hard
+  decision with an unchanged PM, and the alternative child takes the other bit
+  with PM + ``|α|``.
+* A REP leaf takes one fork step. Let P0 be the sum of ``|α|`` over the negative
+  LLRs and P1 the sum over the others. The kept child has every bit equal to 0
+  when P0 <= P1 and to 1 otherwise, and adds the smaller sum. The alternative
+  child takes the other value and adds the larger sum.
+* An SPC leaf first sets every bit to its hard decision. Let i1 and i2 be the
+  positions of the smallest and the second smallest ``|α|``, taking the lower
+  index on equal magnitudes. When the parity of the hard decisions is odd, bit
+  i1 is flipped and ``|α[i1]|`` is added. Then one fork step runs: the kept
+  child is this word, and the alternative child also flips bit i2 and bit i1,
+  which restores even parity. Its PM is the kept child's PM plus
+  ``|α[i2]|`` plus ``|α[i1]|`` when parity was even, or minus ``|α[i1]|`` when
+  it was odd.
+* An R1 leaf sets every bit to its hard decision and takes two fork steps: the
+  first on bit i1, whose alternative flips i1 and adds ``|α[i1]|``, the second
+  on bit i2, whose alternative flips i2 and adds ``|α[i2]|``.
+
+Between fork steps a leaf works on each surviving path's own LLRs. The PMs
+that R0 leaves and frozen bits add between forks are added to each path without
+reordering the list.
+
+Survivor selection
+~~~~~~~~~~~~~~~~~~
+
+The list is an ordered sequence of up to L valid paths, each at a list position
+0 .. a-1. Every comparison of children uses the total key below, in this order,
+and a smaller key wins.
+
+1. Validity: invalid children (missing or dropped paths) order after every
+   valid child.
+2. The child's PM.
+3. The kind: a kept child orders before an alternative child.
+4. The parent's list position.
+
+In a fork step every valid path at position i yields a kept and an alternative
+child. The first L children by key survive, and their key order becomes the new
+list order. The survivors are then renormalized: the PM of the first survivor is
+subtracted from every survivor's PM, so the first survivor has PM 0. At L = 1
+the only survivor is the kept child of the only path, so the PM returns to 0
+after every fork step.
+
+The list starts with one valid path at position 0 with PM 0. At L = 1, and
+until the list is full, no child is discarded except by the L limit.
+
+CRC
+~~~
+
+Every decided information bit updates its path's syndrome. The syndrome is the
+CRC register, computed over the decided payload bits (on the downlink after 24
+leading ones, as in 38.212 section 7.3.2), XORed with the decided CRC bits. A
+path's CRC matches when its syndrome equals the mask. The mask is zero on the
+uplink. On the downlink it has the RNTI in its last 16 bits: RNTI bit 15 lines
+up with ``p[8]`` and RNTI bit 0 with ``p[23]``.
+
+The uplink uses CRC-11 and CRC-6 of 38.212 section 5.1 and the downlink CRC-24C.
+Code construction stores one syndrome column per information bit in decoding
+order, and the initial syndrome covers the 24 leading ones.
+
+Syndrome bit m is final after the last information bit, in decoding order,
+whose column has bit m set. On the downlink with early_stop = 1, after the fork
+step of that bit the survivors whose syndrome bit m differs from mask bit m are
+dropped. When no valid path remains, the job ends at once with status
+early-terminated. With early_stop = 0 nothing is dropped and only the final
+check applies.
+
+Final choice and PM gap
+~~~~~~~~~~~~~~~~~~~~~~~
+
+After the last leaf the winner is the valid path with the smallest list key
+(PM, then list position) among those whose CRC matches. The PM gap is the
+smallest PM among the other valid paths minus the winner's PM, saturated to
+[0, 1023], and 1023 when no other valid path exists. When no path matches, the
+job reports a CRC failure, the payload of the path at list position 0 and a PM
+gap of 0. A downlink hit needs a CRC match and a PM gap of at least
+pm_gap_min.

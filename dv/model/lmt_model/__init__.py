@@ -1,0 +1,1 @@
+"""Fixed-point transaction-level model of the Lumut-SCL polar list decoder."""

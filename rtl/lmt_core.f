@@ -1,0 +1,17 @@
+rtl/lmt_pkg.sv
+rtl/gen/lmt_tables_pkg.sv
+rtl/lmt_ram_1p.sv
+rtl/lmt_ram_2p.sv
+rtl/lmt_rom.sv
+rtl/lmt_fifo.sv
+rtl/lmt_reset_sync.sv
+rtl/lmt_code_ctor.sv
+rtl/lmt_rate_recovery.sv
+rtl/lmt_tree_seq.sv
+rtl/lmt_pe_array.sv
+rtl/lmt_llr_mem.sv
+rtl/lmt_psum.sv
+rtl/lmt_pm_unit.sv
+rtl/lmt_crc_unit.sv
+rtl/lmt_result_writer.sv
+rtl/lmt_core.sv

@@ -1,0 +1,3 @@
+// placeholder until the unit lands
+module lmt_llr_ingest;
+endmodule

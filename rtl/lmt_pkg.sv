@@ -1,0 +1,193 @@
+// Lumut-SCL shared parameters, types and payloads
+package lmt_pkg;
+
+  // list and datapath sizes
+  localparam int L_MAX = 8;
+  localparam int SLOT_W = 3;
+  localparam int LIST_LOG_W = 2;
+  localparam int PE_NUM = 64;
+  localparam int PE_GROUPS = 8;
+  localparam int PE_PER_GROUP = 8;
+  localparam int LANES = 8;
+  localparam int LEAF_MAX = 32;
+  localparam int LEAF_LOG_W = 3;
+
+  // code sizes, always wide enough for N = 1024
+  localparam int N_LIMIT = 1024;
+  localparam int N_LOG_W = 4;
+  localparam int POS_W = 10;
+  localparam int CNT_W = 11;
+  localparam int K_W = 10;
+  localparam int E_W = 14;
+  localparam int E_LIMIT = 8192;
+
+  // number formats
+  localparam int LLR_CH_W = 6;
+  localparam int LLR_W = 8;
+  localparam int PM_W = 10;
+  localparam logic signed [LLR_CH_W-1:0] LLR_CH_MAX = 6'sd31;
+  localparam logic signed [LLR_W-1:0] LLR_MAX = 8'sd127;
+  localparam logic [PM_W-1:0] PM_MAX = 10'd1023;
+
+  // LLR buffer
+  localparam int BUF_BANKS = 8;
+  localparam int BUF_ADDR_W = 13;
+  localparam int BUF_BANK_ADDR_W = 11;
+  localparam int BUF_DEPTH_DL = 1024;
+  localparam int BUF_DEPTH_UL = 1152;
+
+  // CRC
+  localparam int CRC_MAX = 24;
+  localparam int CRC_IDX_W = 5;
+  localparam int RNTI_W = 16;
+
+  // job identity
+  localparam int TAG_W = 8;
+  localparam int CAND_W = 6;
+  localparam int CAND_MAX = 64;
+  localparam int JOB_ID_W = 4;
+  localparam int CYC_W = 16;
+
+  // result payload
+  localparam int RES_DATA_W = 64;
+  localparam int A_MAX_DL = 140;
+  localparam int A_MAX_UL = 1012;
+
+  typedef enum logic [1:0] {
+    CRC_6  = 2'd0,
+    CRC_11 = 2'd1,
+    CRC_24 = 2'd2
+  } lmt_crc_e;
+
+  typedef enum logic [1:0] {
+    RM_REPEAT    = 2'd0,
+    RM_PUNCTURE  = 2'd1,
+    RM_SHORTEN   = 2'd2
+  } lmt_rm_e;
+
+  typedef enum logic [2:0] {
+    LEAF_R0  = 3'd0,
+    LEAF_BIT = 3'd1,
+    LEAF_REP = 3'd2,
+    LEAF_SPC = 3'd3,
+    LEAF_R1  = 3'd4
+  } lmt_leaf_cls_e;
+
+  typedef enum logic [1:0] {
+    RES_CRC_OK     = 2'd0,
+    RES_CRC_FAIL   = 2'd1,
+    RES_EARLY_TERM = 2'd2
+  } lmt_res_status_e;
+
+  // job token from a front end to the core
+  typedef struct packed {
+    logic [JOB_ID_W-1:0] id;
+    logic [TAG_W-1:0] tag;
+    logic [CAND_W-1:0] cand;
+    logic [K_W-1:0] k;
+    logic [E_W-1:0] e;
+    logic [BUF_ADDR_W-1:0] llr_base;
+    lmt_crc_e crc;
+    logic crc_ilv;
+    logic [RNTI_W-1:0] rnti;
+    logic [LIST_LOG_W-1:0] list_log2;
+    logic early_stop;
+    logic [PM_W-1:0] pm_gap_min;
+    logic bit_ilv;
+    logic share_llr;
+  } lmt_job_t;
+
+  // code parameters, built by code construction
+  typedef struct packed {
+    logic [N_LOG_W-1:0] n_log2;
+    lmt_rm_e mode;
+    logic [CNT_W-1:0] fill;
+    logic [CRC_MAX-1:0] crc_init;
+    logic [CRC_MAX-1:0] crc_mask;
+    logic [K_W-1:0] a_len;
+  } lmt_code_t;
+
+  // job in preparation and decode, with its buffer halves
+  typedef struct packed {
+    lmt_job_t job;
+    lmt_code_t code;
+    logic tbl_half;
+    logic ch_half;
+    logic msg_half;
+  } lmt_prep_t;
+
+  // leaf schedule entry
+  typedef struct packed {
+    lmt_leaf_cls_e cls;
+    logic [LEAF_LOG_W-1:0] size_log2;
+    logic [POS_W-1:0] first_bit;
+    logic last;
+  } lmt_leaf_t;
+
+  // syndrome column of one information bit in decoding order
+  typedef struct packed {
+    logic [CRC_MAX-1:0] column;
+    logic check;
+    logic [CRC_IDX_W-1:0] check_bit;
+  } lmt_crc_col_t;
+
+  // one child of a fork step, ordered by (valid, pm, kind, parent)
+  typedef struct packed {
+    logic valid;
+    logic [PM_W-1:0] pm;
+    logic alt;
+    logic [SLOT_W-1:0] parent;
+  } lmt_child_t;
+
+  // decisions of one leaf or fork step, per slot after the step
+  typedef struct packed {
+    logic [L_MAX-1:0] slot_valid;
+    logic [L_MAX-1:0][SLOT_W-1:0] src_slot;
+    logic [L_MAX-1:0][LEAF_MAX-1:0] bits;
+    logic [LEAF_MAX-1:0] info_mask;
+    logic [K_W-1:0] first_info;
+    logic [POS_W-1:0] first_bit;
+    logic last;
+  } lmt_dec_t;
+
+  // CRC-aided final choice of one job
+  typedef struct packed {
+    lmt_res_status_e status;
+    logic [SLOT_W-1:0] winner;
+    logic [PM_W-1:0] pm_gap;
+    logic [CYC_W-1:0] cycles;
+  } lmt_final_t;
+
+  // slot log entry, one per fork step
+  typedef struct packed {
+    logic [POS_W-1:0] first_bit;
+    logic [L_MAX-1:0][SLOT_W-1:0] parent;
+  } lmt_slot_log_t;
+
+  // result header, constant over the beats of one record
+  typedef struct packed {
+    logic [JOB_ID_W-1:0] id;
+    logic [TAG_W-1:0] tag;
+    logic [CAND_W-1:0] cand;
+    logic [K_W-1:0] k;
+    logic [K_W-1:0] a_len;
+    lmt_res_status_e status;
+    logic [PM_W-1:0] pm_gap;
+    logic [CYC_W-1:0] cycles;
+  } lmt_res_hdr_t;
+
+  // saturating helpers shared by rate recovery and the PE array
+  function automatic logic signed [LLR_W-1:0] sat_llr(input logic signed [LLR_W:0] value);
+    if (value > $signed({1'b0, LLR_MAX})) begin
+      return LLR_MAX;
+    end else if (value < -$signed({1'b0, LLR_MAX})) begin
+      return -LLR_MAX;
+    end
+    return value[LLR_W-1:0];
+  endfunction
+
+  function automatic logic [PM_W-1:0] sat_pm(input logic [PM_W:0] value);
+    return value[PM_W] ? PM_MAX : value[PM_W-1:0];
+  endfunction
+
+endpackage

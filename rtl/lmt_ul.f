@@ -1,0 +1,5 @@
+-f rtl/lmt_core.f
+rtl/lmt_llr_buffer.sv
+rtl/lmt_csr_ul.sv
+rtl/lmt_axi_mgr.sv
+rtl/lmt_ul.sv

@@ -1,0 +1,740 @@
+Lumut-SCL interface specification
+=================================
+
+This document specifies everything that is visible at the ports and registers
+of the two variants, ``lmt_dl`` and ``lmt_ul``. It is the contract for software,
+for integration and for the testbench. The decoding itself (which payload a job
+returns and with which PM gap) is specified by the decoding rules in the
+architecture document.
+
+Both variants have one clock, ``clk`` (64 MHz nominal), and one active-low
+asynchronous reset, ``rst_n``. There is no other clock domain. ``rst_n`` is
+also the reset of the AXI peers of the block (the interconnect, the memory and
+the stream source), so a transfer that started before a reset never completes
+after it.
+
+Reset
+-----
+
+While ``rst_n`` is low, every register takes its reset value, every queue is
+emptied and every job, search and AXI transfer in flight is discarded. The
+deassertion of ``rst_n`` is synchronized inside the block by two flip-flops, so
+the logic leaves reset on the second rising edge of ``clk`` after ``rst_n``
+rises. Until then no port accepts a transfer: ``s_axil_awready``,
+``s_axil_wready``, ``s_axil_arready`` and ``s_axis_tready`` are low, and every
+AXI4 manager valid signal of ``lmt_ul`` is low. A transfer that a peer presents
+in the first cycle after ``rst_n`` rises is held by the AXI rules and completes
+normally once the block has left reset. After reset the block is idle, with
+empty queues, and ``irq`` is low.
+
+Common ports
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock, rising edge
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous reset, active low
+   * - ``s_axil_aw*``, ``s_axil_w*``, ``s_axil_b*``, ``s_axil_ar*``, ``s_axil_r*``
+     - in/out
+     - 12-bit address, 32-bit data
+     - AXI4-Lite subordinate for the registers: ``awaddr``, ``awprot``,
+       ``awvalid``, ``awready``, ``wdata``, ``wstrb``, ``wvalid``, ``wready``,
+       ``bresp``, ``bvalid``, ``bready``, ``araddr``, ``arprot``, ``arvalid``,
+       ``arready``, ``rdata``, ``rresp``, ``rvalid``, ``rready``
+   * - ``irq``
+     - out
+     - 1
+     - Interrupt, active high, level: the OR of ``IRQ_STATUS & IRQ_ENABLE``
+
+AXI4-Lite rules
+~~~~~~~~~~~~~~~
+
+The register port accepts the write address and the write data in either order
+and answers with one write response after both have arrived. It handles one
+write and one read at a time, and the read and write channels are independent.
+When a read and a write are accepted in the same cycle, the read returns the
+value before the write. ``awprot`` and ``arprot`` are ignored.
+
+* Registers are 32 bits wide at 4-byte aligned offsets. The two low address bits
+  are ignored.
+* A write to a read/write register updates only the bytes whose ``wstrb`` bit is
+  set. A write-1-to-clear register clears the bits set in the enabled bytes.
+  A write to a command register (``SD_SUBMIT``, ``RES_POP``, ``CTRL.RESTART``)
+  acts when any strobe bit is set.
+* A write to a read-only register is ignored and answered OKAY. A read of a
+  command register returns 0.
+* An access to an offset that is not in the register map is answered SLVERR.
+  A read returns 0, a write has no effect, and ``ERR.UNMAPPED`` is set.
+* Other SLVERR cases are listed with their registers.
+
+Registers common to both variants
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4C4D5444 (dl), 0x4C4D5455 (ul)
+     - ASCII "LMTD" or "LMTU"
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - [31:16] major, [15:0] minor
+   * - 0x008
+     - ``CAPS``
+     - RO
+     - 0x00000089 (dl), 0x0000018A (ul)
+     - [3:0] n_max (9 or 10), [7:4] largest list size (8), [8] variant (0 dl,
+       1 ul)
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - Variant-specific, below
+   * - 0x010
+     - ``ERR``
+     - W1C
+     - 0
+     - Sticky error bits, variant-specific, below
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Interrupt events, variant-specific, below
+   * - 0x018
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - One enable per ``IRQ_STATUS`` bit
+
+The downlink variant, lmt_dl
+----------------------------
+
+``lmt_dl`` decodes a search space of PDCCH candidates. Software writes a search
+descriptor into staging registers and submits it. The search's LLRs arrive as
+one AXI4-Stream packet. The block returns one hit record for each candidate
+whose CRC matches the RNTI mask and whose PM gap is at least ``pm_gap_min``,
+and then exactly one summary record for the search. Records are read from the
+result queue through registers. N is at most 512 (n_max = 9).
+
+Stream port
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Width
+     - Description
+   * - ``s_axis_tdata``
+     - in
+     - 64
+     - Eight LLRs a beat. LLR 8j + i of the packet is byte i of beat j
+       (bits 8i+7 .. 8i), a signed byte. Values outside [-31, 31] saturate to
+       -31 or +31.
+   * - ``s_axis_tuser``
+     - in
+     - 8
+     - Search tag, sampled on the first beat of a packet only
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last beat of the packet
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - AXI4-Stream handshake
+
+The first beat after reset, and the first beat after a beat with ``tlast``,
+starts a packet. Every beat of a packet carries LLRs, so a packet of B beats
+carries 8B LLRs; the last beat is not partial.
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [1:0] searches in the job queue (0 to 2), [2] busy (a search is in the
+       queue or a record is being produced), [12:8] records in the result queue
+       (0 to 16), [16] a stream packet is in progress
+   * - 0x010
+     - ``ERR``
+     - W1C
+     - 0
+     - [0] ``SUBMIT_FULL``, [1] ``UNMAPPED``, [2] ``ORPHAN`` (a packet matched
+       no search and was dropped), [3] ``OVERFLOW`` (a packet was longer than
+       1,024 beats), [4] ``MISSING`` (a search was closed without its packet)
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``HIT`` (a hit record was queued), [1] ``SUMMARY`` (a summary record
+       was queued), [2] ``ERROR`` (an ``ERR`` bit was set)
+   * - 0x01C
+     - ``CFG``
+     - RW
+     - 0
+     - [1:0] ``list_log2`` (list size 1, 2, 4 or 8), [4] ``early_stop``,
+       [25:16] ``pm_gap_min``
+   * - 0x020
+     - ``PKT_TIMEOUT``
+     - RW
+     - 0x000000FF
+     - [15:0] T: a search still waiting for its packet is closed after
+       (T + 1) x 256 cycles, see `Missing packets`_
+   * - 0x024
+     - ``DROP_COUNT``
+     - RO
+     - 0
+     - [15:0] packets dropped because they matched no search, saturating at
+       65,535
+   * - 0x040 to 0x05C
+     - ``RES_WORD0`` to ``RES_WORD7``
+     - RO
+     - 0
+     - The record at the head of the result queue, or 0 when it is empty
+   * - 0x060
+     - ``RES_POP``
+     - WO
+     - n/a
+     - A write removes the head record. A write to an empty queue is ignored.
+   * - 0x080
+     - ``SD_ID``
+     - RW
+     - 0
+     - [7:0] search tag, [31:16] RNTI
+   * - 0x084
+     - ``SD_CODE``
+     - RW
+     - 0
+     - [9:0] K, [20:16] CRC length, [30:24] candidate count
+   * - 0x088
+     - ``SD_SUBMIT``
+     - WO
+     - n/a
+     - A write submits the staged descriptor, see `Submitting a search`_
+   * - 0x100 + 4c, c = 0 to 63
+     - ``SD_CAND[c]``
+     - RW
+     - 0
+     - [13:0] E, [28:16] LLR offset of candidate c
+
+Submitting a search
+~~~~~~~~~~~~~~~~~~~
+
+Software writes ``SD_ID``, ``SD_CODE`` and the first n entries of ``SD_CAND``
+in any order and then writes ``SD_SUBMIT``. The submit copies the staged
+descriptor and the value of ``CFG`` at that moment into the job queue. Staging
+registers keep their values, so a following search needs only the fields that
+change. Entries of ``SD_CAND`` beyond the candidate count are ignored.
+
+The job queue holds two searches, one running and one pending. A submit while
+both entries are taken is answered SLVERR, sets ``ERR.SUBMIT_FULL`` and drops
+the descriptor. A search leaves the job queue when its summary record has been
+queued.
+
+``CFG`` only affects searches submitted after it is written. A search runs to
+its end with the list size, ``early_stop`` and ``pm_gap_min`` that were in force
+at its submit. At present the decoder runs every job at list size 1 and without
+early termination, whatever ``CFG`` says; the README lists this.
+
+A search header is valid when the CRC length is 24, 36 <= K <= 164 and the
+candidate count is 1 to 64. Candidate c is valid when K <= E <= 8,192 and
+``offset + E <= 8,192``. Its LLRs are LLRs ``offset`` to ``offset + E - 1`` of
+the search's packet, its span.
+
+Binding packets to searches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When the first beat of a packet is presented, its tag is compared with the
+searches in the job queue that have no packet yet. The packet binds to the
+oldest of them with the same tag. A packet whose first beat matches no such
+search is accepted and dropped whole: ``DROP_COUNT`` is incremented and
+``ERR.ORPHAN`` is set. A packet bound to a search with an invalid header is
+accepted and dropped whole too, and that search returns an error summary after
+the packet's last beat.
+
+The LLR buffer holds one search's packet. A bound packet loads when the buffer
+is free, which is when the previous search has read its last candidate's LLRs.
+Until then ``s_axis_tready`` stays low at the packet's first beat. Beats past
+1,024 are accepted and dropped, and the search's summary carries the overflow
+flag (``ERR.OVERFLOW`` is set as well).
+
+Missing packets
+~~~~~~~~~~~~~~~
+
+Packets arrive in the order of their searches. When a packet binds to a search
+behind an older search that has no packet yet, each such older search is closed
+at once with a summary whose missing-packet flag is set, in queue order. A
+search that is the oldest one without a packet and finds the LLR buffer free
+counts cycles while no packet is presented. After (``PKT_TIMEOUT.T`` + 1) x 256
+cycles it is closed with a missing-packet summary. A presented first beat that
+matches it stops the count. ``ERR.MISSING`` is set in both cases. A closed
+search decodes nothing.
+
+Candidate order and records
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Candidates are dispatched in ascending order of the end of their span
+(``offset + E``), ties by candidate index, each as soon as its span has been
+loaded. Invalid candidates are skipped and counted. A candidate whose span ends
+past the packet's last LLR is skipped and counted as a span error once the
+packet has ended. The order depends on the descriptor alone, never on stream
+timing, and so do the records.
+
+A hit record is queued for each decoded candidate whose CRC matches and whose PM
+gap is at least ``pm_gap_min``, in dispatch order. The summary record is queued
+after the packet's last beat and after the last candidate's result, so it is
+always the last record of its search. Records of two searches never interleave.
+
+The result queue holds 16 records. When it is full the decoder stalls, and no
+record is ever lost. ``RES_WORD0`` to ``RES_WORD7`` show the head record, which
+changes only on ``RES_POP``. A record becomes visible only when it is complete,
+so a read never returns a partly written record. When the queue is empty every
+word reads 0, so ``RES_WORD0.VALID`` is clear, and a read pops nothing.
+
+Hit record
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31]
+     - ``VALID`` = 1
+   * - 0
+     - [30]
+     - ``TYPE`` = 0 (hit)
+   * - 0
+     - [29]
+     - ``DUP``: the payload equals that of an earlier hit of this search
+   * - 0
+     - [28]
+     - ``DUP_UNCHECKED``: this hit came after the first eight hits and was not
+       compared
+   * - 0
+     - [23:16]
+     - Search tag
+   * - 0
+     - [13:8]
+     - Candidate index of the earlier hit when ``DUP`` is set, else 0
+   * - 0
+     - [5:0]
+     - Candidate index
+   * - 1
+     - [9:0]
+     - K
+   * - 1
+     - [25:16]
+     - PM gap
+   * - 2
+     - [31:0]
+     - Decode cycles of the candidate, from its first decode step to the end of
+       its last leaf, saturating at 65,535
+   * - 3 to 7
+     - all
+     - Payload: bit a[i] (a[0] first in transmission) is bit i mod 32 of word
+       3 + i / 32. Bits past A = K - 24 are 0.
+
+The duplicate check is not built yet. Until it is, ``DUP`` and
+``DUP_UNCHECKED`` read 0.
+
+Summary record
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [31]
+     - ``VALID`` = 1
+   * - 0
+     - [30]
+     - ``TYPE`` = 1 (summary)
+   * - 0
+     - [23:16]
+     - Search tag
+   * - 0
+     - [3]
+     - ``MISSING``: closed without a packet
+   * - 0
+     - [2]
+     - ``OVERFLOW``: the packet was longer than 1,024 beats
+   * - 0
+     - [1]
+     - ``HEADER_INVALID``: nothing was decoded
+   * - 1
+     - [6:0]
+     - Candidate count of the descriptor
+   * - 1
+     - [14:8]
+     - Hits
+   * - 1
+     - [22:16]
+     - Invalid candidates
+   * - 1
+     - [30:24]
+     - Span errors
+   * - 2
+     - [31:0]
+     - Search cycles, from the first beat of the packet (or the submit, when
+       the search was closed without one) to the queueing of the summary
+   * - 3
+     - [6:0]
+     - Candidates decoded
+   * - 3
+     - [14:8]
+     - Candidates ended by early termination
+   * - 3
+     - [22:16]
+     - Hits flagged ``DUP``
+   * - 4 to 7
+     - all
+     - 0
+
+Summary bound
+~~~~~~~~~~~~~
+
+With the result queue read whenever it holds a record, the summary of a search
+is queued at most 4,096 x (n + 2) cycles after the later of its submit and the
+last beat of its packet, where n is the candidate count. A search closed for a
+missing packet is summarized within 64 cycles of the closing event.
+
+Interrupts (lmt_dl)
+~~~~~~~~~~~~~~~~~~~
+
+``IRQ_STATUS.HIT`` and ``SUMMARY`` are set when such a record is queued, and
+``ERROR`` when any ``ERR`` bit goes from 0 to 1. Each stays set until software
+writes 1 to it.
+
+The uplink variant, lmt_ul
+--------------------------
+
+``lmt_ul`` decodes uplink control codewords from a ring of descriptors in
+memory. It fetches each descriptor and its LLRs through its AXI4 manager,
+decodes, writes a result record and then a status word, and advances the
+consumer index. N is at most 1,024 (n_max = 10). The variant covers a subset of
+38.212 uplink control information: it has no parity-check bits, so a CRC-6 job
+is a code without them, and it rejects payloads that 38.212 segments.
+
+AXI4 manager port
+~~~~~~~~~~~~~~~~~
+
+The manager has 32-bit addresses, 64-bit data and 4-bit IDs. Every burst is
+INCR with 8-byte beats (``axsize`` = 3), at most 16 beats long, and never
+crosses a 4 KB boundary. ``axcache`` is 0b0011 and ``axprot`` is 0. Descriptor
+reads use ID 0 and LLR reads ID 1; writes use ID 0. The memory may return read
+data of different IDs in any order, and in order within one ID. Up to four LLR
+read bursts are outstanding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Direction
+     - Description
+   * - ``m_axi_arid``, ``araddr``, ``arlen``, ``arsize``, ``arburst``,
+       ``arcache``, ``arprot``, ``arvalid``, ``arready``
+     - out (``arready`` in)
+     - Read address
+   * - ``m_axi_rid``, ``rdata``, ``rresp``, ``rlast``, ``rvalid``, ``rready``
+     - in (``rready`` out)
+     - Read data
+   * - ``m_axi_awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``,
+       ``awcache``, ``awprot``, ``awvalid``, ``awready``
+     - out (``awready`` in)
+     - Write address
+   * - ``m_axi_wdata``, ``wstrb``, ``wlast``, ``wvalid``, ``wready``
+     - out (``wready`` in)
+     - Write data, full strobes
+   * - ``m_axi_bid``, ``bresp``, ``bvalid``, ``bready``
+     - in (``bready`` out)
+     - Write response
+
+Registers
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00C
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] enabled, [1] busy (a job is between fetch and status write),
+       [2] halted, [7:4] halt cause (0 none, 1 descriptor read error, 2 result
+       write error, 3 status write error), [31:16] ring index of the halt
+   * - 0x010
+     - ``ERR``
+     - W1C
+     - 0
+     - [0] ``HALT`` (the engine halted), [1] ``UNMAPPED``, [2] ``REG_BUSY``
+       (a ring register was written while enabled, or ``PROD_IDX`` out of range)
+   * - 0x014
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] ``DONE`` (a job completed and ``CONS_IDX`` advanced), [1] ``HALT``
+   * - 0x01C
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``ENABLE``; [1] ``RESTART``, command, reads 0
+   * - 0x020
+     - ``RING_BASE``
+     - RW
+     - 0
+     - Byte address of descriptor 0; bits [4:0] read 0 (32-byte aligned)
+   * - 0x024
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - [15:0] number of descriptors S
+   * - 0x028
+     - ``PROD_IDX``
+     - RW
+     - 0
+     - [15:0] producer index, the doorbell
+   * - 0x02C
+     - ``CONS_IDX``
+     - RO
+     - 0
+     - [15:0] consumer index
+
+Ring operation
+~~~~~~~~~~~~~~
+
+The ring holds S descriptors of 32 bytes at ``RING_BASE``. Indices run from 0
+to S - 1 and wrap to 0. Descriptors ``CONS_IDX`` up to ``PROD_IDX - 1`` (modulo
+S) are pending. While ``CTRL.ENABLE`` is set and the engine is not halted, it
+fetches pending descriptors in ring order, decodes them, and for each writes the
+result record, then the status word, and then advances ``CONS_IDX`` and sets
+``IRQ_STATUS.DONE``. Results and status words are written in ring order.
+
+The engine prefetches the next descriptor and its LLRs while a job decodes. A
+``PROD_IDX`` write during a fetch takes effect for the next fetch decision and
+has no effect on the fetch in flight. Writing ``PROD_IDX`` with a value of S or
+more is answered SLVERR, sets ``ERR.REG_BUSY`` and is ignored. ``RING_BASE`` and
+``RING_SIZE`` can be written only while ``CTRL.ENABLE`` is clear and the engine
+is not busy; otherwise the write is answered SLVERR, sets ``ERR.REG_BUSY`` and
+is ignored. A write to either sets ``PROD_IDX`` and ``CONS_IDX`` to 0.
+
+Clearing ``CTRL.ENABLE`` stops the engine from starting new descriptor fetches.
+Jobs already fetched complete and write back.
+
+Descriptor
+~~~~~~~~~~
+
+Descriptor i is the 32 bytes at ``RING_BASE + 32 i``, four little-endian 64-bit
+words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [9:0]
+     - K, payload plus CRC bits
+   * - 0
+     - [29:16]
+     - E, the number of LLRs
+   * - 0
+     - [35:32]
+     - CRC length, 6 or 11
+   * - 0
+     - [36]
+     - ``ilv``: coded-bit interleaver of 38.212 section 5.4.1.3
+   * - 0
+     - [41:40]
+     - ``list_log2``
+   * - 0
+     - [63:48]
+     - User tag, copied to the status word
+   * - 1
+     - [31:0]
+     - LLR address, 8-byte aligned. LLR t is the signed byte at LLR address
+       + t. Values outside [-31, 31] saturate.
+   * - 2
+     - [31:0]
+     - Result address; bits [2:0] are ignored
+   * - 3
+     - [31:0]
+     - Status address; bits [2:0] are ignored
+
+Other bits are reserved and ignored. A descriptor is valid when the CRC length
+is 6 or 11, A = K - CRC length satisfies 12 <= A <= 19 for CRC-6 and
+20 <= A <= 1,012 for CRC-11, K <= E <= 8,192 and the LLR address is 8-byte
+aligned. A valid descriptor with A >= 360 and E >= 1,088 is a payload that
+38.212 segments and is rejected with its own status.
+
+Result record
+~~~~~~~~~~~~~
+
+The result record is written to the result address as 1 + ceil(A / 64) words
+when the job was decoded, or as word 0 alone otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [7:0]
+     - Status code
+   * - 0
+     - [25:16]
+     - PM gap
+   * - 0
+     - [47:32]
+     - Decode cycles, as in the downlink hit record
+   * - 0
+     - [57:48]
+     - A
+   * - 1 to 16
+     - all
+     - Payload: bit a[i] is bit i mod 64 of word 1 + i / 64; bits past A are 0
+
+Status word
+~~~~~~~~~~~
+
+The status word is one 64-bit word written to the status address after the
+result record's write response was OKAY.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [0]
+     - ``DONE`` = 1
+   * - [15:8]
+     - Status code
+   * - [31:16]
+     - Ring index
+   * - [63:48]
+     - User tag of the descriptor
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - Code
+     - Meaning
+   * - 0x00
+     - Decoded, CRC matched
+   * - 0x01
+     - Decoded, CRC failed (payload of the best path)
+   * - 0x10
+     - Invalid descriptor, not decoded
+   * - 0x11
+     - Segmented payload (A >= 1,013, or A >= 360 with E >= 1,088), not
+       decoded
+   * - 0x12
+     - ``ilv`` = 1, which this version does not decode yet
+   * - 0x20
+     - LLR read error, not decoded
+
+Interrupts (lmt_ul)
+~~~~~~~~~~~~~~~~~~~
+
+``IRQ_STATUS.DONE`` is set each time ``CONS_IDX`` advances and ``HALT`` when the
+engine halts. Each stays set until software writes 1 to it.
+
+Errors and contention
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Outcome
+   * - Submit while the job queue is full (dl)
+     - SLVERR, descriptor dropped, ``ERR.SUBMIT_FULL``
+   * - Invalid search header (dl)
+     - Nothing decoded, the packet is consumed, summary with
+       ``HEADER_INVALID``
+   * - Invalid candidate (dl)
+     - Candidate skipped, counted in the summary
+   * - Candidate span past the packet's end (dl)
+     - Candidate skipped, counted as a span error
+   * - Packet matching no waiting search (dl)
+     - Dropped whole, ``DROP_COUNT`` incremented, ``ERR.ORPHAN``
+   * - Packet longer than 1,024 beats (dl)
+     - Extra beats accepted and dropped, ``OVERFLOW`` in the summary,
+       ``ERR.OVERFLOW``
+   * - Search without a packet (dl)
+     - Closed by a later packet or the timeout, summary with ``MISSING``,
+       ``ERR.MISSING``
+   * - ``CFG`` written during a search (dl)
+     - Affects later submits only
+   * - ``RES_WORD`` read while a record is being queued (dl)
+     - Returns the head record, or 0 when empty; records appear whole
+   * - ``RES_POP`` or ``RES_WORD`` read on an empty queue (dl)
+     - Ignored, reads 0
+   * - Invalid or segmented descriptor (ul)
+     - Result word 0 and status word with the error code, no decode
+   * - SLVERR or DECERR on an LLR read (ul)
+     - No decode, result word 0 and status with code 0x20, the ring continues
+   * - SLVERR or DECERR on a descriptor read (ul)
+     - Halt at that index, cause 1, ``IRQ_STATUS.HALT``, ``ERR.HALT``
+   * - SLVERR or DECERR on a result write (ul)
+     - Halt at that index, cause 2; the status word is not written
+   * - SLVERR or DECERR on a status write (ul)
+     - Halt at that index, cause 3; ``CONS_IDX`` does not advance
+   * - ``CTRL.RESTART`` while halted (ul)
+     - The engine leaves the halt and starts again at ``CONS_IDX``: the
+       descriptor is fetched and the job is run and written back again
+   * - ``CTRL.RESTART`` while not halted (ul)
+     - Ignored
+   * - ``PROD_IDX`` write during a fetch (ul)
+     - Takes effect for the next fetch decision
+   * - ``PROD_IDX`` of S or more, ring registers written while enabled or
+       busy (ul)
+     - SLVERR, ignored, ``ERR.REG_BUSY``
+   * - Unmapped register offset (both)
+     - SLVERR, ``ERR.UNMAPPED``
+   * - Reset during a search or job (both)
+     - Everything in flight is discarded; the block is idle with empty queues

@@ -1,0 +1,1 @@
+rtl/chk/lmt_fifo_chk.sv

@@ -38,6 +38,136 @@ removes one. A half is rewritten only when its count is zero. We need counts
 because a reusing job can still be decoding when the job that built the half
 has already released it.
 
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Control and status
+     - ``lmt_csr_dl``, ``lmt_csr_ul``
+     - AXI4-Lite registers, job queue, result queue, interrupt
+   * - LLR ingest (dl)
+     - ``lmt_llr_ingest``
+     - AXI4-Stream to the LLR buffer, packet binding by tag, loaded length,
+       missing-packet closing
+   * - Memory manager (ul)
+     - ``lmt_axi_mgr``
+     - AXI4 manager: descriptor ring, LLR fetch, result and status write-back
+   * - LLR buffer
+     - ``lmt_llr_buffer``
+     - Eight two-port banks; LLR p of a job sits in bank p mod 8
+   * - Blind search (dl)
+     - ``lmt_search_ctrl``
+     - Validation, candidate order, hit and summary records
+   * - Code construction
+     - ``lmt_code_ctor``
+     - N, mode, frozen map, syndrome columns, payload-bit map
+   * - Rate recovery
+     - ``lmt_rate_recovery``
+     - De-selection, combining, fill and sub-block de-interleaving into the
+       channel memory
+   * - Tree sequencer
+     - ``lmt_tree_seq``
+     - Leaf schedule per job, F and G steps at run time
+   * - LLR processing
+     - ``lmt_pe_array``, ``lmt_llr_mem``
+     - 64 min-sum PEs, channel memory, banked path-LLR memory with
+       copy-on-write pointers
+   * - Partial sums
+     - ``lmt_psum``
+     - Partial sums per slot, message rows and slot log for the traceback
+   * - Path metrics
+     - ``lmt_pm_unit``
+     - Hard decisions, PM update, child lists
+   * - CRC
+     - ``lmt_crc_unit``
+     - Syndromes per slot, early termination, CRC-aided final choice, PM gap
+   * - Result writer
+     - ``lmt_result_writer``
+     - Traceback, payload assembly, result record
+
+Survivor selection (``lmt_survivor_sel``) and the path manager
+(``lmt_path_mgr``) join the PM unit when list sizes above 1 are built.
+
+Interfaces between units
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Jobs move between units as tokens with valid/ready handshakes. Valid never
+depends on ready, and a token is held stable until it is accepted. The types
+are in ``rtl/lmt_pkg.sv``.
+
+* ``lmt_job_t`` goes from the front end to code construction. It carries the
+  search tag, candidate index, K, E, the buffer index of the first LLR, the CRC
+  type, the RNTI and the search's configuration, so no unit needs to look back
+  at a register.
+* ``lmt_prep_t`` adds the code parameters (``lmt_code_t``) and the halves of the
+  tables, the channel memory and the message rows that the job uses. Code
+  construction hands it to rate recovery and to the tree sequencer, rate
+  recovery hands it on when the channel LLRs are written, and the CRC unit hands
+  it to the result writer with the final choice.
+* Tables are read through ports with a one-cycle latency: the frozen map 64
+  positions a word, the syndrome columns and the payload-bit map eight entries
+  a read.
+* The PM unit reports each leaf or fork step's decisions to the CRC unit as
+  ``lmt_dec_t``: the valid slots, the slot each path came from, the leaf's bits
+  and which of them are information bits.
+* The result writer reads the slot log (``lmt_slot_log_t``, one entry per fork
+  step) and the message rows, and sends the record as a header that stays
+  constant over 64-bit payload beats.
+
+Memories
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Size
+     - Organization
+   * - LLR buffer
+     - 8 banks x 1,024 (dl) or 1,152 (ul) x 6 bits
+     - Two-port RAM behind ``lmt_ram_2p``
+   * - Channel memory
+     - 2 x N_MAX x 8 bits
+     - Registers, eight writes a cycle with combining
+   * - Path LLRs, stages of 32 or more
+     - 8 slots x (N_MAX/2 + ... + 32) x 8 bits
+     - Eight banks, odd and even stages in separate single-port RAMs
+   * - Path LLRs, stages below 32
+     - 8 slots x 31 x 8 bits
+     - Registers
+   * - Partial sums
+     - 8 slots x N_MAX bits
+     - Registers with copy-on-write pointers
+   * - Message rows
+     - 2 x 8 slots x N_MAX bits
+     - Registers
+   * - Slot log
+     - 2 x N_MAX entries of 34 bits
+     - Single-port RAM
+   * - Per-job tables
+     - Two copies
+     - Registers or RAM
+
+The slot log entry holds the first bit of its leaf next to the eight parent
+slots, 34 bits rather than 24, so the traceback needs no access to the leaf
+schedule.
+
+The RAM wrappers hold a behavioral model in simulation. For the IHP SG13G2
+build a wrapper maps an array to the PDK's SRAM macros; the two-port macros have
+no collision logic, so no unit reads an address in the cycle it is written.
+
+Reset and clocking
+~~~~~~~~~~~~~~~~~~
+
+``rst_n`` is synchronized by ``lmt_reset_sync`` at each top, and every unit
+sees the synchronized reset. Control state is reset and datapath registers are
+not. Nothing relies on an initial value.
+
 .. _Decoding rules:
 
 Decoding rules

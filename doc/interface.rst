@@ -186,7 +186,8 @@ Registers
      - 0
      - [1:0] searches in the job queue (0 to 2), [2] busy (a search is in the
        queue or a record is being produced), [12:8] records in the result queue
-       (0 to 16), [16] a stream packet is in progress
+       (0 to 16), [16] a stream packet is in progress, from the decision on its
+       first beat until its last beat is accepted
    * - 0x010
      - ``ERR``
      - W1C
@@ -260,7 +261,8 @@ change. Entries of ``SD_CAND`` beyond the candidate count are ignored.
 
 The job queue holds two searches, one running and one pending. A submit while
 both entries are taken is answered SLVERR, sets ``ERR.SUBMIT_FULL`` and drops
-the descriptor. A search leaves the job queue when its summary record has been
+the descriptor. The queue state before the submit decides, so a search that
+leaves the queue in the same cycle does not make room for it. A search leaves the job queue when its summary record has been
 queued.
 
 ``CFG`` only affects searches submitted after it is written. A search runs to
@@ -277,12 +279,16 @@ Binding packets to searches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the first beat of a packet is presented, its tag is compared with the
-searches in the job queue that have no packet yet. The packet binds to the
+searches in the job queue that have no packet yet. The compare uses the queue
+as it is in the cycle the beat is first presented, so a search submitted in that
+cycle or later does not take part. The packet binds to the
 oldest of them with the same tag. A packet whose first beat matches no such
 search is accepted and dropped whole: ``DROP_COUNT`` is incremented and
 ``ERR.ORPHAN`` is set. A packet bound to a search with an invalid header is
-accepted and dropped whole too, and that search returns an error summary after
-the packet's last beat.
+accepted and dropped whole too, without waiting for the LLR buffer, and that
+search returns an error summary after the packet's last beat. Such a summary
+counts no invalid candidates. Its ``OVERFLOW`` flag is set when the packet was
+longer than 1,024 beats. An orphan packet never sets ``ERR.OVERFLOW``.
 
 The LLR buffer holds one search's packet. A bound packet loads when the buffer
 is free, which is when the previous search has read its last candidate's LLRs.
@@ -296,11 +302,14 @@ Missing packets
 Packets arrive in the order of their searches. When a packet binds to a search
 behind an older search that has no packet yet, each such older search is closed
 at once with a summary whose missing-packet flag is set, in queue order. A
-search that is the oldest one without a packet and finds the LLR buffer free
-counts cycles while no packet is presented. After (``PKT_TIMEOUT.T`` + 1) x 256
-cycles it is closed with a missing-packet summary. A presented first beat that
-matches it stops the count. ``ERR.MISSING`` is set in both cases. A closed
-search decodes nothing.
+search that is the oldest one without a packet counts the cycles in which the
+LLR buffer is free and no packet is presented or in progress. The count pauses
+in other cycles and restarts from zero for each search. When it reaches
+(``PKT_TIMEOUT.T`` + 1) x 256 the search is closed with a missing-packet
+summary. ``ERR.MISSING`` is set in both cases. A closed search decodes nothing.
+Its summary still counts the invalid candidates of its descriptor, and a search
+with an invalid header that is closed this way has both ``HEADER_INVALID`` and
+``MISSING`` set.
 
 Candidate order and records
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -413,8 +422,10 @@ Summary record
      - Span errors
    * - 2
      - [31:0]
-     - Search cycles, from the first beat of the packet (or the submit, when
-       the search was closed without one) to the queueing of the summary
+     - Search cycles, from the acceptance of the first beat of the packet (or
+       the submit, when the search was closed without one) to the moment the
+       summary is formed, before it waits for room in the result queue;
+       a 32-bit count that wraps
    * - 3
      - [6:0]
      - Candidates decoded
@@ -434,7 +445,8 @@ Summary bound
 With the result queue read whenever it holds a record, the summary of a search
 is queued at most 4,096 x (n + 2) cycles after the later of its submit and the
 last beat of its packet, where n is the candidate count. A search closed for a
-missing packet is summarized within 64 cycles of the closing event.
+missing packet is summarized within 64 cycles of the later of the closing event
+and the summary of the search ahead of it.
 
 Interrupts (lmt_dl)
 ~~~~~~~~~~~~~~~~~~~

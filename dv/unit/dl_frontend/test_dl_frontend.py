@@ -1,0 +1,348 @@
+"""Bring-up test of the lmt_dl front end (registers, ingest, search control)
+with a stand-in core that answers from the LLRs of each job's span."""
+
+import os
+import random
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+ROOT = Path(__file__).resolve().parents[3]
+HERE = Path(__file__).resolve().parent
+
+ID, VERSION, CAPS, STATUS, ERR, IRQ_STATUS, IRQ_ENABLE = 0x0, 0x4, 0x8, 0xC, 0x10, 0x14, 0x18
+CFG, PKT_TIMEOUT, DROP_COUNT = 0x1C, 0x20, 0x24
+RES_WORD, RES_POP = 0x40, 0x60
+SD_ID, SD_CODE, SD_SUBMIT, SD_CAND = 0x80, 0x84, 0x88, 0x100
+OKAY, SLVERR = 0, 2
+
+
+class Bus:
+    def __init__(self, dut):
+        self.dut = dut
+        for name in ("awvalid", "wvalid", "bready", "arvalid", "rready"):
+            getattr(dut, "s_axil_" + name).value = 0
+        dut.s_axil_awprot.value = 0
+        dut.s_axil_arprot.value = 0
+        dut.s_axis_tvalid.value = 0
+        dut.s_axis_tlast.value = 0
+        dut.s_axis_tdata.value = 0
+        dut.s_axis_tuser.value = 0
+
+    async def write(self, addr, data, strb=0xF, data_first=False):
+        dut = self.dut
+        dut.s_axil_awaddr.value = addr
+        dut.s_axil_wdata.value = data
+        dut.s_axil_wstrb.value = strb
+        if data_first:
+            dut.s_axil_wvalid.value = 1
+            await self._wait(dut.s_axil_wready)
+            dut.s_axil_wvalid.value = 0
+            dut.s_axil_awvalid.value = 1
+            await self._wait(dut.s_axil_awready)
+            dut.s_axil_awvalid.value = 0
+        else:
+            dut.s_axil_awvalid.value = 1
+            dut.s_axil_wvalid.value = 1
+            aw_done = w_done = False
+            while not (aw_done and w_done):
+                await RisingEdge(dut.clk)
+                if dut.s_axil_awvalid.value and dut.s_axil_awready.value:
+                    aw_done = True
+                if dut.s_axil_wvalid.value and dut.s_axil_wready.value:
+                    w_done = True
+                dut.s_axil_awvalid.value = 0 if aw_done else 1
+                dut.s_axil_wvalid.value = 0 if w_done else 1
+        dut.s_axil_bready.value = 1
+        await self._wait(dut.s_axil_bvalid)
+        resp = int(dut.s_axil_bresp.value)
+        dut.s_axil_bready.value = 0
+        return resp
+
+    async def read(self, addr):
+        dut = self.dut
+        dut.s_axil_araddr.value = addr
+        dut.s_axil_arvalid.value = 1
+        await self._wait(dut.s_axil_arready)
+        dut.s_axil_arvalid.value = 0
+        dut.s_axil_rready.value = 1
+        await self._wait(dut.s_axil_rvalid)
+        value, resp = int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value)
+        dut.s_axil_rready.value = 0
+        return value, resp
+
+    async def rd(self, addr):
+        value, resp = await self.read(addr)
+        assert resp == OKAY, f"read of {addr:#x} answered {resp}"
+        return value
+
+    async def _wait(self, ready):
+        while True:
+            await RisingEdge(self.dut.clk)
+            if ready.value:
+                return
+
+    async def send_packet(self, tag, llr_bytes, gap_every=0):
+        dut = self.dut
+        beats = [llr_bytes[i:i + 8] for i in range(0, len(llr_bytes), 8)]
+        for index, beat in enumerate(beats):
+            word = 0
+            for lane, value in enumerate(beat):
+                word |= (value & 0xFF) << (8 * lane)
+            dut.s_axis_tdata.value = word
+            dut.s_axis_tuser.value = tag if index == 0 else 0
+            dut.s_axis_tlast.value = int(index == len(beats) - 1)
+            dut.s_axis_tvalid.value = 1
+            await self._wait(dut.s_axis_tready)
+            dut.s_axis_tvalid.value = 0
+            if gap_every and index % gap_every == 0:
+                await ClockCycles(dut.clk, 3)
+
+
+def sat(value):
+    return max(-31, min(31, value))
+
+
+def expect_search(tag, k, cands, llr_bytes, gap_min):
+    """Records of one search as the stand-in core and the spec give them."""
+    length = len(llr_bytes)
+    llrs = [sat(v) for v in llr_bytes]
+    valid = [(i, e, off) for i, (e, off) in enumerate(cands)
+             if k <= e <= 8192 and off + e <= 8192]
+    invalid = len(cands) - len(valid)
+    loaded = [c for c in valid if c[2] + c[1] <= length]
+    span = len(valid) - len(loaded)
+    records = []
+    hits = 0
+    for index, e, off in sorted(loaded, key=lambda c: (c[2] + c[1], c[0])):
+        total = sum(llrs[off:off + e])
+        gap = min(abs(total), 1023)
+        if llrs[off] < 0 and gap >= gap_min:
+            hits += 1
+            a_len = k - 24
+            beats = 1 if a_len <= 64 else 2 if a_len <= 128 else 3
+            payload = 0
+            for b in range(beats):
+                data = (b << 48) | ((total & 0xFFFF) << 32) | (e << 16) | (tag << 8) | index
+                payload |= data << (64 * b)
+            payload &= (1 << 160) - 1
+            words = [0x80000000 | (tag << 16) | index, k | (gap << 16), e]
+            words += [(payload >> (32 * w)) & 0xFFFFFFFF for w in range(5)]
+            records.append(words)
+    summary = [0xC0000000 | (tag << 16), len(cands) | (hits << 8) | (invalid << 16) | (span << 24),
+               None, len(loaded), 0, 0, 0, 0]
+    records.append(summary)
+    return records
+
+
+async def pop_record(bus, timeout=20000):
+    for _ in range(timeout // 10):
+        word0 = await bus.rd(RES_WORD)
+        if word0 & 0x80000000:
+            words = [word0] + [await bus.rd(RES_WORD + 4 * w) for w in range(1, 8)]
+            assert await bus.write(RES_POP, 1) == OKAY
+            return words
+        await ClockCycles(bus.dut.clk, 10)
+    raise AssertionError("no record within the timeout")
+
+
+def check_records(got, expected):
+    assert len(got) == len(expected)
+    for index, (g, e) in enumerate(zip(got, expected)):
+        for w in range(8):
+            if e[w] is not None:
+                assert g[w] == e[w], f"record {index} word {w}: {g[w]:#010x} != {e[w]:#010x}"
+
+
+async def submit(bus, tag, rnti, k, cands, crc=24, count=None):
+    await bus.write(SD_ID, tag | (rnti << 16))
+    await bus.write(SD_CODE, k | (crc << 16) | ((len(cands) if count is None else count) << 24))
+    for index, (e, off) in enumerate(cands):
+        await bus.write(SD_CAND + 4 * index, e | (off << 16))
+    return await bus.write(SD_SUBMIT, 1)
+
+
+async def collect(bus, count):
+    return [await pop_record(bus) for _ in range(count)]
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bus = Bus(dut)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 4)
+    await ReadOnly()
+    assert not dut.s_axil_awready.value and not dut.s_axis_tready.value
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for _ in range(2):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not dut.s_axil_awready.value and not dut.s_axil_arready.value
+        assert not dut.s_axis_tready.value
+    await RisingEdge(dut.clk)
+    return bus
+
+
+@cocotb.test()
+async def test_registers(dut):
+    bus = await start(dut)
+    assert await bus.rd(ID) == 0x4C4D5444
+    assert await bus.rd(VERSION) == 0x00010000
+    assert await bus.rd(CAPS) == 0x00000089
+    assert await bus.rd(PKT_TIMEOUT) == 0xFF
+    assert await bus.read(0x028) == (0, SLVERR)
+    assert await bus.write(0x300, 5) == SLVERR
+    assert await bus.rd(ERR) == 0x2
+    assert await bus.write(ERR, 0x2) == OKAY
+    assert await bus.rd(ERR) == 0
+    assert await bus.write(CFG, 0xFFFFFFFF, strb=0x4) == OKAY
+    assert await bus.rd(CFG) == 0x00FF0000
+    assert await bus.write(SD_CAND + 4 * 63, 0x1234ABCD, data_first=True) == OKAY
+    assert await bus.rd(SD_CAND + 4 * 63) == 0x1234ABCD & 0x1FFF3FFF
+    assert await bus.rd(RES_WORD) == 0
+    assert await bus.write(RES_POP, 1) == OKAY
+    assert await bus.write(ID, 0) == OKAY
+
+
+@cocotb.test()
+async def test_search(dut):
+    bus = await start(dut)
+    rng = random.Random(1)
+    await bus.write(CFG, 3 | (1 << 4) | (5 << 16))
+    await bus.write(IRQ_ENABLE, 0x7)
+    k = 64
+    length = 8 * 120
+    cands = [(108, 0), (216, 108), (108, 324), (40, 0), (108, 900), (432, 432), (108, 108),
+             (216, 0), (108, 8100)]
+    llr_bytes = [rng.randint(-60, 40) for _ in range(length)]
+    assert await submit(bus, 7, 0x4A21, k, cands) == OKAY
+    cocotb.start_soon(bus.send_packet(7, llr_bytes, gap_every=5))
+    got = []
+    while True:
+        got.append(await pop_record(bus))
+        if got[-1][0] & 0x40000000:
+            break
+    dut._log.info("records %s", [[hex(w) for w in r] for r in got])
+    check_records(got, expect_search(7, k, cands, llr_bytes, 5))
+    assert await bus.rd(STATUS) == 0
+    assert dut.irq.value == 1
+
+
+@cocotb.test()
+async def test_errors(dut):
+    bus = await start(dut)
+    rng = random.Random(2)
+
+    # orphan packet
+    await bus.send_packet(9, [1] * 16)
+    await ClockCycles(dut.clk, 4)
+    assert await bus.rd(DROP_COUNT) == 1
+    assert await bus.rd(ERR) == 0x4
+
+    # invalid header consumes its packet
+    assert await submit(bus, 3, 1, 64, [(108, 0)], crc=11) == OKAY
+    await bus.send_packet(3, [1] * 32)
+    (summary,) = await collect(bus, 1)
+    assert summary[0] == 0xC0000000 | (3 << 16) | 0x2
+    assert summary[1] == 1
+
+    # full queue, then missing packet closed by a later one
+    assert await submit(bus, 4, 1, 64, [(108, 0)]) == OKAY
+    assert await submit(bus, 5, 1, 140, [(216, 0), (100, 0)]) == OKAY
+    assert await submit(bus, 6, 1, 64, [(108, 0)]) == SLVERR
+    assert await bus.rd(ERR) & 0x1
+    llr_bytes = [rng.randint(-40, 40) for _ in range(216)]
+    await bus.send_packet(5, llr_bytes)
+    got = await collect(bus, 1)
+    assert got[0][0] == 0xC0000000 | (4 << 16) | 0x8
+    got = []
+    while True:
+        got.append(await pop_record(bus))
+        if got[-1][0] & 0x40000000:
+            break
+    check_records(got, expect_search(5, 140, [(216, 0), (100, 0)], llr_bytes, 0))
+    assert await bus.rd(ERR) & 0x10
+
+    # timeout
+    await bus.write(PKT_TIMEOUT, 0)
+    assert await submit(bus, 8, 1, 64, [(108, 0)]) == OKAY
+    (summary,) = await collect(bus, 1)
+    assert summary[0] == 0xC0000000 | (8 << 16) | 0x8
+    assert 256 <= summary[2] <= 256 + 64
+
+
+@cocotb.test()
+async def test_back_to_back(dut):
+    """Two queued searches, the second packet waits for the buffer, the result
+    queue fills up before software reads it, and the first packet overflows."""
+    bus = await start(dut)
+    rng = random.Random(3)
+    searches = []
+    for tag, length in ((1, 8 * 1030), (2, 8 * 64)):
+        cands = [(rng.choice((108, 216, 432)), 8 * rng.randrange(0, 20)) for _ in range(12)]
+        llr_bytes = [rng.randint(-50, 20) for _ in range(length)]
+        assert await submit(bus, tag, 1, 64, cands) == OKAY
+        searches.append((tag, cands, llr_bytes))
+
+    async def stream():
+        for tag, _, llr_bytes in searches:
+            await bus.send_packet(tag, llr_bytes)
+
+    cocotb.start_soon(stream())
+    expected = []
+    for tag, cands, llr_bytes in searches:
+        records = expect_search(tag, 64, cands, llr_bytes[:8192], 0)
+        if len(llr_bytes) > 8192:
+            records[-1][0] |= 0x4
+        expected += records
+    for _ in range(400):
+        await ClockCycles(dut.clk, 50)
+        if (await bus.rd(STATUS)) & 0x3 == 0 or (await bus.rd(STATUS)) >> 8 & 0x1F == 16:
+            break
+    got = await collect(bus, len(expected))
+    dut._log.info("records %s", [[hex(w) for w in r] for r in got])
+    check_records(got, expected)
+    assert await bus.rd(ERR) == 0x8
+
+
+@cocotb.test()
+async def test_reset_mid_packet(dut):
+    bus = await start(dut)
+    assert await submit(bus, 1, 1, 64, [(108, 0)]) == OKAY
+    task = cocotb.start_soon(bus.send_packet(1, [-5] * 800))
+    await ClockCycles(dut.clk, 40)
+    task.cancel()
+    dut.rst_n.value = 0
+    dut.s_axis_tvalid.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+    await ClockCycles(dut.clk, 3)
+    assert await bus.rd(STATUS) == 0
+    assert await bus.rd(RES_WORD) == 0
+    assert await submit(bus, 2, 1, 64, [(108, 8)]) == OKAY
+    llr_bytes = [-3] * 8 + [-7] * 120
+    await bus.send_packet(2, llr_bytes)
+    got = await collect(bus, 2)
+    check_records(got, expect_search(2, 64, [(108, 8)], llr_bytes, 0))
+
+
+def test_dl_frontend():
+    from cocotb_tools.runner import get_runner
+
+    sources = [ROOT / "rtl" / name for name in (
+        "lmt_pkg.sv", "lmt_ram_1p.sv", "lmt_ram_2p.sv", "lmt_reset_sync.sv", "lmt_fifo.sv",
+        "lmt_dl_pkg.sv", "lmt_llr_buffer.sv", "lmt_csr_dl.sv", "lmt_llr_ingest.sv",
+        "lmt_search_ctrl.sv", "lmt_dl.sv",
+        "chk/lmt_csr_dl_chk.sv", "chk/lmt_llr_ingest_chk.sv", "chk/lmt_search_ctrl_chk.sv",
+        "chk/lmt_dl_chk.sv")]
+    sources.insert(5, HERE / "lmt_core_stub.sv")
+    build_dir = Path(os.environ.get("LMT_BUILD", ROOT / "build")) / "dl" / "dl_frontend"
+    runner = get_runner("verilator")
+    runner.build(sources=sources, hdl_toplevel="lmt_dl", build_dir=build_dir,
+                 build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"], always=True)
+    runner.test(hdl_toplevel="lmt_dl", test_module="test_dl_frontend", test_dir=HERE,
+                results_xml=str(build_dir / "results.xml"),
+                build_dir=build_dir)

@@ -1,0 +1,58 @@
+// Checker for lmt_dl: one summary per queued search
+module lmt_dl_chk
+  import lmt_pkg::*;
+  import lmt_dl_pkg::*;
+(
+  input logic clk,
+  input logic rst_sync_n,
+  input logic csr_fe_jobq_push,
+  input logic csr_fe_jobq_pop,
+  input logic [JOBQ_DEPTH-1:0] csr_fe_jobq_valid,
+  input logic [TAG_W-1:0] head_tag,
+  input logic ctrl_csr_rec_valid,
+  input logic csr_ctrl_rec_ready,
+  input logic [31:0] rec_word0
+);
+
+  localparam int EVENT_W = 32;
+
+  logic [EVENT_W-1:0] submits_q;
+  logic [EVENT_W-1:0] summaries_q;
+  logic summary_fire;
+
+  assign summary_fire = ctrl_csr_rec_valid && csr_ctrl_rec_ready && rec_word0[REC_SUMMARY_BIT];
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      submits_q   <= '0;
+      summaries_q <= '0;
+    end else begin
+      submits_q   <= submits_q + EVENT_W'(csr_fe_jobq_push);
+      summaries_q <= summaries_q + EVENT_W'(summary_fire);
+    end
+  end
+
+  // a search leaves the queue exactly when its own summary is queued
+  a_summary_pops :
+  assert property (@(posedge clk) disable iff (!rst_sync_n) summary_fire == csr_fe_jobq_pop);
+  a_summary_of_head :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    summary_fire |-> csr_fe_jobq_valid[0] &&
+      rec_word0[23:16] == head_tag);
+  a_one_summary_each :
+  assert property (@(posedge clk) disable iff (!rst_sync_n)
+    submits_q - summaries_q == EVENT_W'(csr_fe_jobq_valid[0]) + EVENT_W'(csr_fe_jobq_valid[1]));
+
+endmodule
+
+bind lmt_dl lmt_dl_chk u_chk (
+  .clk(clk),
+  .rst_sync_n(rst_sync_n),
+  .csr_fe_jobq_push(csr_fe_jobq_push),
+  .csr_fe_jobq_pop(csr_fe_jobq_pop),
+  .csr_fe_jobq_valid(csr_fe_jobq_valid),
+  .head_tag(csr_fe_jobq_search[0].tag),
+  .ctrl_csr_rec_valid(ctrl_csr_rec_valid),
+  .csr_ctrl_rec_ready(csr_ctrl_rec_ready),
+  .rec_word0(ctrl_csr_rec[0])
+);

@@ -1,0 +1,56 @@
+// Checker for lmt_llr_ingest: stream handshake, buffer ownership, entry state
+module lmt_llr_ingest_chk
+  import lmt_pkg::*;
+  import lmt_dl_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic s_axis_tready,
+  input logic [BUF_BANKS-1:0] ing_buf_wr_en,
+  input logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] ing_buf_wr_addr,
+  input logic buf_busy_q,
+  input logic ctrl_ing_buf_release,
+  input logic csr_fe_jobq_pop,
+  input logic [JOBQ_DEPTH-1:0] csr_fe_jobq_valid,
+  input logic [JOBQ_DEPTH-1:0] bound_q,
+  input logic [JOBQ_DEPTH-1:0] missing_q,
+  input logic [JOBQ_DEPTH-1:0] ended_q,
+  input logic ing_csr_pkt_active,
+  input logic pkt_bound_q,
+  input logic pkt_entry_q
+);
+
+  // no ready while in reset
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+
+  // the buffer is written only by its owner, inside one packet's space
+  a_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ing_buf_wr_en != '0 |-> buf_busy_q);
+  for (genvar bank = 0; bank < BUF_BANKS; bank++) begin : g_bank
+    a_write_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ing_buf_wr_en[bank] |-> ing_buf_wr_addr[bank] < BUF_BANK_ADDR_W'(BUF_DEPTH_DL));
+  end
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_ing_buf_release |-> buf_busy_q);
+
+  // the search of a packet in progress stays in the queue
+  a_packet_entry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ing_csr_pkt_active && pkt_bound_q && csr_fe_jobq_pop |-> pkt_entry_q);
+
+  // entry state belongs to queued searches only
+  for (genvar entry = 0; entry < JOBQ_DEPTH; entry++) begin : g_entry
+    a_state_queued :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !csr_fe_jobq_valid[entry] |-> !bound_q[entry] && !missing_q[entry] && !ended_q[entry]);
+    a_bound_or_missing :
+    assert property (@(posedge clk) disable iff (!rst_n) !(bound_q[entry] && missing_q[entry]));
+    a_ended_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) ended_q[entry] |-> bound_q[entry]);
+  end
+
+endmodule
+
+bind lmt_llr_ingest lmt_llr_ingest_chk u_chk (.*);

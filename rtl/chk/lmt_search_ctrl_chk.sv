@@ -1,0 +1,80 @@
+// Checker for lmt_search_ctrl: token and record handshakes, result order, counts
+module lmt_search_ctrl_chk
+  import lmt_pkg::*;
+  import lmt_dl_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic fe_core_job_valid,
+  input logic core_fe_job_ready,
+  input lmt_job_t fe_core_job,
+  input logic core_fe_llr_done,
+  input logic [JOB_ID_W-1:0] core_fe_llr_done_id,
+  input logic core_fe_res_valid,
+  input logic fe_core_res_ready,
+  input logic [JOB_ID_W-1:0] core_fe_res_id,
+  input logic core_fe_res_last,
+  input logic ctrl_csr_rec_valid,
+  input logic csr_ctrl_rec_ready,
+  input lmt_record_t ctrl_csr_rec,
+  input logic run_q,
+  input logic [1:0] beat_q,
+  input logic [COUNT_W-1:0] disp_cnt_q,
+  input logic [COUNT_W-1:0] llr_cnt_q,
+  input logic [COUNT_W-1:0] res_cnt_q
+);
+
+  logic [JOB_ID_W-1:0] llr_id_q;
+  logic [JOB_ID_W-1:0] res_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_id_q <= '0;
+      res_id_q <= '0;
+    end else begin
+      if (core_fe_llr_done) begin
+        llr_id_q <= llr_id_q + 1'b1;
+      end
+      if (core_fe_res_valid && fe_core_res_ready && core_fe_res_last) begin
+        res_id_q <= res_id_q + 1'b1;
+      end
+    end
+  end
+
+  // handshakes held until taken
+  a_job_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_core_job_valid && !core_fe_job_ready |=> fe_core_job_valid && $stable(
+      fe_core_job
+  ));
+  a_rec_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctrl_csr_rec_valid && !csr_ctrl_rec_ready |=> ctrl_csr_rec_valid && $stable(
+      ctrl_csr_rec
+  ));
+
+  // the core answers in dispatch order and only for the running search
+  a_llr_done_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_fe_llr_done |-> core_fe_llr_done_id == llr_id_q && run_q);
+  a_res_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_fe_res_valid |-> core_fe_res_id == res_id_q && run_q);
+  a_res_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_fe_res_valid && beat_q == 2'd2 |-> core_fe_res_last);
+
+  // counts of the running search
+  a_llr_count :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_cnt_q <= disp_cnt_q);
+  a_res_count :
+  assert property (@(posedge clk) disable iff (!rst_n) res_cnt_q <= disp_cnt_q);
+  a_disp_count :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_cnt_q <= COUNT_W'(CAND_MAX));
+
+endmodule
+
+bind lmt_search_ctrl lmt_search_ctrl_chk u_chk (
+  .core_fe_res_id(core_fe_res_hdr.id),
+  .*
+);

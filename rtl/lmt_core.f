@@ -5,6 +5,10 @@ rtl/lmt_ram_2p.sv
 rtl/lmt_rom.sv
 rtl/lmt_fifo.sv
 rtl/lmt_reset_sync.sv
+rtl/lmt_code_params.sv
+rtl/lmt_info_walk.sv
+rtl/lmt_info_scan.sv
+rtl/lmt_crc_cols.sv
 rtl/lmt_code_ctor.sv
 rtl/lmt_rate_recovery.sv
 rtl/lmt_tree_seq.sv
@@ -12,6 +16,7 @@ rtl/lmt_pe_array.sv
 rtl/lmt_llr_mem.sv
 rtl/lmt_psum.sv
 rtl/lmt_pm_unit.sv
+rtl/lmt_crc_min_tree.sv
 rtl/lmt_crc_unit.sv
 rtl/lmt_result_writer.sv
 rtl/lmt_core.sv

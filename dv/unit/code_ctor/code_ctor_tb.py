@@ -1,0 +1,441 @@
+"""Code construction unit testbench: every table of lmt_code_ctor against the model and py3gpp."""
+
+import os
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+
+from py3gpp import helper  # noqa: E402
+from py3gpp.nrCRCEncode import nrCRCEncode  # noqa: E402
+from lmt_model import construct  # noqa: E402
+
+N_MAX = int(os.environ.get("N_MAX", "1024"))
+N_MAX_LOG = N_MAX.bit_length() - 1
+LANES = 8
+POS_W = 10
+COL_W = 30
+CRC_CODES = {6: 0, 11: 1, 24: 2}
+CRC_NAMES = {6: "6", 11: "11", 24: "24C"}
+MODES = {construct.REPETITION: 0, construct.PUNCTURING: 1, construct.SHORTENING: 2}
+
+# the variant's n_max applies to every job of this build
+construct.N_MAX_LOG["dl"] = N_MAX_LOG
+construct.N_MAX_LOG["ul"] = N_MAX_LOG
+
+# field name and width, most significant first, as declared in lmt_pkg
+JOB = [("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("e", 14), ("llr_base", 13),
+       ("crc", 2), ("crc_ilv", 1), ("rnti", 16), ("list_log2", 2), ("early_stop", 1),
+       ("pm_gap_min", 10), ("bit_ilv", 1), ("share_llr", 1)]
+CODE = [("n_log2", 4), ("mode", 2), ("fill", 11), ("crc_init", 24), ("crc_mask", 24),
+        ("a_len", 10)]
+PREP = [("job", JOB), ("code", CODE), ("tbl_half", 1), ("ch_half", 1), ("msg_half", 1)]
+
+
+def width(fields):
+    return sum(width(kind) if isinstance(kind, list) else kind for _, kind in fields)
+
+
+def pack(fields, values):
+    word = 0
+    for name, kind in fields:
+        if isinstance(kind, list):
+            word = (word << width(kind)) | pack(kind, values.get(name, {}))
+        else:
+            word = (word << kind) | values.get(name, 0)
+    return word
+
+
+def unpack(fields, word):
+    values = {}
+    for name, kind in reversed(fields):
+        size = width(kind) if isinstance(kind, list) else kind
+        part = word & ((1 << size) - 1)
+        values[name] = unpack(kind, part) if isinstance(kind, list) else part
+        word >>= size
+    return values
+
+
+def lanes(word, size):
+    return [(word >> (lane * size)) & ((1 << size) - 1) for lane in range(LANES)]
+
+
+class Case:
+    """One job and the tables the model expects for it."""
+
+    def __init__(self, k_size, e_size, crc_length, ilv, rnti=0):
+        self.k_size = k_size
+        self.e_size = e_size
+        self.crc_length = crc_length
+        self.ilv = ilv
+        self.rnti = rnti
+        self.code = construct.build("dl" if ilv else "ul", k_size, e_size, crc_length)
+
+    def job(self, seq):
+        return {"id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": self.k_size,
+                "e": self.e_size, "llr_base": (seq * 37) % 8192, "crc": CRC_CODES[self.crc_length],
+                "crc_ilv": int(self.ilv), "rnti": self.rnti, "list_log2": seq % 4}
+
+    def same_tables(self, other):
+        return other is not None and (self.k_size, self.e_size, self.crc_length, self.ilv) == (
+            other.k_size, other.e_size, other.crc_length, other.ilv)
+
+    def __repr__(self):
+        return f"(K={self.k_size}, E={self.e_size}, crc={self.crc_length}, ilv={int(self.ilv)})"
+
+
+def crc_case(k_size, e_size, ilv, rnti=0):
+    if ilv:
+        return Case(k_size, e_size, 24, True, rnti)
+    return Case(k_size, e_size, 11 if k_size - 11 >= 20 else 6, False)
+
+
+def valid(k_size, e_size, ilv):
+    try:
+        crc_case(k_size, e_size, ilv)
+    except ValueError:
+        return False
+    return True
+
+
+def sweep(seed):
+    """Required points, boundaries around every N and a fixed-seed random spread."""
+    points = []
+
+    # downlink aggregation levels and the named points
+    for k_size in (36, 64, 100, 164):
+        for level in (1, 2, 4, 8, 16):
+            if k_size <= 108 * level:
+                points.append((k_size, 108 * level, True))
+    points += [(80, 216, True), (36, 108, True), (36, 108, False), (80, 216, False)]
+
+    # E just below, at and above every N, in puncturing and shortening
+    for n_log in range(6, N_MAX_LOG + 1):
+        n_size = 1 << n_log
+        for e_size in (n_size - 1, n_size, n_size + 1):
+            points.append((max(12, e_size // 4), e_size, False))
+            points.append((min(1023, (e_size * 3) // 4), e_size, False))
+            if e_size // 4 <= 164 and e_size // 4 >= 36:
+                points.append((e_size // 4, e_size, True))
+
+    # every N class from 32 up with each mode
+    points += [(12, 20, False), (12, 30, False), (12, 32, False), (12, 40, False), (20, 24, False),
+               (25, 60, False), (30, 64, False), (40, 100, False), (60, 120, False)]
+
+    # K near N and the largest uplink K
+    points += [(N_MAX - 1, N_MAX, False), (N_MAX - 1, N_MAX + 200, False), (N_MAX - 24, N_MAX - 1, False),
+               (1023, 8192, False), (1023, 1100, False), (500, 520, False), (164, 170, True)]
+
+    generator = random.Random(seed)
+    while len(points) < 140:
+        ilv = generator.random() < 0.3
+        k_size = generator.randint(36, 164) if ilv else generator.randint(12, 1023)
+        e_size = generator.randint(k_size, min(8192, 8 * k_size + 64))
+        points.append((k_size, e_size, ilv))
+
+    cases = []
+    for k_size, e_size, ilv in points:
+        if k_size > 1023 or e_size < k_size:
+            continue
+        if valid(k_size, e_size, ilv):
+            cases.append(crc_case(k_size, e_size, ilv, rnti=generator.getrandbits(16) if ilv else 0))
+    return cases
+
+
+class Bench:
+    """Drives lmt_code_ctor: tokens with backpressure, table reads and delayed releases."""
+
+    def __init__(self, dut, seed):
+        self.dut = dut
+        self.random = random.Random(seed)
+        self.tokens = {"rr": deque(), "seq": deque()}
+        self.releases = deque()
+        self.cycle = 0
+        self.token_cycle = {}
+        self.ready_rate = 0.6
+
+    async def start(self):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        for name in ("fe_ctor_job_valid", "rr_ctor_prep_ready", "seq_ctor_prep_ready",
+                     "seq_ctor_frz_rd_en", "crc_ctor_col_rd_en", "rw_ctor_map_rd_en",
+                     "rw_ctor_tbl_release", "seq_ctor_frz_half", "crc_ctor_col_half",
+                     "rw_ctor_map_half", "rw_ctor_tbl_release_half", "seq_ctor_frz_addr",
+                     "crc_ctor_col_addr", "rw_ctor_map_addr"):
+            getattr(dut, name).value = 0
+        dut.fe_ctor_job.value = 0
+        await self.reset()
+        cocotb.start_soon(self.count())
+        cocotb.start_soon(self.accept("rr", dut.ctor_rr_prep_valid, dut.rr_ctor_prep_ready, dut.ctor_rr_prep))
+        cocotb.start_soon(self.accept("seq", dut.ctor_seq_prep_valid, dut.seq_ctor_prep_ready, dut.ctor_seq_prep))
+        cocotb.start_soon(self.release_loop())
+
+    async def reset(self):
+        self.dut.rst_n.value = 0
+        await ClockCycles(self.dut.clk, 3)
+        self.dut.rst_n.value = 1
+        await RisingEdge(self.dut.clk)
+
+    async def count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def accept(self, name, valid, ready, data):
+        while True:
+            await RisingEdge(self.dut.clk)
+            ready.value = int(self.random.random() < self.ready_rate)
+            await ReadOnly()
+            if int(valid.value):
+                self.token_cycle.setdefault(name, self.cycle)
+                if int(ready.value):
+                    self.tokens[name].append((unpack(PREP, int(data.value)), self.token_cycle.pop(name)))
+
+    async def release_loop(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.dut.rw_ctor_tbl_release.value = 0
+            if self.releases and self.releases[0][0] <= self.cycle:
+                _, half = self.releases.popleft()
+                self.dut.rw_ctor_tbl_release.value = 1
+                self.dut.rw_ctor_tbl_release_half.value = half
+
+    def release(self, half, delay):
+        due = max([self.cycle + delay] + [time + 1 for time, _ in self.releases])
+        self.releases.append((due, half))
+
+    async def submit(self, case, seq):
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.fe_ctor_job_valid.value = 1
+        dut.fe_ctor_job.value = pack(JOB, case.job(seq))
+        while True:
+            await ReadOnly()
+            if int(dut.ctor_fe_job_ready.value):
+                accepted = self.cycle
+                break
+            await RisingEdge(dut.clk)
+        await RisingEdge(dut.clk)
+        dut.fe_ctor_job_valid.value = 0
+        while not (self.tokens["rr"] and self.tokens["seq"]):
+            await RisingEdge(dut.clk)
+        (rr_token, rr_cycle), (seq_token, seq_cycle) = self.tokens["rr"].popleft(), self.tokens["seq"].popleft()
+        assert rr_token == seq_token, f"{case}: rate recovery and sequencer tokens differ"
+        return rr_token, min(rr_cycle, seq_cycle) - accepted
+
+    async def read(self, enable, half, addr, data, half_value, addresses):
+        """Reads one word per address, pipelined, and returns them."""
+        dut = self.dut
+        words = []
+        for index in range(len(addresses) + 2):
+            await RisingEdge(dut.clk)
+            enable.value = int(index < len(addresses))
+            if index < len(addresses):
+                half.value = half_value
+                addr.value = addresses[index]
+            await ReadOnly()
+            if 0 < index <= len(addresses):
+                words.append(int(data.value))
+            elif index > len(addresses):
+                assert int(data.value) == words[-1], "read data changed without a read"
+        return words
+
+    async def check_tables(self, case, token):
+        dut = self.dut
+        code = case.code
+        half = token["tbl_half"]
+        n_size, k_size = code.n_size, case.k_size
+        tag = f"{case}"
+
+        # code parameters
+        got = token["code"]
+        assert token["job"]["k"] == k_size and token["job"]["e"] == case.e_size, tag
+        assert got["n_log2"] == code.n_log, f"{tag}: n_log2 {got['n_log2']} != {code.n_log}"
+        assert got["mode"] == MODES[code.mode], f"{tag}: mode {got['mode']} != {code.mode}"
+        fill = {construct.PUNCTURING: n_size - case.e_size, construct.SHORTENING: case.e_size,
+                construct.REPETITION: 0}[code.mode]
+        assert got["fill"] == fill, f"{tag}: fill {got['fill']} != {fill}"
+        assert got["a_len"] == code.a_size, tag
+        assert got["crc_init"] == int(code.init_syndrome), f"{tag}: init {got['crc_init']:06x}"
+        assert got["crc_mask"] == construct.rnti_mask(case.rnti if case.ilv else 0, case.crc_length), tag
+
+        # frozen map, bits above N read as frozen
+        words = await self.read(dut.seq_ctor_frz_rd_en, dut.seq_ctor_frz_half, dut.seq_ctor_frz_addr,
+                                dut.ctor_seq_frz_data, half, list(range(max(1, n_size // 64))))
+        frozen = np.ones(max(64, n_size), dtype=bool)
+        frozen[:n_size] = code.frozen
+        for index, word in enumerate(words):
+            expect = sum(int(bit) << b for b, bit in enumerate(frozen[index * 64:(index + 1) * 64]))
+            assert word == expect, f"{tag}: frozen word {index} {word:016x} != {expect:016x}"
+
+        # syndrome columns from a random first slot, then every eight
+        start = self.random.randrange(LANES)
+        addresses = [start + LANES * i for i in range(-(-(k_size - start) // LANES))]
+        if start:
+            addresses = [0] + addresses
+        columns, check_bits = {}, {}
+        reads = await self.read(dut.crc_ctor_col_rd_en, dut.crc_ctor_col_half, dut.crc_ctor_col_addr,
+                                dut.ctor_crc_col, half, addresses)
+        for address, word in zip(addresses, reads):
+            for lane, entry in enumerate(lanes(word, COL_W)):
+                slot = address + lane
+                if slot < k_size:
+                    columns[slot] = entry >> 6
+                    check_bits[slot] = (entry >> 5) & 1, entry & 31
+        for slot in range(k_size):
+            assert columns[slot] == int(code.columns[slot]), \
+                f"{tag}: column {slot} {columns[slot]:06x} != {int(code.columns[slot]):06x}"
+            final = int(code.final_mask[slot])
+            expect = (1, final.bit_length() - 1) if final else (0, None)
+            assert final & (final - 1) == 0, f"{tag}: two syndrome bits final at slot {slot}"
+            assert check_bits[slot][0] == expect[0], f"{tag}: check flag at slot {slot}"
+            if final:
+                assert check_bits[slot][1] == expect[1], f"{tag}: check bit at slot {slot}"
+
+        # payload-bit map over all K bits of c
+        start = self.random.randrange(LANES)
+        addresses = sorted({0} | {start + LANES * i for i in range(-(-(k_size - start) // LANES))})
+        reads = await self.read(dut.rw_ctor_map_rd_en, dut.rw_ctor_map_half, dut.rw_ctor_map_addr,
+                                dut.ctor_rw_map_pos, half, addresses)
+        positions = {}
+        for address, word in zip(addresses, reads):
+            for lane, pos in enumerate(lanes(word, POS_W)):
+                positions.setdefault(address + lane, pos)
+        inverse = np.empty(k_size, dtype=np.int64)
+        inverse[code.crc_order] = np.arange(k_size)
+        for index in range(k_size):
+            expect = int(code.info_positions[inverse[index]])
+            assert positions[index] == expect, f"{tag}: map[{index}] {positions[index]} != {expect}"
+            if index < code.a_size:
+                assert expect == int(code.payload_map[index])
+
+        # columns against py3gpp's CRC on random payloads
+        order = helper.polar_precode_interleave(k_size) if case.ilv else np.arange(k_size)
+        a_size = code.a_size
+        for _ in range(3):
+            payload = np.array([self.random.getrandbits(1) for _ in range(a_size)], dtype=int)
+            prefix = np.ones(24 if case.ilv else 0, dtype=int)
+            coded = np.asarray(nrCRCEncode(np.concatenate([prefix, payload]), CRC_NAMES[case.crc_length]))
+            parity = coded.reshape(-1)[-case.crc_length:]
+            reference = int("".join(str(int(bit)) for bit in parity), 2)
+            syndrome = got["crc_init"]
+            message = np.concatenate([payload, parity])
+            full = syndrome
+            for slot in range(k_size):
+                if message[order[slot]]:
+                    full ^= columns[slot]
+                    if order[slot] < a_size:
+                        syndrome ^= columns[slot]
+            assert syndrome == reference, f"{tag}: payload syndrome {syndrome:x} != py3gpp CRC {reference:x}"
+            assert full == 0, f"{tag}: codeword syndrome {full:x} is not zero"
+
+
+async def run_cases(dut, cases, seed, hold_previous=True):
+    bench = Bench(dut, seed)
+    await bench.start()
+    previous = None
+    build_cycles = []
+    for seq, case in enumerate(cases):
+        token, cycles = await bench.submit(case, seq)
+        if case.same_tables(previous):
+            assert token["tbl_half"] == previous_half, f"{case}: no reuse of the previous half"
+        elif previous is not None:
+            assert token["tbl_half"] != previous_half, f"{case}: rebuilt the previous job's half"
+        build_cycles.append((case, cycles, case.same_tables(previous)))
+        await bench.check_tables(case, token)
+
+        # the release comes late at times, so the next build may wait for it
+        bench.release(token["tbl_half"], bench.random.choice([0, 0, 5, 40, 200]) if hold_previous else 0)
+        previous, previous_half = case, token["tbl_half"]
+    while bench.releases:
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 4)
+    return build_cycles
+
+
+def report(dut, build_cycles):
+    for case, cycles, reused in build_cycles:
+        code = case.code
+        dut._log.info("prep %s N=%d %s: %d cycles%s", case, code.n_size, code.mode, cycles,
+                      " (reuse)" if reused else "")
+
+
+@cocotb.test()
+async def sweep_tables(dut):
+    """Every N class and mode, the downlink aggregation levels and random (K, E)."""
+    cases = sweep(seed=N_MAX)
+    classes = {(case.code.n_size, case.code.mode) for case in cases}
+    for n_log in range(5, N_MAX_LOG + 1):
+        assert any(n == 1 << n_log for n, _ in classes), f"no case with N = {1 << n_log}"
+    for mode in MODES:
+        assert any(m == mode for _, m in classes), f"no case in {mode}"
+    build_cycles = await run_cases(dut, cases, seed=N_MAX + 1)
+    report(dut, [entry for entry in build_cycles if not entry[2]][:40])
+
+
+@cocotb.test()
+async def reuse_chain(dut):
+    """Search-like runs of equal codes share a half; the count holds until the last release."""
+    rnti = [0x4A21, 0x0001, 0xFFFF, 0x1234, 0x8000, 0x0F0F, 0x2222, 0x3333]
+    plan = [(64, 108)] * 3 + [(64, 216)] * 2 + [(64, 108)] + [(100, 432)] * 2
+    cases = [crc_case(k, e, True, rnti=rnti[i]) for i, (k, e) in enumerate(plan)]
+    build_cycles = await run_cases(dut, cases, seed=7)
+    for case, cycles, reused in build_cycles:
+        if reused:
+            assert cycles <= 4, f"{case}: reuse took {cycles} cycles"
+    report(dut, build_cycles)
+
+
+@cocotb.test()
+async def reset_mid_build(dut):
+    """A reset during a build leaves the unit idle; the next job builds from scratch."""
+    bench = Bench(dut, 11)
+    await bench.start()
+    case = crc_case(512, 1060, False)
+    dut.fe_ctor_job_valid.value = 1
+    dut.fe_ctor_job.value = pack(JOB, case.job(0))
+    await ClockCycles(dut.clk, 20)
+    dut.fe_ctor_job_valid.value = 0
+    await bench.reset()
+    await ReadOnly()
+    assert int(dut.ctor_rr_prep_valid.value) == 0 and int(dut.ctor_seq_prep_valid.value) == 0
+    assert int(dut.ctor_fe_job_ready.value) == 1
+    bench.tokens["rr"].clear()
+    bench.tokens["seq"].clear()
+    for seq, case in enumerate([crc_case(512, 1060, False), crc_case(64, 432, True, 0x4A21)]):
+        token, _ = await bench.submit(case, seq)
+        await bench.check_tables(case, token)
+        bench.release(token["tbl_half"], 0)
+
+
+@cocotb.test()
+async def build_time(dut):
+    """Cycles from job acceptance to the prepared token when the target half is free."""
+    plan = [(64, 108, True), (64, 432, True), (164, 1728, True), (120, 1600, False), (370, 1600, False),
+            (512, 1060, False), (1023, 1100, False), (200, 900, False), (60, 120, False)]
+    bench = Bench(dut, 5)
+    bench.ready_rate = 1.0
+    await bench.start()
+    for seq, (k_size, e_size, ilv) in enumerate(plan):
+        if not valid(k_size, e_size, ilv):
+            continue
+        case = crc_case(k_size, e_size, ilv, rnti=0x4A21)
+        token, cycles = await bench.submit(case, seq)
+        await bench.check_tables(case, token)
+        bench.release(token["tbl_half"], 0)
+        while bench.releases:
+            await RisingEdge(dut.clk)
+        code = case.code
+        budget = code.n_size // 8 + k_size // 8
+        dut._log.info("build %s N=%d %s: %d cycles (N/8 + K/8 = %d)", case, code.n_size, code.mode,
+                      cycles, budget)

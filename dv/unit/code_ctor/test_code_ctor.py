@@ -1,0 +1,48 @@
+"""Builds lmt_code_ctor with its checker under Verilator and runs the cocotb tests for each N_MAX."""
+
+import os
+from pathlib import Path
+
+import pytest
+from cocotb_tools.runner import get_results, get_runner
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+SOURCES = [
+    "rtl/lmt_pkg.sv",
+    "rtl/gen/lmt_tables_pkg.sv",
+    "rtl/lmt_ram_1p.sv",
+    "rtl/lmt_rom.sv",
+    "rtl/lmt_code_params.sv",
+    "rtl/lmt_info_walk.sv",
+    "rtl/lmt_info_scan.sv",
+    "rtl/lmt_crc_cols.sv",
+    "rtl/lmt_code_ctor.sv",
+    "rtl/chk/lmt_code_ctor_chk.sv",
+]
+
+
+@pytest.mark.parametrize("n_max", [512, 1024])
+def test_code_ctor(n_max):
+    build_dir = ROOT / "build" / "unit_code_ctor" / f"n{n_max}"
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[ROOT / source for source in SOURCES],
+        hdl_toplevel="lmt_code_ctor",
+        parameters={"N_MAX": n_max},
+        build_args=["--assert", "-Wno-fatal"],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        waves=False,
+    )
+    results = runner.test(
+        hdl_toplevel="lmt_code_ctor",
+        test_module="code_ctor_tb",
+        test_dir=HERE,
+        build_dir=build_dir,
+        extra_env={"N_MAX": str(n_max), "PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])},
+        waves=False,
+        results_xml=str(build_dir / "results.xml"),
+    )
+    tests, failures = get_results(results)
+    assert tests > 0 and failures == 0, f"{failures} of {tests} cocotb tests failed"

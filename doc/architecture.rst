@@ -387,5 +387,6 @@ After the last leaf the winner is the valid path with the smallest list key
 smallest PM among the other valid paths minus the winner's PM, saturated to
 [0, 1023], and 1023 when no other valid path exists. When no path matches, the
 job reports a CRC failure, the payload of the path at list position 0 and a PM
+gap of 0. A job ended by early termination reports an all-zero payload and a PM
 gap of 0. A downlink hit needs a CRC match and a PM gap of at least
 pm_gap_min.

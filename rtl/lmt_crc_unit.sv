@@ -1,42 +1,441 @@
 // CRC unit
+//
+// Every slot keeps the syndrome of the path it holds. A decision first copies each slot's
+// syndrome from the slot its path came from, then XORs the syndrome columns of the decided
+// information bits, eight columns a cycle, read while the decision is held at our input. On
+// the downlink with early_stop we drop the paths whose finished syndrome bits disagree with
+// the mask. At the end of a job we pick the CRC-aided winner and the PM gap in two cycles and
+// queue them, with the job's prep token, for the result writer.
 module lmt_crc_unit
   import lmt_pkg::*;
 (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // job start and end from the sequencer
-  input  logic seq_crc_start,
-  input  lmt_prep_t seq_crc_prep,
-  input  logic seq_crc_end,
-  input  logic [CYC_W-1:0] seq_crc_cycles,
+    // job start and end from the sequencer
+    input logic                  seq_crc_start,
+    input lmt_prep_t             seq_crc_prep,
+    input logic                  seq_crc_end,
+    input logic      [CYC_W-1:0] seq_crc_cycles,
 
-  // decisions of each leaf or fork step
-  input  logic pm_crc_dec_valid,
-  output logic crc_pm_dec_ready,
-  input  lmt_dec_t pm_crc_dec,
+    // decisions of each leaf or fork step
+    input  logic     pm_crc_dec_valid,
+    output logic     crc_pm_dec_ready,
+    input  lmt_dec_t pm_crc_dec,
 
-  // syndrome columns
-  output logic crc_ctor_col_rd_en,
-  output logic crc_ctor_col_half,
-  output logic [K_W-1:0] crc_ctor_col_addr,
-  input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
+    // syndrome columns
+    output logic                     crc_ctor_col_rd_en,
+    output logic                     crc_ctor_col_half,
+    output logic         [  K_W-1:0] crc_ctor_col_addr,
+    input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
 
-  // early termination
-  output logic crc_pm_drop_valid,
-  output logic [L_MAX-1:0] crc_pm_drop_mask,
-  output logic crc_seq_abort,
+    // early termination
+    output logic             crc_pm_drop_valid,
+    output logic [L_MAX-1:0] crc_pm_drop_mask,
+    output logic             crc_seq_abort,
 
-  // path metrics and list order at the end of the job
-  input  logic [L_MAX-1:0] pm_crc_slot_valid,
-  input  logic [L_MAX-1:0][PM_W-1:0] pm_crc_pm,
-  input  logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos,
+    // path metrics and list order at the end of the job
+    input logic [L_MAX-1:0]             pm_crc_slot_valid,
+    input logic [L_MAX-1:0][  PM_W-1:0] pm_crc_pm,
+    input logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos,
 
-  // final choice to the result writer
-  output logic crc_rw_final_valid,
-  input  logic rw_crc_final_ready,
-  output lmt_final_t crc_rw_final,
-  output lmt_prep_t crc_rw_prep
+    // final choice to the result writer
+    output logic       crc_rw_final_valid,
+    input  logic       rw_crc_final_ready,
+    output lmt_final_t crc_rw_final,
+    output lmt_prep_t  crc_rw_prep
 );
+
+  localparam int LANE_W = $clog2(LANES);
+  localparam int LEAF_CNT_W = $clog2(LEAF_MAX + 1);
+  localparam int CHUNK_W = LEAF_CNT_W - LANE_W;
+  localparam int KEY_W = PM_W + SLOT_W;
+  localparam int OUT_DEPTH = 2;
+  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    CRC_RUN,
+    CRC_DRAIN,
+    CRC_CHOOSE,
+    CRC_GAP
+  } crc_state_e;
+
+  typedef struct packed {
+    lmt_final_t final_choice;
+    lmt_prep_t  prep;
+  } crc_out_t;
+
+  // job state
+  crc_state_e state_q;
+  lmt_prep_t job_q;
+  lmt_prep_t next_job_q;
+  logic next_pending_q;
+  logic aborted_q;
+  logic early_stop_on;
+  logic job_init;
+  lmt_prep_t job_init_prep;
+  logic [L_MAX-1:0][CRC_MAX-1:0] syndrome_q;
+
+  // issue stage, reading the decision held at the input
+  logic [CHUNK_W-1:0] chunk_q;
+  logic [LEAF_CNT_W-1:0] info_count;
+  logic [LEAF_MAX-1:0][LEAF_CNT_W-1:0] info_rank;
+  logic [CHUNK_W-1:0] chunk_last;
+  logic dec_take;
+  logic dec_done;
+  logic [LANES-1:0] lane_valid;
+  logic [L_MAX-1:0][LANES-1:0] lane_bit;
+
+  // apply stage
+  logic ap_valid_q;
+  logic ap_first_q;
+  logic [LANES-1:0] ap_lane_valid_q;
+  logic [L_MAX-1:0][LANES-1:0] ap_lane_bit_q;
+  logic [L_MAX-1:0][SLOT_W-1:0] ap_src_q;
+  logic [L_MAX-1:0] ap_slot_valid_q;
+  logic [L_MAX-1:0] ap_dropped_q;
+  logic [L_MAX-1:0][CRC_MAX-1:0] syndrome_next;
+  logic [L_MAX-1:0] mismatch;
+  logic ap_check;
+  logic [L_MAX-1:0] drop_mask;
+  logic [L_MAX-1:0] last_drop_q;
+
+  // end of job
+  logic [L_MAX-1:0] end_valid_q;
+  logic [L_MAX-1:0][PM_W-1:0] end_pm_q;
+  logic [L_MAX-1:0][SLOT_W-1:0] end_pos_q;
+  logic [CYC_W-1:0] end_cycles_q;
+  logic [L_MAX-1:0] final_valid;
+  logic [L_MAX-1:0] match;
+  logic [L_MAX-1:0] first_pos;
+  logic winner_found;
+  logic [SLOT_W-1:0] winner_slot;
+  logic [SLOT_W-1:0] head_slot;
+  logic match_q;
+  logic [SLOT_W-1:0] winner_q;
+  logic [PM_W-1:0] winner_pm_q;
+  logic other_found;
+  logic [PM_W-1:0] other_pm;
+  logic [SLOT_W-1:0] other_slot;
+  logic [L_MAX-1:0] others;
+  logic [L_MAX-1:0][KEY_W-1:0] end_key;
+  logic unused_head_found;
+  logic [PM_W:0] gap_wide;
+  lmt_final_t final_choice;
+
+  // output queue
+  crc_out_t out_data;
+  crc_out_t out_head;
+  logic out_push;
+  logic out_in_ready;
+  logic [OUT_CNT_W-1:0] out_count;
+  logic unused_out_status;
+
+  assign early_stop_on = job_q.job.crc_ilv && job_q.job.early_stop;
+
+  // rank of each leaf bit among the information bits of its decision
+  always_comb begin
+    for (int j = 0; j < LEAF_MAX; j++) begin
+      logic [LEAF_MAX-1:0] below;
+      for (int k = 0; k < LEAF_MAX; k++) begin
+        below[k] = (k < j) && pm_crc_dec.info_mask[k];
+      end
+      info_rank[j] = LEAF_CNT_W'($countones(below));
+    end
+    info_count = LEAF_CNT_W'($countones(pm_crc_dec.info_mask));
+  end
+
+  // chunk of eight information bits at the input
+  always_comb begin
+    chunk_last = (info_count == '0) ? '0 : CHUNK_W'((info_count - 1'b1) >> LANE_W);
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [LEAF_CNT_W-1:0] rank;
+      rank = {chunk_q, LANE_W'(lane)};
+      lane_valid[lane] = rank < info_count;
+      for (int slot = 0; slot < L_MAX; slot++) begin
+        logic [LEAF_MAX-1:0] pick;
+        for (int j = 0; j < LEAF_MAX; j++) begin
+          pick[j] = pm_crc_dec.info_mask[j] && (info_rank[j] == rank);
+        end
+        lane_bit[slot][lane] = |(pm_crc_dec.bits[slot] & pick);
+      end
+    end
+  end
+
+  // A decision is held at the input until its last chunk has been read, so it
+  // needs no copy here.
+  assign dec_take = pm_crc_dec_valid && (state_q inside {CRC_RUN, CRC_DRAIN}) && !next_pending_q;
+  assign dec_done = dec_take && (chunk_q == chunk_last);
+  assign crc_pm_dec_ready = dec_done;
+
+  assign crc_ctor_col_rd_en = dec_take && (info_count != '0);
+  assign crc_ctor_col_half = job_q.tbl_half;
+  assign crc_ctor_col_addr = pm_crc_dec.first_info + K_W'({chunk_q, LANE_W'(0)});
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chunk_q <= '0;
+    end else if (job_init || crc_seq_abort) begin
+      // the PM unit drops its queued decisions after an abort, even one half read
+      chunk_q <= '0;
+    end else if (dec_take) begin
+      chunk_q <= dec_done ? '0 : chunk_q + 1'b1;
+    end
+  end
+
+  // apply stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_valid_q <= 1'b0;
+    end else begin
+      ap_valid_q <= dec_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_take) begin
+      ap_first_q <= (chunk_q == '0);
+      ap_lane_valid_q <= lane_valid;
+      ap_lane_bit_q <= lane_bit;
+      ap_src_q <= pm_crc_dec.src_slot;
+      ap_slot_valid_q <= pm_crc_dec.slot_valid;
+    end
+  end
+
+  // copy from the parent slot, then add the columns of this chunk
+  always_comb begin
+    ap_check = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      ap_check = ap_check || (ap_lane_valid_q[lane] && ctor_crc_col[lane].check);
+    end
+    for (int slot = 0; slot < L_MAX; slot++) begin
+      syndrome_next[slot] = ap_first_q ? syndrome_q[ap_src_q[slot]] : syndrome_q[slot];
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (ap_lane_valid_q[lane] && ap_lane_bit_q[slot][lane]) begin
+          syndrome_next[slot] = syndrome_next[slot] ^ ctor_crc_col[lane].column;
+        end
+      end
+      mismatch[slot] = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        logic [CRC_IDX_W-1:0] index;
+        index = ctor_crc_col[lane].check_bit;
+        if (ap_lane_valid_q[lane] && ctor_crc_col[lane].check
+            && (syndrome_next[slot][index] != job_q.code.crc_mask[index])) begin
+          mismatch[slot] = 1'b1;
+        end
+      end
+    end
+    drop_mask = ap_slot_valid_q & mismatch;
+  end
+
+  // syndromes
+  always_ff @(posedge clk) begin
+    if (job_init) begin
+      for (int slot = 0; slot < L_MAX; slot++) begin
+        syndrome_q[slot] <= job_init_prep.code.crc_init;
+      end
+    end else if (ap_valid_q && !aborted_q) begin
+      syndrome_q <= syndrome_next;
+    end
+  end
+
+  // drops and abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_pm_drop_valid <= 1'b0;
+      crc_pm_drop_mask <= '0;
+      crc_seq_abort <= 1'b0;
+      aborted_q <= 1'b0;
+      ap_dropped_q <= '0;
+      last_drop_q <= '0;
+    end else begin
+      crc_pm_drop_valid <= 1'b0;
+      crc_seq_abort <= 1'b0;
+      if (job_init) begin
+        aborted_q <= 1'b0;
+        ap_dropped_q <= '0;
+        last_drop_q <= '0;
+      end else if (ap_valid_q && !aborted_q && early_stop_on && ap_check) begin
+        logic [L_MAX-1:0] dropped;
+        dropped = drop_mask | (ap_first_q ? '0 : ap_dropped_q);
+        crc_pm_drop_valid <= 1'b1;
+        crc_pm_drop_mask <= drop_mask;
+        ap_dropped_q <= dropped;
+        last_drop_q <= dropped;
+        if ((ap_slot_valid_q & ~dropped) == '0) begin
+          crc_seq_abort <= 1'b1;
+          aborted_q <= 1'b1;
+        end
+      end else if (ap_valid_q && ap_first_q) begin
+        ap_dropped_q <= '0;
+      end
+    end
+  end
+
+  // job sequencing; a start that arrives before the previous job's choice is
+  // made waits in next_job_q, because the syndromes are still needed
+  always_comb begin
+    job_init = 1'b0;
+    job_init_prep = seq_crc_prep;
+    if (seq_crc_start && (state_q == CRC_RUN || state_q == CRC_GAP)) begin
+      job_init = 1'b1;
+    end else if (next_pending_q && state_q == CRC_GAP) begin
+      job_init = 1'b1;
+      job_init_prep = next_job_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= CRC_RUN;
+      next_pending_q <= 1'b0;
+    end else begin
+      case (state_q)
+        CRC_RUN: begin
+          if (seq_crc_end) begin
+            state_q <= CRC_DRAIN;
+          end
+        end
+        CRC_DRAIN: begin
+          if (!ap_valid_q && !dec_take) begin
+            state_q <= CRC_CHOOSE;
+          end
+        end
+        CRC_CHOOSE: begin
+          state_q <= CRC_GAP;
+        end
+        CRC_GAP: begin
+          state_q <= CRC_RUN;
+        end
+        default: begin
+          state_q <= CRC_RUN;
+        end
+      endcase
+      if (seq_crc_start && (state_q == CRC_DRAIN || state_q == CRC_CHOOSE)) begin
+        next_pending_q <= 1'b1;
+      end else if (state_q == CRC_GAP) begin
+        next_pending_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_init) begin
+      job_q <= job_init_prep;
+    end
+    if (seq_crc_start) begin
+      next_job_q <= seq_crc_prep;
+    end
+    if (seq_crc_end) begin
+      end_valid_q <= pm_crc_slot_valid;
+      end_pm_q <= pm_crc_pm;
+      end_pos_q <= pm_crc_list_pos;
+      end_cycles_q <= seq_crc_cycles;
+    end
+  end
+
+  // winner: smallest (PM, list position) among the matching paths
+  assign final_valid = end_valid_q & ~last_drop_q;
+
+  always_comb begin
+    for (int slot = 0; slot < L_MAX; slot++) begin
+      end_key[slot] = {end_pm_q[slot], end_pos_q[slot]};
+      match[slot] = final_valid[slot] && (syndrome_q[slot] == job_q.code.crc_mask);
+      first_pos[slot] = final_valid[slot] && (end_pos_q[slot] == '0);
+    end
+  end
+
+  lmt_crc_min_tree #(
+      .ENTRIES(L_MAX),
+      .KEY_W  (KEY_W)
+  ) u_winner_tree (
+      .entry_valid(match),
+      .entry_key  (end_key),
+      .min_valid  (winner_found),
+      .min_index  (winner_slot)
+  );
+
+  lmt_crc_min_tree #(
+      .ENTRIES(L_MAX),
+      .KEY_W  (KEY_W)
+  ) u_head_tree (
+      .entry_valid(first_pos),
+      .entry_key  (end_key),
+      .min_valid  (unused_head_found),
+      .min_index  (head_slot)
+  );
+
+  always_ff @(posedge clk) begin
+    if (state_q == CRC_CHOOSE) begin
+      match_q <= winner_found;
+      winner_q <= winner_found ? winner_slot : head_slot;
+      winner_pm_q <= end_pm_q[winner_found?winner_slot : head_slot];
+    end
+  end
+
+  // gap: best PM among the other valid paths
+  always_comb begin
+    for (int slot = 0; slot < L_MAX; slot++) begin
+      others[slot] = final_valid[slot] && (SLOT_W'(slot) != winner_q);
+    end
+  end
+
+  lmt_crc_min_tree #(
+      .ENTRIES(L_MAX),
+      .KEY_W  (PM_W)
+  ) u_gap_tree (
+      .entry_valid(others),
+      .entry_key  (end_pm_q),
+      .min_valid  (other_found),
+      .min_index  (other_slot)
+  );
+
+  always_comb begin
+    other_pm = end_pm_q[other_slot];
+    gap_wide = {1'b0, other_pm} - {1'b0, winner_pm_q};
+    final_choice.cycles = end_cycles_q;
+    final_choice.winner = winner_q;
+    if (aborted_q) begin
+      final_choice.status = RES_EARLY_TERM;
+      final_choice.winner = '0;
+      final_choice.pm_gap = '0;
+    end else if (!match_q) begin
+      final_choice.status = RES_CRC_FAIL;
+      final_choice.pm_gap = '0;
+    end else begin
+      final_choice.status = RES_CRC_OK;
+      if (!other_found) begin
+        final_choice.pm_gap = PM_MAX;
+      end else if (gap_wide[PM_W]) begin
+        final_choice.pm_gap = '0;
+      end else begin
+        final_choice.pm_gap = gap_wide[PM_W-1:0];
+      end
+    end
+  end
+
+  // result queue; it never fills, because each queued job still holds a
+  // message half that the result writer has not released
+  assign out_push = (state_q == CRC_GAP);
+  assign out_data = '{final_choice: final_choice, prep: job_q};
+
+  lmt_fifo #(
+      .WIDTH($bits(crc_out_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_push),
+      .in_ready (out_in_ready),
+      .in_data  (out_data),
+      .out_valid(crc_rw_final_valid),
+      .out_ready(rw_crc_final_ready),
+      .out_data (out_head),
+      .count    (out_count)
+  );
+
+  assign crc_rw_final = out_head.final_choice;
+  assign crc_rw_prep = out_head.prep;
+  assign unused_out_status = ^{out_in_ready, out_count, unused_head_found, pm_crc_dec.first_bit, pm_crc_dec.last};
 
 endmodule

@@ -1,40 +1,397 @@
 // Rate recovery
+//
+// We walk the rate matcher's circular buffer eight positions a cycle and write each position's
+// LLR to its mother-code position J(n) in one channel memory half. A lane either takes a
+// received LLR, read from bank p mod 8 at address p div 8 and rotated into lane order, or the
+// puncture or shorten fill value. Repetition walks the transmission index instead and lets the
+// channel memory accumulate every pass after the first. Each half has a user count, so a half
+// is only rewritten once the decoder has released it for every job that used it.
 module lmt_rate_recovery
   import lmt_pkg::*;
+  import lmt_tables_pkg::SUBBLOCK_PATTERN;
 #(
-  parameter int N_MAX = 1024
+    parameter int N_MAX = 1024
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  input  logic ctor_rr_prep_valid,
-  output logic rr_ctor_prep_ready,
-  input  lmt_prep_t ctor_rr_prep,
+    input  logic      ctor_rr_prep_valid,
+    output logic      rr_ctor_prep_ready,
+    input  lmt_prep_t ctor_rr_prep,
 
-  // LLR buffer read, one address per bank, one-cycle latency
-  output logic [BUF_BANKS-1:0] rr_buf_rd_en,
-  output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] rr_buf_rd_addr,
-  input  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_rr_rd_llr,
+    // LLR buffer read, one address per bank, one-cycle latency
+    output logic [BUF_BANKS-1:0]                      rr_buf_rd_en,
+    output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] rr_buf_rd_addr,
+    input  logic [BUF_BANKS-1:0][       LLR_CH_W-1:0] buf_rr_rd_llr,
 
-  // channel memory write, eight lanes with distinct addresses
-  output logic [LANES-1:0] rr_ch_wr_en,
-  output logic rr_ch_wr_half,
-  output logic rr_ch_wr_acc,
-  output logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
-  output logic signed [LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
+    // channel memory write, eight lanes with distinct addresses
+    output logic        [LANES-1:0]            rr_ch_wr_en,
+    output logic                               rr_ch_wr_half,
+    output logic                               rr_ch_wr_acc,
+    output logic        [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+    output logic signed [LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
 
-  // channel LLRs ready for decode
-  output logic rr_seq_prep_valid,
-  input  logic seq_rr_prep_ready,
-  output lmt_prep_t rr_seq_prep,
+    // channel LLRs ready for decode
+    output logic      rr_seq_prep_valid,
+    input  logic      seq_rr_prep_ready,
+    output lmt_prep_t rr_seq_prep,
 
-  // channel half released by the decoder
-  input  logic seq_rr_ch_release,
-  input  logic seq_rr_ch_release_half,
+    // channel half released by the decoder
+    input logic seq_rr_ch_release,
+    input logic seq_rr_ch_release_half,
 
-  // LLR span of a job read completely
-  output logic rr_fe_llr_done,
-  output logic [JOB_ID_W-1:0] rr_fe_llr_done_id
+    // LLR span of a job read completely
+    output logic                rr_fe_llr_done,
+    output logic [JOB_ID_W-1:0] rr_fe_llr_done_id
 );
+
+  localparam int HALVES = 2;
+  localparam int USER_W = 3;
+  localparam int PREP_DEPTH = 2;
+  localparam int PREP_CNT_W = $clog2(PREP_DEPTH + 1);
+  localparam int TX_W = E_W + 2;
+  localparam int LANE_W = $clog2(LANES);
+  localparam int SUB_BLOCK_W = $clog2(lmt_tables_pkg::SUBBLOCKS);
+  localparam int SUB_SHIFT_W = 3;
+  localparam int N_MIN_LOG = 5;
+  localparam logic signed [LLR_W-1:0] LLR_ZERO = '0;
+
+  typedef enum logic [1:0] {
+    RR_IDLE,
+    RR_WAIT,
+    RR_RUN
+  } rr_state_e;
+
+  // job register
+  rr_state_e state_q;
+  lmt_prep_t job_q;
+  logic job_load;
+  logic job_start;
+  logic job_last;
+
+  // half bookkeeping
+  logic [HALVES-1:0][USER_W-1:0] half_users_q;
+  logic last_half_q;
+  logic last_half_valid_q;
+  logic start_half;
+  logic half_free;
+
+  // in-flight jobs, from acceptance to the output handshake
+  logic [PREP_CNT_W-1:0] inflight_q;
+  logic prep_push;
+  logic prep_pop;
+
+  // walk counters of the issue stage
+  logic [BUF_ADDR_W-1:0] walk_pos_q;
+  logic signed [TX_W-1:0] walk_tx_q;
+  logic [POS_W-1:0] walk_circ_q;
+  logic walk_acc_q;
+  logic walk_share_q;
+  logic llr_done_sent_q;
+
+  // job shape
+  logic [N_LOG_W-1:0] job_n_log2;
+  logic [POS_W:0] job_n;
+  logic [POS_W-1:0] job_n_mask;
+  logic signed [TX_W-1:0] job_e;
+  logic job_repeat;
+  logic job_puncture;
+  logic [POS_W:0] job_fill_count;
+  logic [SUB_SHIFT_W-1:0] job_sub_shift;
+
+  // per-lane issue results
+  logic signed [LANES-1:0][TX_W-1:0] lane_tx;
+  logic [LANES-1:0][POS_W-1:0] lane_circ;
+  logic [LANES-1:0][POS_W-1:0] lane_target;
+  logic [LANES-1:0] lane_read;
+  logic [LANES-1:0] lane_write;
+  logic [LANE_W-1:0] walk_rot;
+  logic walk_read_end;
+
+  // read stage
+  logic s1_valid_q;
+  logic s1_last_q;
+  logic s1_half_q;
+  logic s1_acc_q;
+  logic [LANE_W-1:0] s1_rot_q;
+  logic [LANES-1:0] s1_read_q;
+  logic [LANES-1:0] s1_write_q;
+  logic [LANES-1:0][POS_W-1:0] s1_target_q;
+  logic signed [LLR_W-1:0] s1_fill_q;
+  logic signed [LANES-1:0][LLR_W-1:0] s1_llr;
+
+  // write stage
+  logic s2_last_q;
+  lmt_prep_t done_prep_q;
+
+  // output queue
+  logic [PREP_CNT_W-1:0] prep_count;
+  logic prep_in_ready;
+  logic unused_prep_status;
+
+  // job shape from the prep token
+  assign job_n_log2 = job_q.code.n_log2;
+  assign job_n = (POS_W + 1)'(1) << job_n_log2;
+  assign job_n_mask = POS_W'(job_n - 1'b1);
+  assign job_e = TX_W'(job_q.job.e);
+  assign job_repeat = (job_q.code.mode == RM_REPEAT);
+  assign job_puncture = (job_q.code.mode == RM_PUNCTURE);
+  assign job_fill_count = job_n - (POS_W + 1)'(job_q.job.e);
+  assign job_sub_shift = SUB_SHIFT_W'(job_n_log2 - N_LOG_W'(N_MIN_LOG));
+
+  // acceptance and half choice
+  assign rr_ctor_prep_ready = (state_q == RR_IDLE) && (inflight_q < PREP_CNT_W'(PREP_DEPTH));
+  assign job_load = ctor_rr_prep_valid && rr_ctor_prep_ready;
+
+  always_comb begin
+    start_half = last_half_valid_q ? !last_half_q : 1'b0;
+    half_free  = 1'b1;
+    if (job_q.job.share_llr) begin
+      start_half = last_half_q;
+    end else if (half_users_q[start_half] != '0) begin
+      start_half = !start_half;
+      half_free  = (half_users_q[start_half] == '0);
+    end
+  end
+
+  assign job_start = (state_q == RR_WAIT) && half_free;
+
+  // lane mapping
+  // Coded-bit de-interleaving (bit_ilv) is not built. It will replace the linear
+  // transmission index to buffer position mapping below, and until then the
+  // checker flags any bit_ilv job.
+  assign walk_rot  = walk_pos_q[LANE_W-1:0];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [SUB_BLOCK_W-1:0] sub_block;
+      logic [POS_W-1:0] sub_offset;
+      lane_tx[lane] = walk_tx_q + TX_W'(lane);
+      lane_circ[lane] = walk_circ_q | POS_W'(lane);
+      lane_read[lane] = !walk_share_q && ($signed(lane_tx[lane]) >= 0) &&
+          ($signed(lane_tx[lane]) < job_e);
+      lane_write[lane] = !walk_share_q && (!job_repeat || lane_read[lane]);
+      sub_block = SUB_BLOCK_W'(lane_circ[lane] >> job_sub_shift);
+      sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) - 1'b1);
+      lane_target[lane] = (POS_W'(SUBBLOCK_PATTERN[SUB_BLOCK_W*sub_block+:SUB_BLOCK_W])
+                           << job_sub_shift) | sub_offset;
+      // DL builds drop the top address bit
+      lane_target[lane] = lane_target[lane] & POS_W'(N_MAX - 1);
+    end
+  end
+
+  // bank addresses of an unaligned window of eight positions
+  always_comb begin
+    for (int bank = 0; bank < BUF_BANKS; bank++) begin
+      logic [LANE_W-1:0] lane;
+      logic [BUF_ADDR_W-LANE_W-1:0] row;
+      lane = LANE_W'(bank) - walk_rot;
+      row = walk_pos_q[BUF_ADDR_W-1:LANE_W] + (BUF_ADDR_W - LANE_W)'(LANE_W'(bank) < walk_rot);
+      rr_buf_rd_en[bank] = (state_q == RR_RUN) && lane_read[lane];
+      rr_buf_rd_addr[bank] = BUF_BANK_ADDR_W'(row);
+    end
+  end
+
+  assign job_last = (state_q == RR_RUN) &&
+      (walk_share_q || (job_repeat ? (walk_tx_q + TX_W'(LANES) >= job_e)
+                                   : (walk_circ_q == (job_n_mask & ~POS_W'(LANES - 1)))));
+  assign walk_read_end = (state_q == RR_RUN) && !llr_done_sent_q &&
+      (walk_share_q || (walk_tx_q + TX_W'(LANES) >= job_e));
+
+  // issue stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= RR_IDLE;
+      walk_share_q <= 1'b0;
+      walk_acc_q <= 1'b0;
+      llr_done_sent_q <= 1'b0;
+      last_half_q <= 1'b0;
+      last_half_valid_q <= 1'b0;
+    end else begin
+      case (state_q)
+        RR_IDLE: begin
+          if (job_load) begin
+            state_q <= RR_WAIT;
+          end
+        end
+        RR_WAIT: begin
+          if (job_start) begin
+            state_q <= RR_RUN;
+            walk_share_q <= job_q.job.share_llr;
+            walk_acc_q <= 1'b0;
+            llr_done_sent_q <= 1'b0;
+            last_half_q <= start_half;
+            last_half_valid_q <= 1'b1;
+          end
+        end
+        RR_RUN: begin
+          if (job_last) begin
+            state_q <= RR_IDLE;
+          end
+          if (job_repeat && (walk_circ_q == (job_n_mask & ~POS_W'(LANES - 1)))) begin
+            walk_acc_q <= 1'b1;
+          end
+          if (walk_read_end) begin
+            llr_done_sent_q <= 1'b1;
+          end
+        end
+        default: begin
+          state_q <= RR_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_load) begin
+      job_q <= ctor_rr_prep;
+    end
+    if (job_start) begin
+      job_q.ch_half <= start_half;
+    end
+  end
+
+  // walk counters
+  always_ff @(posedge clk) begin
+    if (job_start) begin
+      walk_circ_q <= '0;
+      if (job_puncture) begin
+        walk_pos_q <= job_q.job.llr_base - BUF_ADDR_W'(job_fill_count);
+        walk_tx_q  <= -TX_W'(job_fill_count);
+      end else begin
+        walk_pos_q <= job_q.job.llr_base;
+        walk_tx_q  <= '0;
+      end
+    end else if (state_q == RR_RUN) begin
+      walk_pos_q  <= walk_pos_q + BUF_ADDR_W'(LANES);
+      walk_tx_q   <= walk_tx_q + TX_W'(LANES);
+      walk_circ_q <= (walk_circ_q + POS_W'(LANES)) & job_n_mask;
+    end
+  end
+
+  // user counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      half_users_q <= '0;
+    end else begin
+      for (int half = 0; half < HALVES; half++) begin
+        logic add_user;
+        logic drop_user;
+        add_user  = job_start && (start_half == 1'(half));
+        drop_user = seq_rr_ch_release && (seq_rr_ch_release_half == 1'(half));
+        if (add_user && !drop_user) begin
+          half_users_q[half] <= half_users_q[half] + 1'b1;
+        end else if (drop_user && !add_user) begin
+          half_users_q[half] <= half_users_q[half] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // buffer span done
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_fe_llr_done <= 1'b0;
+    end else begin
+      rr_fe_llr_done <= walk_read_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_read_end) begin
+      rr_fe_llr_done_id <= job_q.job.id;
+    end
+  end
+
+  // read stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+      s1_last_q  <= 1'b0;
+    end else begin
+      s1_valid_q <= (state_q == RR_RUN);
+      s1_last_q  <= job_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == RR_RUN) begin
+      s1_half_q <= job_q.ch_half;
+      s1_acc_q <= walk_acc_q;
+      s1_rot_q <= walk_rot;
+      s1_read_q <= lane_read;
+      s1_write_q <= lane_write;
+      s1_target_q <= lane_target;
+      s1_fill_q <= (job_q.code.mode == RM_SHORTEN) ? LLR_MAX : LLR_ZERO;
+    end
+    if (job_last) begin
+      done_prep_q <= job_q;
+    end
+  end
+
+  // rotate bank data into lane order; -32 is clamped to the channel range
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [LANE_W-1:0] bank;
+      logic signed [LLR_CH_W-1:0] llr;
+      bank = s1_rot_q + LANE_W'(lane);
+      llr  = buf_rr_rd_llr[bank];
+      if (llr == {1'b1, {(LLR_CH_W - 1) {1'b0}}}) begin
+        llr = -LLR_CH_MAX;
+      end
+      s1_llr[lane] = s1_read_q[lane] ? LLR_W'(llr) : s1_fill_q;
+    end
+  end
+
+  // write stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_ch_wr_en <= '0;
+      s2_last_q   <= 1'b0;
+    end else begin
+      rr_ch_wr_en <= s1_valid_q ? s1_write_q : '0;
+      s2_last_q   <= s1_last_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q) begin
+      rr_ch_wr_half <= s1_half_q;
+      rr_ch_wr_acc  <= s1_acc_q;
+      rr_ch_wr_addr <= s1_target_q;
+      rr_ch_wr_llr  <= s1_llr;
+    end
+  end
+
+  // prepared jobs, in order, once their last write has landed
+  assign prep_push = s2_last_q;
+  assign prep_pop  = rr_seq_prep_valid && seq_rr_prep_ready;
+
+  lmt_fifo #(
+      .WIDTH($bits(lmt_prep_t)),
+      .DEPTH(PREP_DEPTH)
+  ) u_prep_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (prep_push),
+      .in_ready (prep_in_ready),
+      .in_data  (done_prep_q),
+      .out_valid(rr_seq_prep_valid),
+      .out_ready(seq_rr_prep_ready),
+      .out_data (rr_seq_prep),
+      .count    (prep_count)
+  );
+
+  assign unused_prep_status = ^{prep_in_ready, prep_count};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else if (job_load && !prep_pop) begin
+      inflight_q <= inflight_q + 1'b1;
+    end else if (prep_pop && !job_load) begin
+      inflight_q <= inflight_q - 1'b1;
+    end
+  end
 
 endmodule

@@ -1,0 +1,126 @@
+// CRC unit and result writer joined as in the core, for the unit testbench
+module lmt_crc_rw_harness
+  import lmt_pkg::*;
+#(
+    parameter int N_MAX = 1024
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  seq_crc_start,
+    input lmt_prep_t             seq_crc_prep,
+    input logic                  seq_crc_end,
+    input logic      [CYC_W-1:0] seq_crc_cycles,
+
+    input  logic     pm_crc_dec_valid,
+    output logic     crc_pm_dec_ready,
+    input  lmt_dec_t pm_crc_dec,
+
+    output logic                     crc_ctor_col_rd_en,
+    output logic                     crc_ctor_col_half,
+    output logic         [  K_W-1:0] crc_ctor_col_addr,
+    input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
+
+    output logic             crc_pm_drop_valid,
+    output logic [L_MAX-1:0] crc_pm_drop_mask,
+    output logic             crc_seq_abort,
+
+    input logic [L_MAX-1:0]             pm_crc_slot_valid,
+    input logic [L_MAX-1:0][  PM_W-1:0] pm_crc_pm,
+    input logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos,
+
+    output logic                      rw_psum_log_rd_en,
+    output logic                      rw_psum_log_half,
+    output logic          [CNT_W-1:0] rw_psum_log_addr,
+    input  lmt_slot_log_t             psum_rw_log,
+    input  logic          [CNT_W-1:0] psum_rw_log_count,
+
+    output logic                         rw_psum_row_rd_en,
+    output logic                         rw_psum_row_half,
+    output logic [LANES-1:0][SLOT_W-1:0] rw_psum_row_slot,
+    output logic [LANES-1:0][ POS_W-1:0] rw_psum_row_pos,
+    input  logic [LANES-1:0]             psum_rw_row_bits,
+
+    output logic                        rw_ctor_map_rd_en,
+    output logic                        rw_ctor_map_half,
+    output logic [  K_W-1:0]            rw_ctor_map_addr,
+    input  logic [LANES-1:0][POS_W-1:0] ctor_rw_map_pos,
+
+    output logic rw_ctor_tbl_release,
+    output logic rw_ctor_tbl_release_half,
+    output logic rw_psum_msg_release,
+    output logic rw_psum_msg_release_half,
+
+    output logic                          core_fe_res_valid,
+    input  logic                          fe_core_res_ready,
+    output lmt_res_hdr_t                  core_fe_res_hdr,
+    output logic         [RES_DATA_W-1:0] core_fe_res_data,
+    output logic                          core_fe_res_last
+);
+
+  logic       crc_rw_final_valid;
+  logic       rw_crc_final_ready;
+  lmt_final_t crc_rw_final;
+  lmt_prep_t  crc_rw_prep;
+
+  lmt_crc_unit u_crc_unit (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .seq_crc_start     (seq_crc_start),
+      .seq_crc_prep      (seq_crc_prep),
+      .seq_crc_end       (seq_crc_end),
+      .seq_crc_cycles    (seq_crc_cycles),
+      .pm_crc_dec_valid  (pm_crc_dec_valid),
+      .crc_pm_dec_ready  (crc_pm_dec_ready),
+      .pm_crc_dec        (pm_crc_dec),
+      .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
+      .crc_ctor_col_half (crc_ctor_col_half),
+      .crc_ctor_col_addr (crc_ctor_col_addr),
+      .ctor_crc_col      (ctor_crc_col),
+      .crc_pm_drop_valid (crc_pm_drop_valid),
+      .crc_pm_drop_mask  (crc_pm_drop_mask),
+      .crc_seq_abort     (crc_seq_abort),
+      .pm_crc_slot_valid (pm_crc_slot_valid),
+      .pm_crc_pm         (pm_crc_pm),
+      .pm_crc_list_pos   (pm_crc_list_pos),
+      .crc_rw_final_valid(crc_rw_final_valid),
+      .rw_crc_final_ready(rw_crc_final_ready),
+      .crc_rw_final      (crc_rw_final),
+      .crc_rw_prep       (crc_rw_prep)
+  );
+
+  lmt_result_writer #(
+      .N_MAX(N_MAX)
+  ) u_result_writer (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .crc_rw_final_valid      (crc_rw_final_valid),
+      .rw_crc_final_ready      (rw_crc_final_ready),
+      .crc_rw_final            (crc_rw_final),
+      .crc_rw_prep             (crc_rw_prep),
+      .rw_psum_log_rd_en       (rw_psum_log_rd_en),
+      .rw_psum_log_half        (rw_psum_log_half),
+      .rw_psum_log_addr        (rw_psum_log_addr),
+      .psum_rw_log             (psum_rw_log),
+      .psum_rw_log_count       (psum_rw_log_count),
+      .rw_psum_row_rd_en       (rw_psum_row_rd_en),
+      .rw_psum_row_half        (rw_psum_row_half),
+      .rw_psum_row_slot        (rw_psum_row_slot),
+      .rw_psum_row_pos         (rw_psum_row_pos),
+      .psum_rw_row_bits        (psum_rw_row_bits),
+      .rw_ctor_map_rd_en       (rw_ctor_map_rd_en),
+      .rw_ctor_map_half        (rw_ctor_map_half),
+      .rw_ctor_map_addr        (rw_ctor_map_addr),
+      .ctor_rw_map_pos         (ctor_rw_map_pos),
+      .rw_ctor_tbl_release     (rw_ctor_tbl_release),
+      .rw_ctor_tbl_release_half(rw_ctor_tbl_release_half),
+      .rw_psum_msg_release     (rw_psum_msg_release),
+      .rw_psum_msg_release_half(rw_psum_msg_release_half),
+      .core_fe_res_valid       (core_fe_res_valid),
+      .fe_core_res_ready       (fe_core_res_ready),
+      .core_fe_res_hdr         (core_fe_res_hdr),
+      .core_fe_res_data        (core_fe_res_data),
+      .core_fe_res_last        (core_fe_res_last)
+  );
+
+endmodule

@@ -1,0 +1,537 @@
+"""CRC unit and result writer testbench: decision, table, log and row models around both units."""
+
+import os
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "unit" / "rate_recovery"))
+
+import lmt_structs as fields  # noqa: E402
+from lmt_model import construct, crc  # noqa: E402
+
+L_MAX = 8
+LANES = 8
+LEAF_MAX = 32
+N_MAX = 1024
+PM_MAX = 1023
+RES_OK, RES_FAIL, RES_EARLY = 0, 1, 2
+CRC_CODE = {6: 0, 11: 1, 24: 2}
+
+DEC = [
+    ("slot_valid", L_MAX), ("src_slot", 3 * L_MAX), ("bits", LEAF_MAX * L_MAX),
+    ("info_mask", LEAF_MAX), ("first_info", 10), ("first_bit", 10), ("last", 1),
+]
+HDR = [
+    ("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("a_len", 10), ("status", 2),
+    ("pm_gap", 10), ("cycles", 16),
+]
+
+
+def join(values, size):
+    return sum(int(value) << (size * index) for index, value in enumerate(values))
+
+
+class Job:
+    """Decisions, tables, log and rows of one job, and the record the model expects."""
+
+    def __init__(self, seq, rng, link, k_size, e_size, list_size, early_stop, flip):
+        self.seq = seq
+        code = construct.build(link, k_size, e_size)
+        self.code = code
+        length = code.crc_length
+        self.length = length
+        a_size = code.a_size
+        rnti = rng.randrange(1 << 16) if link == "dl" else 0
+        mask = construct.rnti_mask(rnti, length)
+        self.early = link == "dl" and early_stop
+
+        # columns with their single check bit
+        self.columns = []
+        for index, column in enumerate(code.columns):
+            final = int(code.final_mask[index])
+            assert final & (final - 1) == 0 or not self.early, "two checks on one column"
+            check_bit = final.bit_length() - 1 if final else 0
+            self.columns.append((int(column), int(final != 0 and final & (final - 1) == 0), check_bit))
+
+        # transmitted codeword in decoding order
+        payload = np.array([rng.randrange(2) for _ in range(a_size)], dtype=np.uint8)
+        parity = crc.crc_bits(payload[None, :], length, prefix_ones=24 if link == "dl" else 0)[0]
+        parity ^= crc.int_to_bits(mask, length)
+        c_bits = np.concatenate([payload, parity])
+        truth = c_bits[code.crc_order]
+
+        self.decisions = []
+        syndromes = [code.init_syndrome] * L_MAX
+        valid = 1
+        self.drops = []
+        self.aborted = False
+        self.path_bits = {}
+        rows = np.array([[rng.randrange(2) for _ in range(N_MAX)] for _ in range(L_MAX)], dtype=np.uint8)
+        first = 0
+        while first < k_size and not self.aborted:
+            if list_size == 1:
+                count = 1
+            else:
+                count = min(k_size - first, rng.choice([1, 1, 1, 3, 8, 9, 16, 17, 32]))
+            positions = sorted(rng.sample(range(LEAF_MAX), count)) if count > 1 else [0]
+            info_mask = sum(1 << p for p in positions)
+            new_valid = valid
+            if list_size > 1:
+                grow = [s for s in range(L_MAX) if not valid >> s & 1]
+                for slot in grow[: rng.randint(0, len(grow))]:
+                    new_valid |= 1 << slot
+            parents = [s for s in range(L_MAX) if valid >> s & 1]
+            src = [0] * L_MAX
+            bits = [0] * L_MAX
+            for slot in range(L_MAX):
+                if not new_valid >> slot & 1:
+                    src[slot] = rng.randrange(L_MAX)
+                    bits[slot] = rng.getrandbits(LEAF_MAX)
+                    continue
+                src[slot] = slot if (valid >> slot & 1 and rng.random() < 0.5) else rng.choice(parents)
+                word = 0
+                for offset, position in enumerate(positions):
+                    bit = int(truth[first + offset])
+                    if list_size > 1 and slot != 0 and rng.random() < 0.15:
+                        bit ^= 1
+                    if list_size == 1 and flip == first + offset:
+                        bit ^= 1
+                    word |= bit << position
+                word |= rng.getrandbits(LEAF_MAX) & ~info_mask
+                bits[slot] = word
+            # slot 0 keeps the transmitted path
+            if list_size > 1:
+                src[0] = 0
+            # chunk by chunk, as the unit applies them
+            previous = list(syndromes)
+            current = [previous[src[slot]] for slot in range(L_MAX)]
+            dropped = 0
+            for chunk in range(0, count, LANES):
+                checks = []
+                for lane in range(chunk, min(chunk + LANES, count)):
+                    column, check, check_bit = self.columns[first + lane]
+                    for slot in range(L_MAX):
+                        if bits[slot] >> positions[lane] & 1:
+                            current[slot] ^= column
+                    if check:
+                        checks.append(check_bit)
+                if self.early and checks:
+                    chunk_drop = 0
+                    for slot in range(L_MAX):
+                        if new_valid >> slot & 1 and any(
+                            (current[slot] >> b & 1) != (mask >> b & 1) for b in checks
+                        ):
+                            chunk_drop |= 1 << slot
+                    dropped |= chunk_drop
+                    abort = (new_valid & ~dropped) == 0
+                    self.drops.append((chunk_drop, int(abort)))
+                    if abort:
+                        self.aborted = True
+                        break
+            syndromes = current
+            last = first + count == k_size
+            self.decisions.append({
+                "slot_valid": new_valid, "src_slot": join(src, 3), "bits": join(bits, LEAF_MAX),
+                "info_mask": info_mask, "first_info": first,
+                "first_bit": int(code.info_positions[first]), "last": int(last),
+            })
+            valid = new_valid & ~dropped
+            first += count
+        if not self.aborted and rng.random() < 0.3:
+            # a last R0 leaf without information
+            self.decisions[-1]["last"] = 0
+            self.decisions.append({"slot_valid": valid, "src_slot": join(range(L_MAX), 3),
+                                   "first_info": k_size, "first_bit": code.n_size - 1, "last": 1})
+
+        # end of job: PMs, list order and the final choice
+        live = [s for s in range(L_MAX) if valid >> s & 1]
+        order = list(live)
+        rng.shuffle(order)
+        self.list_pos = [0] * L_MAX
+        for position, slot in enumerate(order):
+            self.list_pos[slot] = position
+        self.pm = [rng.choice([0, 0, 5, 17, rng.randrange(PM_MAX + 1), PM_MAX]) for _ in range(L_MAX)]
+        self.slot_valid = valid
+        if list_size > 1 and not self.early:
+            draw = rng.random()
+            if draw < 0.7:
+                mask = syndromes[rng.choice(live)]
+            elif draw < 0.85:
+                mask = rng.randrange(1 << length)
+        self.mask = mask
+        matches = [s for s in live if syndromes[s] == mask]
+        if self.aborted:
+            status, winner, gap = RES_EARLY, 0, 0
+        elif not matches:
+            status, winner, gap = RES_FAIL, order[0], 0
+        else:
+            winner = min(matches, key=lambda s: (self.pm[s], self.list_pos[s]))
+            others = [self.pm[s] for s in live if s != winner]
+            gap = PM_MAX if not others else max(0, min(others) - self.pm[winner])
+            status = RES_OK
+        self.winner = winner
+
+        # slot log, rows and payload-bit map
+        halves = seq % 2
+        self.tbl_half = halves
+        self.msg_half = halves
+        log_count = rng.randint(1, min(N_MAX, 3 * k_size)) if list_size > 1 else k_size
+        if list_size > 1:
+            starts = sorted({0} | set(rng.sample(range(code.n_size), min(log_count, code.n_size))))
+            self.log = [(start, [rng.randrange(L_MAX) for _ in range(L_MAX)]) for start in starts]
+            low = starts[0]
+            self.map = rng.sample(range(low, code.n_size), a_size)
+        else:
+            self.log = [(int(p), list(range(L_MAX))) for p in code.info_positions]
+            self.map = [int(p) for p in code.payload_map]
+            for index, position in enumerate(code.info_positions):
+                rows[0, position] = self.decisions[index]["bits"] & 1 if index < len(self.decisions) else 0
+        self.rows = rows
+        owner = np.full(N_MAX, -1)
+        slot = winner
+        end = N_MAX
+        for start, parent in reversed(self.log):
+            owner[start:end] = slot
+            slot = parent[slot]
+            end = start
+        if status == RES_EARLY:
+            payload_bits = [0] * a_size
+        else:
+            payload_bits = [int(rows[owner[p], p]) for p in self.map]
+        beats = max(1, -(-a_size // 64))
+        self.beats = [sum(bit << i for i, bit in enumerate(payload_bits[64 * b : 64 * b + 64]))
+                      for b in range(beats)]
+
+        self.prep = {
+            "job": {"id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": k_size,
+                    "e": e_size, "crc": CRC_CODE[length], "crc_ilv": int(link == "dl"),
+                    "rnti": rnti, "early_stop": int(early_stop)},
+            "code": {"n_log2": code.n_log, "crc_init": int(code.init_syndrome),
+                     "crc_mask": int(self.mask), "a_len": a_size},
+            "tbl_half": self.tbl_half, "msg_half": self.msg_half,
+        }
+        self.cycles = rng.randrange(1 << 16)
+        self.hdr = {"id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": k_size,
+                    "a_len": a_size, "status": status, "pm_gap": gap, "cycles": self.cycles}
+
+
+class Bench:
+    def __init__(self, dut, rng, jobs, ready_rate, dec_rate, serial=False):
+        self.dut = dut
+        self.serial = serial
+        self.started = 0
+        self.rng = rng
+        self.jobs = deque(jobs)
+        self.ready_rate = ready_rate
+        self.dec_rate = dec_rate
+        self.tables = [None, None]
+        self.msg = [None, None]
+        self.busy = [False, False]
+        self.col_req = self.map_req = self.log_req = self.row_req = None
+        self.expect_drops = deque()
+        self.expect_records = deque()
+        self.beats = []
+        self.records = 0
+        self.errors = []
+        self.cycle = 0
+        self.current = None
+        self.phase = "next"
+        self.dec_index = 0
+        self.wait = 0
+        self.tail = 0
+        self.end_cycle = {}
+        self.dec_hold = False
+        self.res_ready = False
+
+    def table_column(self, half, index):
+        job = self.tables[half]
+        if job is None or index >= len(job.columns):
+            return 0
+        column, check, check_bit = job.columns[index]
+        return column << 6 | check << 5 | check_bit
+
+    def respond(self):
+        dut = self.dut
+        word = 0
+        if self.col_req is not None:
+            half, addr = self.col_req
+            word = join([self.table_column(half, addr + lane) for lane in range(LANES)], 30)
+        dut.ctor_crc_col.value = word
+        word = 0
+        if self.map_req is not None:
+            half, addr = self.map_req
+            job = self.tables[half]
+            positions = [job.map[addr + lane] if job and addr + lane < len(job.map) else 0
+                         for lane in range(LANES)]
+            word = join(positions, 10)
+        dut.ctor_rw_map_pos.value = word
+        word = 0
+        if self.log_req is not None:
+            half, addr = self.log_req
+            job = self.msg[half]
+            if job is not None and addr < len(job.log):
+                start, parent = job.log[addr]
+                word = start << 24 | join(parent, 3)
+        dut.psum_rw_log.value = word
+        half = int(dut.rw_psum_log_half.value)
+        dut.psum_rw_log_count.value = len(self.msg[half].log) if self.msg[half] else 0
+        word = 0
+        if self.row_req is not None:
+            half, slots, positions = self.row_req
+            job = self.msg[half]
+            if job is not None:
+                word = join([job.rows[slots[l], positions[l]] for l in range(LANES)], 1)
+        dut.psum_rw_row_bits.value = word
+
+    def sample_requests(self):
+        dut = self.dut
+        self.col_req = ((int(dut.crc_ctor_col_half.value), int(dut.crc_ctor_col_addr.value))
+                        if int(dut.crc_ctor_col_rd_en.value) else None)
+        self.map_req = ((int(dut.rw_ctor_map_half.value), int(dut.rw_ctor_map_addr.value))
+                        if int(dut.rw_ctor_map_rd_en.value) else None)
+        self.log_req = ((int(dut.rw_psum_log_half.value), int(dut.rw_psum_log_addr.value))
+                        if int(dut.rw_psum_log_rd_en.value) else None)
+        if int(dut.rw_psum_row_rd_en.value):
+            self.row_req = (int(dut.rw_psum_row_half.value),
+                            fields.lanes(int(dut.rw_psum_row_slot.value), LANES, 3),
+                            fields.lanes(int(dut.rw_psum_row_pos.value), LANES, 10))
+        else:
+            self.row_req = None
+
+    def releases(self):
+        dut = self.dut
+        # a released half is scribbled over at once, so a late read shows up
+        if int(dut.rw_ctor_tbl_release.value):
+            half = int(dut.rw_ctor_tbl_release_half.value)
+            if self.tables[half] is None:
+                self.errors.append(f"cycle {self.cycle}: table half {half} released twice")
+            self.tables[half] = None
+        if int(dut.rw_psum_msg_release.value):
+            half = int(dut.rw_psum_msg_release_half.value)
+            if self.msg[half] is None:
+                self.errors.append(f"cycle {self.cycle}: message half {half} released twice")
+            self.msg[half] = None
+
+    def drive_sequencer(self):
+        dut = self.dut
+        dut.seq_crc_start.value = 0
+        dut.seq_crc_end.value = 0
+        dut.pm_crc_dec_valid.value = 0
+        if self.phase == "next":
+            if not self.jobs:
+                return
+            job = self.jobs[0]
+            if self.tables[job.tbl_half] is not None or self.msg[job.msg_half] is not None:
+                return
+            if self.serial and self.records < self.started:
+                return
+            self.started += 1
+            self.jobs.popleft()
+            self.current = job
+            self.tables[job.tbl_half] = job
+            self.msg[job.msg_half] = job
+            self.expect_drops.extend(job.drops)
+            self.expect_records.append(job)
+            dut.seq_crc_start.value = 1
+            dut.seq_crc_prep.value = fields.pack(fields.PREP, job.prep)
+            self.phase = "decs"
+            self.dec_index = 0
+            self.tail = 2 if job.aborted else 0
+        elif self.phase == "decs":
+            job = self.current
+            if self.dec_index >= len(job.decisions) + self.tail:
+                self.phase = "end"
+                self.wait = self.rng.randint(1, 4)
+                return
+            if self.dec_hold or self.rng.random() < self.dec_rate:
+                index = min(self.dec_index, len(job.decisions) - 1)
+                dut.pm_crc_dec_valid.value = 1
+                dut.pm_crc_dec.value = fields.pack(DEC, job.decisions[index])
+                self.dec_hold = True
+        elif self.phase == "end":
+            self.wait -= 1
+            if self.wait <= 0:
+                job = self.current
+                dut.seq_crc_end.value = 1
+                self.end_cycle[job.seq] = self.cycle
+                dut.seq_crc_cycles.value = job.cycles
+                dut.pm_crc_slot_valid.value = job.slot_valid
+                dut.pm_crc_pm.value = join(job.pm, 10)
+                dut.pm_crc_list_pos.value = join(job.list_pos, 3)
+                self.phase = "next"
+
+    def sample_outputs(self):
+        dut = self.dut
+        if self.phase == "decs" and self.dec_hold and int(dut.crc_pm_dec_ready.value):
+            self.dec_hold = False
+            self.dec_index += 1
+        if int(dut.crc_pm_drop_valid.value):
+            got = (int(dut.crc_pm_drop_mask.value), int(dut.crc_seq_abort.value))
+            if not self.expect_drops:
+                self.errors.append(f"cycle {self.cycle}: unexpected drop {got}")
+            else:
+                want = self.expect_drops.popleft()
+                if got != want:
+                    self.errors.append(f"cycle {self.cycle}: drop {got}, expected {want}")
+        elif int(dut.crc_seq_abort.value):
+            self.errors.append(f"cycle {self.cycle}: abort without a drop")
+        if int(dut.core_fe_res_valid.value) and self.res_ready:
+            self.beats.append((int(dut.core_fe_res_hdr.value), int(dut.core_fe_res_data.value)))
+            if int(dut.core_fe_res_last.value):
+                self.check_record()
+
+    def check_record(self):
+        if not self.expect_records:
+            self.errors.append(f"cycle {self.cycle}: record with no job")
+            return
+        job = self.expect_records.popleft()
+        headers = {hdr for hdr, _ in self.beats}
+        data = [word for _, word in self.beats]
+        self.beats = []
+        self.records += 1
+        job.latency = self.cycle - self.end_cycle[job.seq]
+        if len(headers) != 1:
+            self.errors.append(f"job {job.seq}: header changed within the record")
+        hdr = fields.unpack(HDR, headers.pop())
+        if hdr != job.hdr:
+            self.errors.append(f"job {job.seq}: header {hdr}, expected {job.hdr}")
+        if data != job.beats:
+            self.errors.append(f"job {job.seq}: payload {[hex(w) for w in data]}, "
+                               f"expected {[hex(w) for w in job.beats]}")
+
+    async def run(self, total, max_cycles):
+        dut = self.dut
+        self.dec_hold = False
+        while self.records < total:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.respond()
+            self.drive_sequencer()
+            self.res_ready = self.rng.random() < self.ready_rate
+            dut.fe_core_res_ready.value = int(self.res_ready)
+            await ReadOnly()
+            self.sample_requests()
+            self.sample_outputs()
+            self.releases()
+            assert self.cycle < max_cycles, f"{self.records} of {total} records after {self.cycle} cycles"
+            assert not self.errors, "\n".join(self.errors[:6])
+        assert not self.expect_drops, f"{len(self.expect_drops)} drops never came"
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    for name in ("seq_crc_start", "seq_crc_end", "pm_crc_dec_valid", "ctor_crc_col",
+                 "psum_rw_log", "psum_rw_log_count", "psum_rw_row_bits", "ctor_rw_map_pos",
+                 "fe_core_res_ready", "seq_crc_prep", "pm_crc_dec", "seq_crc_cycles",
+                 "pm_crc_slot_valid", "pm_crc_pm", "pm_crc_list_pos"):
+        getattr(dut, name).value = 0
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 3)
+    dut.rst_n.value = 1
+
+
+@cocotb.test()
+async def list_one_codes(dut):
+    """L = 1 bit-leaf jobs on real codes: CRC pass, CRC fail, downlink early termination."""
+    await start(dut)
+    rng = random.Random(11)
+    jobs = []
+    for seq in range(40):
+        link = rng.choice(["dl", "ul"])
+        if link == "dl":
+            k_size, e_size = rng.choice([(64, 108), (64, 216), (64, 432), (100, 864), (164, 432)])
+        else:
+            k_size, e_size = rng.choice([(18, 64), (40, 200), (120, 1600), (370, 1600), (512, 1060)])
+        flip = rng.randrange(k_size) if rng.random() < 0.4 else -1
+        jobs.append(Job(seq, rng, link, k_size, e_size, 1, rng.random() < 0.6, flip))
+    bench = Bench(dut, rng, jobs, ready_rate=0.7, dec_rate=0.8)
+    await bench.run(len(jobs), 200_000)
+    statuses = [job.hdr["status"] for job in jobs]
+    dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}")
+    assert all(statuses.count(s) for s in (RES_OK, RES_FAIL, RES_EARLY)), "a status was not covered"
+
+
+@cocotb.test()
+async def list_eight_synthetic(dut):
+    """L = 8: multi-chunk decisions, slot copies, ties on PM, drops, traceback through moves."""
+    await start(dut)
+    rng = random.Random(12)
+    jobs = []
+    for seq in range(40):
+        link = rng.choice(["dl", "ul", "ul"])
+        if link == "dl":
+            k_size, e_size = rng.choice([(64, 432), (140, 864)])
+        else:
+            k_size, e_size = rng.choice([(40, 200), (120, 1600), (512, 1060)])
+        jobs.append(Job(seq, rng, link, k_size, e_size, 8, rng.random() < 0.5, -1))
+    bench = Bench(dut, rng, jobs, ready_rate=0.5, dec_rate=0.9)
+    await bench.run(len(jobs), 400_000)
+    statuses = [job.hdr["status"] for job in jobs]
+    dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}")
+
+
+@cocotb.test()
+async def back_to_back_cycles(dut):
+    """Traceback and assembly time with an always-ready result queue."""
+    await start(dut)
+    rng = random.Random(13)
+    jobs = [Job(seq, rng, "ul", k_size, e_size, list_size, False, -1)
+            for seq, (k_size, e_size, list_size) in enumerate(
+                [(512, 1060, 8), (120, 1600, 8), (512, 1060, 1), (40, 200, 1), (370, 1600, 8)])]
+    bench = Bench(dut, rng, jobs, ready_rate=1.0, dec_rate=1.0, serial=True)
+    await bench.run(len(jobs), 100_000)
+    for job in jobs:
+        estimate = len(job.log) + -(-job.code.a_size // 8) + len(job.beats)
+        dut._log.info(f"K={job.code.k_size} A={job.code.a_size} log entries={len(job.log)}: "
+                      f"{job.latency} cycles from the end of decode to the last beat, "
+                      f"entries + A/8 + beats = {estimate}")
+        assert job.latency <= estimate + 12, "traceback and assembly slower than budgeted"
+
+
+def test_crc_result():
+    from cocotb_tools.runner import get_results, get_runner
+
+    sources = [
+        ROOT / "rtl" / "lmt_pkg.sv",
+        ROOT / "rtl" / "lmt_fifo.sv",
+        ROOT / "rtl" / "lmt_crc_min_tree.sv",
+        ROOT / "rtl" / "lmt_crc_unit.sv",
+        ROOT / "rtl" / "lmt_result_writer.sv",
+        ROOT / "rtl" / "chk" / "lmt_fifo_chk.sv",
+        ROOT / "rtl" / "chk" / "lmt_crc_unit_chk.sv",
+        ROOT / "rtl" / "chk" / "lmt_result_writer_chk.sv",
+        HERE / "lmt_crc_rw_harness.sv",
+    ]
+    build_dir = ROOT / "build" / "unit_crc_result"
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel="lmt_crc_rw_harness",
+        build_dir=build_dir,
+        build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
+        parameters={"N_MAX": N_MAX},
+        timescale=("1ns", "1ps"),
+    )
+    python_path = os.pathsep.join([str(HERE), str(ROOT / "dv" / "model"),
+                                   str(ROOT / "dv" / "unit" / "rate_recovery"),
+                                   os.environ.get("PYTHONPATH", "")])
+    results = runner.test(
+        hdl_toplevel="lmt_crc_rw_harness",
+        test_module="test_crc_result",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        extra_env={"PYTHONPATH": python_path},
+    )
+    total, failed = get_results(results)
+    assert total > 0 and failed == 0, f"{failed} of {total} CRC and result writer tests failed"

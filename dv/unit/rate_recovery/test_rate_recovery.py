@@ -1,0 +1,403 @@
+"""Rate recovery unit testbench: LLR buffer and channel memory models around lmt_rate_recovery."""
+
+import math
+import os
+import random
+import sys
+from collections import deque
+from pathlib import Path
+
+import numpy as np
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(HERE))
+
+import lmt_structs as fields  # noqa: E402
+from lmt_model import construct, ratemat, tables  # noqa: E402
+
+LANES = 8
+BANKS = 8
+BUF_SIZE = 8192
+LLR_MAX = 127
+N_MAX = 1024
+MODE_NAMES = {
+    fields.RM_REPEAT: construct.REPETITION,
+    fields.RM_PUNCTURE: construct.PUNCTURING,
+    fields.RM_SHORTEN: construct.SHORTENING,
+}
+
+# a job may take this many cycles beyond ceil(max(E, N) / 8)
+CYCLE_SLACK = 4
+
+
+class Job:
+    """One prep token and the channel LLRs the model expects from it."""
+
+    def __init__(self, seq, n_log, e_size, mode, base, buffer, share=None):
+        self.seq = seq
+        self.n_log = n_log
+        self.n_size = 1 << n_log
+        self.e_size = e_size
+        self.mode = mode
+        self.base = base
+        self.share = share is not None
+        if share is not None:
+            self.expected = share.expected
+        else:
+            code = construct.Code(link="ul", k_size=0, e_size=e_size, crc_length=0)
+            code.n_size = self.n_size
+            code.mode = MODE_NAMES[mode]
+            code.jmap = tables.subblock_map(self.n_size)
+            self.expected = ratemat.recover(code, buffer[base : base + e_size])[0].astype(int)
+        self.prep = {
+            "job": {
+                "id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": seq % 1024,
+                "e": e_size, "llr_base": base, "rnti": (seq * 7919) % 65536,
+                "share_llr": int(self.share),
+            },
+            "code": {"n_log2": n_log, "mode": mode, "fill": abs(self.n_size - e_size) % 2048},
+            "tbl_half": seq % 2,
+            "msg_half": (seq // 2) % 2,
+        }
+
+    @property
+    def ideal_cycles(self):
+        return 1 if self.share else math.ceil(max(self.e_size, self.n_size) / LANES)
+
+
+def mode_for(n_size, e_size, rng):
+    if e_size >= n_size:
+        return fields.RM_REPEAT
+    return rng.choice([fields.RM_PUNCTURE, fields.RM_SHORTEN])
+
+
+class Bench:
+    def __init__(self, dut, rng, ready_rate=1.0, release_delay=(0, 0)):
+        self.dut = dut
+        self.rng = rng
+        self.ready_rate = ready_rate
+        self.release_delay = release_delay
+        self.buffer = np.array([rng.randint(-32, 31) for _ in range(BUF_SIZE)], dtype=np.int64)
+        # saturated stretches with equal magnitudes
+        self.buffer[1024:2048] = [rng.choice([-31, 31]) for _ in range(1024)]
+        self.buffer[2048:2560] = 31
+        self.buffer[2560:3072] = -32
+        self.channel = np.zeros((2, N_MAX), dtype=np.int64)
+        self.written = np.zeros((2, N_MAX), dtype=bool)
+        self.pending = deque()
+        self.sent = deque()
+        self.accepted = []
+        self.releases = deque()
+        self.done_ids = []
+        self.read_request = None
+        self.cycle = 0
+        self.accept_cycle = {}
+        self.prep_cycle = {}
+        self.errors = []
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.ctor_rr_prep_valid.value = 0
+        dut.ctor_rr_prep.value = 0
+        dut.buf_rr_rd_llr.value = 0
+        dut.seq_rr_prep_ready.value = 0
+        dut.seq_rr_ch_release.value = 0
+        dut.seq_rr_ch_release_half.value = 0
+        await ClockCycles(dut.clk, 3)
+        dut.rst_n.value = 1
+
+    def queue(self, job):
+        self.pending.append(job)
+
+    def drive_buffer(self):
+        dut = self.dut
+        word = 0
+        if self.read_request is not None:
+            enables, addresses = self.read_request
+            for bank in range(BANKS):
+                if enables >> bank & 1:
+                    position = addresses[bank] * BANKS + bank
+                    assert position < BUF_SIZE, f"bank {bank} read past the buffer"
+                    word |= (int(self.buffer[position]) & 0x3F) << (6 * bank)
+        dut.buf_rr_rd_llr.value = word
+        enables = int(dut.rr_buf_rd_en.value)
+        addresses = fields.lanes(int(dut.rr_buf_rd_addr.value), BANKS, 11)
+        self.read_request = (enables, addresses) if enables else None
+
+    def apply_writes(self):
+        dut = self.dut
+        enables = int(dut.rr_ch_wr_en.value)
+        if not enables:
+            return
+        half = int(dut.rr_ch_wr_half.value)
+        accumulate = int(dut.rr_ch_wr_acc.value)
+        addresses = fields.lanes(int(dut.rr_ch_wr_addr.value), LANES, 10)
+        values = fields.lanes(int(dut.rr_ch_wr_llr.value), LANES, 8, signed=True)
+        seen = set()
+        for lane in range(LANES):
+            if not enables >> lane & 1:
+                continue
+            address = addresses[lane]
+            if address in seen:
+                self.errors.append(f"cycle {self.cycle}: two lanes write position {address}")
+            seen.add(address)
+            if accumulate:
+                total = self.channel[half, address] + values[lane]
+                self.channel[half, address] = max(-LLR_MAX, min(LLR_MAX, total))
+            else:
+                self.channel[half, address] = values[lane]
+            self.written[half, address] = True
+
+    def check_half(self, job, half, when):
+        got = self.channel[half, : job.n_size]
+        if not np.array_equal(got, job.expected):
+            wrong = np.nonzero(got != job.expected)[0]
+            self.errors.append(
+                f"job {job.seq} (N={job.n_size} E={job.e_size} mode={job.mode} base={job.base} "
+                f"share={job.share}) {when}: {len(wrong)} positions differ, first {wrong[:4]} "
+                f"got {got[wrong[:4]]} expected {job.expected[wrong[:4]]}"
+            )
+
+    def drive_prep(self):
+        # Inputs driven at a falling edge and outputs read there meet at the
+        # next rising edge, so a transfer seen here completes at that edge.
+        dut = self.dut
+        if self.pending:
+            dut.ctor_rr_prep_valid.value = 1
+            dut.ctor_rr_prep.value = fields.pack(fields.PREP, self.pending[0].prep)
+            if int(dut.rr_ctor_prep_ready.value):
+                job = self.pending.popleft()
+                self.sent.append(job)
+                self.accept_cycle[job.seq] = self.cycle
+        else:
+            dut.ctor_rr_prep_valid.value = 0
+
+    def consume_prep(self):
+        dut = self.dut
+        ready = int(self.rng.random() < self.ready_rate)
+        dut.seq_rr_prep_ready.value = ready
+        if int(dut.rr_seq_prep_valid.value) and ready:
+            prep = fields.unpack(fields.PREP, int(dut.rr_seq_prep.value))
+            if not self.sent:
+                self.errors.append(f"cycle {self.cycle}: prep out with no job in flight")
+                return
+            job = self.sent.popleft()
+            self.prep_cycle[job.seq] = self.cycle
+            expected = dict(job.prep, ch_half=prep["ch_half"])
+            if prep != fields.unpack(fields.PREP, fields.pack(fields.PREP, expected)):
+                self.errors.append(f"job {job.seq}: prep token changed on the way")
+            if job.share and self.accepted and prep["ch_half"] != self.accepted[-1][1]:
+                self.errors.append(f"job {job.seq}: shared job got another half")
+            if job.seq % 16 not in self.done_ids[-16:]:
+                self.errors.append(f"job {job.seq}: prep out before its LLR span was read")
+            self.check_half(job, prep["ch_half"], "at hand-over")
+            self.accepted.append((job, prep["ch_half"]))
+            delay = self.rng.randint(*self.release_delay)
+            self.releases.append([delay, job, prep["ch_half"]])
+
+    def release(self):
+        dut = self.dut
+        dut.seq_rr_ch_release.value = 0
+        if self.releases:
+            entry = self.releases[0]
+            if entry[0] > 0:
+                entry[0] -= 1
+                return
+            self.releases.popleft()
+            _, job, half = entry
+            self.check_half(job, half, "at release")
+            dut.seq_rr_ch_release.value = 1
+            dut.seq_rr_ch_release_half.value = half
+
+    def watch_done(self):
+        if int(self.dut.rr_fe_llr_done.value):
+            self.done_ids.append(int(self.dut.rr_fe_llr_done_id.value))
+
+    async def run(self, max_cycles):
+        dut = self.dut
+        total = len(self.pending)
+        while len(self.accepted) < total:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.drive_buffer()
+            self.apply_writes()
+            self.watch_done()
+            self.drive_prep()
+            self.consume_prep()
+            self.release()
+            assert self.cycle < max_cycles, f"only {len(self.accepted)} of {total} jobs after {self.cycle} cycles"
+            assert not self.errors, "\n".join(self.errors[:8])
+        # drain the releases so the halves are free for the next run
+        while self.releases:
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            self.drive_buffer()
+            self.apply_writes()
+            self.release()
+        await FallingEdge(dut.clk)
+        self.dut.seq_rr_ch_release.value = 0
+        assert not self.errors, "\n".join(self.errors[:8])
+        expected_done = [job.seq % 16 for job, _ in self.accepted]
+        assert self.done_ids[-len(expected_done):] == expected_done, "LLR done pulses out of order"
+
+
+async def start(dut, seed, **kwargs):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    assert len(dut.ctor_rr_prep) == fields.width(fields.PREP), "lmt_prep_t layout changed"
+    bench = Bench(dut, random.Random(seed), **kwargs)
+    await bench.reset()
+    return bench
+
+
+def random_job(bench, seq, previous):
+    rng = bench.rng
+    if previous is not None and rng.random() < 0.1:
+        return Job(seq, previous.n_log, previous.e_size, previous.mode, previous.base,
+                   bench.buffer, share=previous)
+    n_log = rng.randint(5, 10)
+    n_size = 1 << n_log
+    shape = rng.random()
+    if shape < 0.3:
+        e_size = n_size + rng.choice([-8, -3, -1, 0, 1, 7, 8])
+    elif shape < 0.55:
+        e_size = rng.randint(max(1, n_size // 2), n_size - 1)
+    elif shape < 0.9:
+        e_size = rng.randint(n_size, min(8 * n_size, BUF_SIZE))
+    else:
+        e_size = rng.randint(BUF_SIZE - 64, BUF_SIZE)
+    e_size = max(1, min(e_size, BUF_SIZE))
+    base = rng.randint(0, BUF_SIZE - e_size)
+    return Job(seq, n_log, e_size, mode_for(n_size, e_size, rng), base, bench.buffer)
+
+
+@cocotb.test()
+async def random_jobs(dut):
+    """Random codes of every size and mode, shared halves, backpressure and slow releases."""
+    bench = await start(dut, 1, ready_rate=0.6, release_delay=(0, 40))
+    previous = None
+    for seq in range(140):
+        job = random_job(bench, seq, previous)
+        bench.queue(job)
+        previous = job
+    await bench.run(200_000)
+
+
+@cocotb.test()
+async def corner_jobs(dut):
+    """E around N, long repetition into saturation, unaligned bases near both buffer ends."""
+    bench = await start(dut, 2, ready_rate=0.8, release_delay=(0, 6))
+    seq = 0
+    for n_log in range(5, 11):
+        n_size = 1 << n_log
+        for e_size, mode in [
+            (n_size - 1, fields.RM_PUNCTURE), (n_size - 1, fields.RM_SHORTEN),
+            (n_size - 8, fields.RM_PUNCTURE), (n_size - 9, fields.RM_SHORTEN),
+            (n_size, fields.RM_REPEAT), (n_size + 1, fields.RM_REPEAT),
+            (n_size + 7, fields.RM_REPEAT), (3, fields.RM_PUNCTURE), (5, fields.RM_SHORTEN),
+        ]:
+            for base in (bench.rng.randint(0, 7), BUF_SIZE - e_size - bench.rng.randint(0, 7)):
+                bench.queue(Job(seq, n_log, e_size, mode, base, bench.buffer))
+                seq += 1
+    # repetition to the full buffer, over saturated equal-magnitude stretches
+    for n_log in (5, 6, 7, 9, 10):
+        for base in (0, 1024, 2048 + 3, 2560):
+            e_size = BUF_SIZE - base if n_log < 7 else min(BUF_SIZE - base, 4 * (1 << n_log) + 5)
+            bench.queue(Job(seq, n_log, e_size, fields.RM_REPEAT, base, bench.buffer))
+            seq += 1
+    await bench.run(100_000)
+
+
+@cocotb.test()
+async def back_to_back(dut):
+    """Throughput with a decoder that takes every job at once: ceil(max(E, N)/8) plus a constant."""
+    bench = await start(dut, 3, ready_rate=1.0, release_delay=(0, 0))
+    jobs = []
+    for seq in range(48):
+        n_log = 5 + seq % 6
+        n_size = 1 << n_log
+        e_size = [n_size - 5, n_size + 3, 3 * n_size, (n_size * 3) // 4][seq % 4]
+        job = Job(seq, n_log, e_size, mode_for(n_size, e_size, bench.rng),
+                  bench.rng.randint(0, BUF_SIZE - e_size), bench.buffer)
+        jobs.append(job)
+        bench.queue(job)
+    await bench.run(100_000)
+    first = bench.accept_cycle[jobs[0].seq]
+    last = bench.prep_cycle[jobs[-1].seq]
+    ideal = sum(job.ideal_cycles for job in jobs)
+    per_job = (last - first - ideal) / len(jobs)
+    dut._log.info(f"{len(jobs)} jobs in {last - first} cycles, ideal {ideal}, "
+                  f"{per_job:.2f} extra cycles a job")
+    latency = [bench.prep_cycle[j.seq] - bench.accept_cycle[j.seq] - j.ideal_cycles for j in jobs]
+    dut._log.info(f"latency beyond ceil(max(E, N)/8): {min(latency)} to {max(latency)} cycles")
+    assert per_job <= CYCLE_SLACK, f"{per_job:.2f} extra cycles a job, budget {CYCLE_SLACK}"
+
+
+@cocotb.test()
+async def reset_mid_job(dut):
+    """A reset during a long repetition job leaves the unit idle; the next jobs decode normally."""
+    bench = await start(dut, 4, ready_rate=1.0, release_delay=(2, 5))
+    bench.queue(Job(0, 5, BUF_SIZE, fields.RM_REPEAT, 0, bench.buffer))
+    for _ in range(40):
+        await FallingEdge(dut.clk)
+        bench.drive_buffer()
+        bench.apply_writes()
+        bench.drive_prep()
+    assert not bench.pending and int(dut.rr_buf_rd_en.value), "job not running at the reset"
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.ctor_rr_prep_valid.value = 0
+    await FallingEdge(dut.clk)
+    assert int(dut.rr_ch_wr_en.value) == 0 and int(dut.rr_seq_prep_valid.value) == 0
+    assert int(dut.rr_buf_rd_en.value) == 0 and int(dut.rr_fe_llr_done.value) == 0
+    dut.rst_n.value = 1
+    bench.sent.clear()
+    bench.read_request = None
+    # a job offered in the first cycle after reset
+    previous = None
+    for seq in range(1, 9):
+        job = random_job(bench, seq, previous if seq > 1 else None)
+        bench.queue(job)
+        previous = job
+    await bench.run(50_000)
+
+
+def test_rate_recovery():
+    from cocotb_tools.runner import get_runner
+
+    sources = [
+        ROOT / "rtl" / "lmt_pkg.sv",
+        ROOT / "rtl" / "gen" / "lmt_tables_pkg.sv",
+        ROOT / "rtl" / "lmt_fifo.sv",
+        ROOT / "rtl" / "lmt_rate_recovery.sv",
+        ROOT / "rtl" / "chk" / "lmt_fifo_chk.sv",
+        ROOT / "rtl" / "chk" / "lmt_rate_recovery_chk.sv",
+    ]
+    build_dir = ROOT / "build" / "unit_rate_recovery"
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel="lmt_rate_recovery",
+        build_dir=build_dir,
+        build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
+        parameters={"N_MAX": N_MAX},
+        timescale=("1ns", "1ps"),
+    )
+    python_path = os.pathsep.join([str(HERE), str(ROOT / "dv" / "model"), os.environ.get("PYTHONPATH", "")])
+    results = runner.test(
+        hdl_toplevel="lmt_rate_recovery",
+        test_module="test_rate_recovery",
+        build_dir=build_dir,
+        test_dir=build_dir,
+        extra_env={"PYTHONPATH": python_path},
+    )
+    from cocotb_tools.runner import get_results
+
+    total, failed = get_results(results)
+    assert total > 0 and failed == 0, f"{failed} of {total} rate recovery tests failed"

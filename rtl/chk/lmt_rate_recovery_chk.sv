@@ -1,0 +1,109 @@
+// Rate recovery checks
+module lmt_rate_recovery_chk
+  import lmt_pkg::*;
+#(
+    parameter  int N_MAX  = 1024,
+    localparam int USER_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic      ctor_rr_prep_valid,
+    input logic      rr_ctor_prep_ready,
+    input lmt_prep_t ctor_rr_prep,
+
+    input logic [LANES-1:0]            rr_ch_wr_en,
+    input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+
+    input logic      rr_seq_prep_valid,
+    input logic      seq_rr_prep_ready,
+    input lmt_prep_t rr_seq_prep,
+
+    input logic seq_rr_ch_release,
+    input logic seq_rr_ch_release_half,
+
+    input logic                   job_start,
+    input logic                   job_share,
+    input logic                   start_half,
+    input logic [1:0][USER_W-1:0] half_users_q,
+    input logic                   last_half_valid_q,
+    input logic                   prep_push,
+    input logic                   prep_in_ready
+);
+
+  localparam int N_MAX_LOG = $clog2(N_MAX);
+
+  logic [POS_W:0] prep_n;
+  assign prep_n = (POS_W + 1)'(1) << ctor_rr_prep.code.n_log2;
+
+  // prep token handshake
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctor_rr_prep_valid && !rr_ctor_prep_ready |=> ctor_rr_prep_valid && $stable(
+      ctor_rr_prep
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rr_seq_prep_valid && !seq_rr_prep_ready |=> rr_seq_prep_valid && $stable(
+      rr_seq_prep
+  ));
+
+  // accepted job shapes
+  // Coded-bit de-interleaving is not built yet, so an ilv job must never arrive.
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctor_rr_prep_valid |-> !ctor_rr_prep.job.bit_ilv);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctor_rr_prep_valid |-> ctor_rr_prep.code.n_log2 >= N_LOG_W'(5)
+                           && ctor_rr_prep.code.n_log2 <= N_LOG_W'(N_MAX_LOG));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctor_rr_prep_valid |-> ctor_rr_prep.job.e != '0 && ctor_rr_prep.job.e <= E_W'(E_LIMIT));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctor_rr_prep_valid |-> (ctor_rr_prep.code.mode == RM_REPEAT)
+                           == (ctor_rr_prep.job.e >= E_W'(prep_n)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ctor_rr_prep_valid |-> ctor_rr_prep.code.mode != 2'd3);
+
+  // halves
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_start && job_share |-> last_half_valid_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_start && !job_share |-> half_users_q[start_half] == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_start |-> half_users_q[start_half] != '1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rr_ch_release |-> half_users_q[seq_rr_ch_release_half] != '0);
+
+  // output queue never overflows
+  assert property (@(posedge clk) disable iff (!rst_n) prep_push |-> prep_in_ready);
+
+  // lanes of one write hit distinct positions
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_other
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rr_ch_wr_en[lane] && rr_ch_wr_en[other] |-> rr_ch_wr_addr[lane] != rr_ch_wr_addr[other]);
+    end
+  end
+
+endmodule
+
+bind lmt_rate_recovery lmt_rate_recovery_chk #(
+    .N_MAX(N_MAX)
+) u_lmt_rate_recovery_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .ctor_rr_prep_valid    (ctor_rr_prep_valid),
+    .rr_ctor_prep_ready    (rr_ctor_prep_ready),
+    .ctor_rr_prep          (ctor_rr_prep),
+    .rr_ch_wr_en           (rr_ch_wr_en),
+    .rr_ch_wr_addr         (rr_ch_wr_addr),
+    .rr_seq_prep_valid     (rr_seq_prep_valid),
+    .seq_rr_prep_ready     (seq_rr_prep_ready),
+    .rr_seq_prep           (rr_seq_prep),
+    .seq_rr_ch_release     (seq_rr_ch_release),
+    .seq_rr_ch_release_half(seq_rr_ch_release_half),
+    .job_start             (job_start),
+    .job_share             (job_q.job.share_llr),
+    .start_half            (start_half),
+    .half_users_q          (half_users_q),
+    .last_half_valid_q     (last_half_valid_q),
+    .prep_push             (prep_push),
+    .prep_in_ready         (prep_in_ready)
+);

@@ -1,0 +1,134 @@
+// Result writer checks
+module lmt_result_writer_chk
+  import lmt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic       crc_rw_final_valid,
+    input logic       rw_crc_final_ready,
+    input lmt_final_t crc_rw_final,
+    input lmt_prep_t  crc_rw_prep,
+
+    input logic             rw_psum_log_rd_en,
+    input logic [CNT_W-1:0] rw_psum_log_addr,
+    input logic [CNT_W-1:0] psum_rw_log_count,
+
+    input logic rw_ctor_tbl_release,
+    input logic rw_psum_msg_release,
+
+    input logic                          core_fe_res_valid,
+    input logic                          fe_core_res_ready,
+    input lmt_res_hdr_t                  core_fe_res_hdr,
+    input logic         [RES_DATA_W-1:0] core_fe_res_data,
+    input logic                          core_fe_res_last,
+
+    input logic beat_push,
+    input logic out_in_ready,
+    input logic [1:0] state_q
+);
+
+  localparam logic [1:0] STATE_IDLE = 2'd0;
+  localparam int BEAT_BITS_W = $clog2(RES_DATA_W);
+
+  logic tbl_released_q;
+  logic msg_released_q;
+  logic in_record_q;
+  logic final_take;
+  logic [RES_DATA_W-1:0] tail_mask;
+
+  assign final_take = crc_rw_final_valid && rw_crc_final_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_record_q <= 1'b0;
+    end else if (core_fe_res_valid && fe_core_res_ready) begin
+      in_record_q <= !core_fe_res_last;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_released_q <= 1'b1;
+      msg_released_q <= 1'b1;
+    end else begin
+      if (final_take) begin
+        tbl_released_q <= 1'b0;
+        msg_released_q <= 1'b0;
+      end
+      if (rw_ctor_tbl_release) begin
+        tbl_released_q <= 1'b1;
+      end
+      if (rw_psum_msg_release) begin
+        msg_released_q <= 1'b1;
+      end
+    end
+  end
+
+  // handshakes
+  assert property (@(posedge clk) disable iff (!rst_n)
+    crc_rw_final_valid && !rw_crc_final_ready
+    |=> crc_rw_final_valid && $stable(
+      crc_rw_final
+  ) && $stable(
+      crc_rw_prep
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_fe_res_valid && !fe_core_res_ready
+    |=> core_fe_res_valid && $stable(
+      core_fe_res_hdr
+  ) && $stable(
+      core_fe_res_data
+  ) && $stable(
+      core_fe_res_last
+  ));
+
+  // header constant over a record
+  assert property (@(posedge clk) disable iff (!rst_n) in_record_q |-> $stable(core_fe_res_hdr));
+
+  // beat queue never overflows
+  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> out_in_ready);
+
+  // log reads stay inside the log
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rw_psum_log_rd_en |-> rw_psum_log_addr < psum_rw_log_count);
+
+  // each half released once a job, and both before the next job is taken
+  assert property (@(posedge clk) disable iff (!rst_n) rw_ctor_tbl_release |-> !tbl_released_q);
+  assert property (@(posedge clk) disable iff (!rst_n) rw_psum_msg_release |-> !msg_released_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    final_take |-> tbl_released_q && msg_released_q);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    state_q == STATE_IDLE |-> tbl_released_q && msg_released_q);
+
+  // payload of an early-terminated job and bits past a_len are zero
+  assign tail_mask = (core_fe_res_hdr.a_len[BEAT_BITS_W-1:0] == '0) ? '0
+                     : ('1 << core_fe_res_hdr.a_len[BEAT_BITS_W-1:0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_fe_res_valid && core_fe_res_hdr.status == RES_EARLY_TERM |-> core_fe_res_data == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    core_fe_res_valid && core_fe_res_last |-> (core_fe_res_data & tail_mask) == '0);
+
+endmodule
+
+bind lmt_result_writer lmt_result_writer_chk u_lmt_result_writer_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .crc_rw_final_valid (crc_rw_final_valid),
+    .rw_crc_final_ready (rw_crc_final_ready),
+    .crc_rw_final       (crc_rw_final),
+    .crc_rw_prep        (crc_rw_prep),
+    .rw_psum_log_rd_en  (rw_psum_log_rd_en),
+    .rw_psum_log_addr   (rw_psum_log_addr),
+    .psum_rw_log_count  (psum_rw_log_count),
+    .rw_ctor_tbl_release(rw_ctor_tbl_release),
+    .rw_psum_msg_release(rw_psum_msg_release),
+    .core_fe_res_valid  (core_fe_res_valid),
+    .fe_core_res_ready  (fe_core_res_ready),
+    .core_fe_res_hdr    (core_fe_res_hdr),
+    .core_fe_res_data   (core_fe_res_data),
+    .core_fe_res_last   (core_fe_res_last),
+    .beat_push          (beat_push),
+    .out_in_ready       (out_in_ready),
+    .state_q            (state_q)
+);

@@ -1,5 +1,9 @@
-rtl/chk/lmt_fifo_chk.sv
 rtl/chk/lmt_code_ctor_chk.sv
-rtl/chk/lmt_rate_recovery_chk.sv
 rtl/chk/lmt_crc_unit_chk.sv
+rtl/chk/lmt_csr_dl_chk.sv
+rtl/chk/lmt_dl_chk.sv
+rtl/chk/lmt_fifo_chk.sv
+rtl/chk/lmt_llr_ingest_chk.sv
+rtl/chk/lmt_rate_recovery_chk.sv
 rtl/chk/lmt_result_writer_chk.sv
+rtl/chk/lmt_search_ctrl_chk.sv

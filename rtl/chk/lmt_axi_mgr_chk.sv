@@ -1,0 +1,224 @@
+// AXI4 manager checks of the uplink front end
+module lmt_axi_mgr_chk
+  import lmt_pkg::*;
+#(
+    parameter int AXI_ADDR_W = 32,
+    parameter int AXI_ID_W   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [AXI_ID_W-1:0] m_axi_arid,
+    input logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic [7:0] m_axi_arlen,
+    input logic [2:0] m_axi_arsize,
+    input logic [1:0] m_axi_arburst,
+    input logic [3:0] m_axi_arcache,
+    input logic [2:0] m_axi_arprot,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [AXI_ID_W-1:0] m_axi_rid,
+    input logic m_axi_rlast,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic [AXI_ID_W-1:0] m_axi_awid,
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic [7:0] m_axi_awlen,
+    input logic [2:0] m_axi_awsize,
+    input logic [1:0] m_axi_awburst,
+    input logic [3:0] m_axi_awcache,
+    input logic [2:0] m_axi_awprot,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [63:0] m_axi_wdata,
+    input logic [7:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+
+    input logic fe_core_job_valid,
+    input logic core_fe_job_ready,
+    input lmt_job_t fe_core_job,
+    input logic [BUF_BANKS-1:0] fe_buf_wr_en
+);
+
+  localparam int LEN_QUEUE = 4;
+
+  logic ar_fire;
+  logic r_fire;
+  logic aw_fire;
+  logic w_fire;
+  logic b_fire;
+
+  assign ar_fire = m_axi_arvalid && m_axi_arready;
+  assign r_fire  = m_axi_rvalid && m_axi_rready;
+  assign aw_fire = m_axi_awvalid && m_axi_awready;
+  assign w_fire  = m_axi_wvalid && m_axi_wready;
+  assign b_fire  = m_axi_bvalid && m_axi_bready;
+
+  // reads in flight per ID
+  logic [3:0] llr_bursts_q;
+  logic [3:0] desc_bursts_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_bursts_q  <= '0;
+      desc_bursts_q <= '0;
+    end else begin
+      llr_bursts_q <= llr_bursts_q + 4'(ar_fire && m_axi_arid == AXI_ID_W'(1))
+          - 4'(r_fire && m_axi_rlast && m_axi_rid == AXI_ID_W'(1));
+      desc_bursts_q <= desc_bursts_q + 4'(ar_fire && m_axi_arid == AXI_ID_W'(0))
+          - 4'(r_fire && m_axi_rlast && m_axi_rid == AXI_ID_W'(0));
+    end
+  end
+
+  // write burst lengths in address order, for wlast
+  logic [7:0] len_queue_q[LEN_QUEUE];
+  logic [1:0] len_wr_q;
+  logic [1:0] len_rd_q;
+  logic [2:0] len_count_q;
+  logic [7:0] w_beat_q;
+  logic [3:0] writes_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      len_wr_q <= '0;
+      len_rd_q <= '0;
+      len_count_q <= '0;
+      w_beat_q <= '0;
+      writes_open_q <= '0;
+    end else begin
+      if (aw_fire) begin
+        len_wr_q <= len_wr_q + 1'b1;
+      end
+      if (w_fire && m_axi_wlast) begin
+        len_rd_q <= len_rd_q + 1'b1;
+      end
+      len_count_q <= len_count_q + 3'(aw_fire) - 3'(w_fire && m_axi_wlast);
+      if (w_fire) begin
+        w_beat_q <= m_axi_wlast ? '0 : w_beat_q + 1'b1;
+      end
+      writes_open_q <= writes_open_q + 4'(aw_fire) - 4'(b_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      len_queue_q[len_wr_q] <= m_axi_awlen;
+    end
+  end
+
+  // nothing presented in reset
+  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
+  assert property (@(posedge clk) !rst_n |-> !m_axi_rready && !m_axi_bready);
+
+  // valid held with a stable payload until ready
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      m_axi_arid
+  ) && $stable(
+      m_axi_araddr
+  ) && $stable(
+      m_axi_arlen
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
+      m_axi_awaddr
+  ) && $stable(
+      m_axi_awlen
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
+      m_axi_wdata
+  ) && $stable(
+      m_axi_wlast
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fe_core_job_valid && !core_fe_job_ready |=> fe_core_job_valid && $stable(
+      fe_core_job
+  ));
+
+  // burst shape
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> m_axi_arlen <= 8'd15 && m_axi_arsize == 3'd3 && m_axi_arburst == 2'b01
+                      && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'd0
+                      && m_axi_araddr[2:0] == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> m_axi_awlen <= 8'd15 && m_axi_awsize == 3'd3 && m_axi_awburst == 2'b01
+                      && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'd0
+                      && m_axi_awid == '0 && m_axi_awaddr[2:0] == 3'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == 8'hFF);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> m_axi_arid == AXI_ID_W'(1)
+                      || (m_axi_arid == '0 && m_axi_arlen == 8'd3 && m_axi_araddr[4:0] == 5'd0));
+
+  // no burst crosses a 4 KB boundary
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_arvalid |-> {1'b0, m_axi_araddr[11:0]} + {2'b0, m_axi_arlen + 1'b1, 3'd0}
+                      <= 14'd4096);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + {2'b0, m_axi_awlen + 1'b1, 3'd0}
+                      <= 14'd4096);
+
+  // read limits
+  assert property (@(posedge clk) disable iff (!rst_n) llr_bursts_q <= 4'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) desc_bursts_q <= 4'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_axi_rvalid |-> m_axi_rid == '0 || m_axi_rid == AXI_ID_W'(1));
+
+  // write data only after its address, wlast exactly on the last beat
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> len_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    w_fire && len_count_q != '0 |-> m_axi_wlast == (w_beat_q == len_queue_q[len_rd_q]));
+  assert property (@(posedge clk) disable iff (!rst_n) len_count_q <= 3'(LEN_QUEUE));
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open_q <= 4'd3);
+
+  // buffer writes come only from LLR beats
+  assert property (@(posedge clk) disable iff (!rst_n) fe_buf_wr_en != '0 |-> $past(
+      r_fire && m_axi_rid == AXI_ID_W'(1)
+  ));
+
+endmodule
+
+bind lmt_axi_mgr lmt_axi_mgr_chk #(
+    .AXI_ADDR_W(AXI_ADDR_W),
+    .AXI_ID_W  (AXI_ID_W)
+) u_lmt_axi_mgr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_axi_arid(m_axi_arid),
+    .m_axi_araddr(m_axi_araddr),
+    .m_axi_arlen(m_axi_arlen),
+    .m_axi_arsize(m_axi_arsize),
+    .m_axi_arburst(m_axi_arburst),
+    .m_axi_arcache(m_axi_arcache),
+    .m_axi_arprot(m_axi_arprot),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_rid(m_axi_rid),
+    .m_axi_rlast(m_axi_rlast),
+    .m_axi_rvalid(m_axi_rvalid),
+    .m_axi_rready(m_axi_rready),
+    .m_axi_awid(m_axi_awid),
+    .m_axi_awaddr(m_axi_awaddr),
+    .m_axi_awlen(m_axi_awlen),
+    .m_axi_awsize(m_axi_awsize),
+    .m_axi_awburst(m_axi_awburst),
+    .m_axi_awcache(m_axi_awcache),
+    .m_axi_awprot(m_axi_awprot),
+    .m_axi_awvalid(m_axi_awvalid),
+    .m_axi_awready(m_axi_awready),
+    .m_axi_wdata(m_axi_wdata),
+    .m_axi_wstrb(m_axi_wstrb),
+    .m_axi_wlast(m_axi_wlast),
+    .m_axi_wvalid(m_axi_wvalid),
+    .m_axi_wready(m_axi_wready),
+    .m_axi_bvalid(m_axi_bvalid),
+    .m_axi_bready(m_axi_bready),
+    .fe_core_job_valid(fe_core_job_valid),
+    .core_fe_job_ready(core_fe_job_ready),
+    .fe_core_job(fe_core_job),
+    .fe_buf_wr_en(fe_buf_wr_en)
+);

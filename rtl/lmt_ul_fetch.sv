@@ -1,0 +1,512 @@
+// Uplink fetch: descriptors in ring order, validation and LLR loading
+//
+// One descriptor read (ID 0, four beats) is in flight at a time. A fetched
+// descriptor waits in the descriptor stage until the load stage is free; the
+// load stage then streams the job's E LLRs into the LLR buffer with up to four
+// bursts outstanding (ID 1), hands the job token to the core and queues the
+// job for writeback. A rejected or failed job goes to the writeback queue
+// without a token, and the queue order is the ring order.
+module lmt_ul_fetch
+  import lmt_pkg::*;
+  import lmt_ul_pkg::*;
+#(
+    parameter int AXI_ADDR_W = 32,
+    parameter int AXI_ID_W   = 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // ring control
+    input logic ctl_fetch_allow,
+    input logic ctl_fetch_restart,
+    input logic csr_fetch_ring_reset,
+    input logic [31:5] csr_fetch_ring_base,
+    input logic [IDX_W-1:0] csr_fetch_ring_size,
+    input logic [IDX_W-1:0] csr_fetch_prod_idx,
+    input logic [IDX_W-1:0] csr_fetch_cons_idx,
+    output logic fetch_ctl_busy,
+
+    // AXI4 read address
+    output logic [AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [7:0] m_axi_arlen,
+    output logic m_axi_arvalid,
+    input logic m_axi_arready,
+
+    // AXI4 read data
+    input logic [AXI_ID_W-1:0] m_axi_rid,
+    input logic [63:0] m_axi_rdata,
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
+    input logic m_axi_rvalid,
+    output logic m_axi_rready,
+
+    // LLR buffer write
+    output logic [BUF_BANKS-1:0] fetch_buf_wr_en,
+    output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] fetch_buf_wr_addr,
+    output logic [BUF_BANKS-1:0][LLR_CH_W-1:0] fetch_buf_wr_llr,
+
+    // core
+    output logic fe_core_job_valid,
+    input logic core_fe_job_ready,
+    output lmt_job_t fe_core_job,
+    input logic core_fe_llr_done,
+    input logic [JOB_ID_W-1:0] core_fe_llr_done_id,
+
+    // writeback queue
+    output logic fetch_wb_valid,
+    input logic wb_fetch_ready,
+    output lmt_wb_entry_t fetch_wb_entry
+);
+
+  localparam logic [AXI_ID_W-1:0] ID_DESC = AXI_ID_W'(0);
+  localparam logic [AXI_ID_W-1:0] ID_LLR = AXI_ID_W'(1);
+  localparam logic [7:0] DESC_LEN = 8'd3;
+  localparam int BEAT_CNT_W = 11;
+  localparam int OUTST_W = 3;
+
+  typedef enum logic [1:0] {
+    DESC_IDLE = 2'd0,
+    DESC_READ = 2'd1,
+    DESC_FULL = 2'd2
+  } desc_state_e;
+
+  typedef enum logic [1:0] {
+    LOAD_EMPTY = 2'd0,
+    LOAD_WAIT  = 2'd1,
+    LOAD_RUN   = 2'd2,
+    LOAD_DONE  = 2'd3
+  } load_state_e;
+
+  desc_state_e desc_state_q;
+  load_state_e load_state_q;
+
+  logic live_q;
+  logic ar_valid_q;
+  logic [AXI_ID_W-1:0] ar_id_q;
+  logic [AXI_ADDR_W-1:0] ar_addr_q;
+  logic [7:0] ar_len_q;
+  logic ar_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
+
+  // The fetch side accepts every read beat at once, so the memory never
+  // waits on a stalled decoder.
+  assign m_axi_rready = live_q;
+
+  logic desc_beat;
+  logic llr_beat;
+
+  assign desc_beat = m_axi_rvalid && m_axi_rready && m_axi_rid == ID_DESC;
+  assign llr_beat  = m_axi_rvalid && m_axi_rready && m_axi_rid == ID_LLR;
+
+  // ---------------------------------------------------------------------
+  // descriptor stage
+
+  logic [IDX_W-1:0] fetch_idx_q;
+  logic desc_stop_q;
+  logic desc_issue;
+  logic desc_take;
+  logic [1:0] desc_beat_q;
+  logic desc_err_q;
+  logic [IDX_W-1:0] desc_idx_q;
+  logic [63:0] desc_word0_q;
+  logic [31:0] desc_llr_addr_q;
+  logic [WORD_ADDR_W-1:0] desc_res_addr_q;
+  logic [WORD_ADDR_W-1:0] desc_status_addr_q;
+
+  assign desc_issue = ctl_fetch_allow && !desc_stop_q && desc_state_q == DESC_IDLE
+      && fetch_idx_q != csr_fetch_prod_idx && ar_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_state_q <= DESC_IDLE;
+      fetch_idx_q  <= '0;
+      desc_stop_q  <= 1'b0;
+      desc_beat_q  <= '0;
+      desc_err_q   <= 1'b0;
+    end else begin
+      if (csr_fetch_ring_reset) begin
+        fetch_idx_q <= '0;
+      end else if (ctl_fetch_restart) begin
+        fetch_idx_q <= csr_fetch_cons_idx;
+      end else if (desc_issue) begin
+        fetch_idx_q <= (fetch_idx_q + 1'b1 == csr_fetch_ring_size) ? '0 : fetch_idx_q + 1'b1;
+      end
+
+      if (ctl_fetch_restart) begin
+        desc_stop_q <= 1'b0;
+      end else if (desc_beat && m_axi_rlast && (desc_err_q || m_axi_rresp[1])) begin
+        desc_stop_q <= 1'b1;
+      end
+
+      case (desc_state_q)
+        DESC_IDLE: begin
+          if (desc_issue) begin
+            desc_state_q <= DESC_READ;
+            desc_beat_q  <= '0;
+            desc_err_q   <= 1'b0;
+          end
+        end
+        DESC_READ: begin
+          if (desc_beat) begin
+            desc_beat_q <= desc_beat_q + 1'b1;
+            desc_err_q  <= desc_err_q || m_axi_rresp[1];
+            if (m_axi_rlast) begin
+              desc_state_q <= DESC_FULL;
+            end
+          end
+        end
+        DESC_FULL: begin
+          if (desc_take) begin
+            desc_state_q <= DESC_IDLE;
+          end
+        end
+        default: desc_state_q <= DESC_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_issue) begin
+      desc_idx_q <= fetch_idx_q;
+    end
+    if (desc_beat) begin
+      case (desc_beat_q)
+        2'd0: desc_word0_q <= m_axi_rdata;
+        2'd1: desc_llr_addr_q <= m_axi_rdata[31:0];
+        2'd2: desc_res_addr_q <= m_axi_rdata[31:3];
+        default: desc_status_addr_q <= m_axi_rdata[31:3];
+      endcase
+    end
+  end
+
+  // descriptor fields and checks
+  logic [K_W-1:0] desc_k;
+  logic [E_W-1:0] desc_e;
+  logic [3:0] desc_crc_len;
+  logic desc_ilv;
+  logic [LIST_LOG_W-1:0] desc_list_log2;
+  logic [USER_TAG_W-1:0] desc_user_tag;
+  logic [K_W-1:0] desc_a_len;
+  logic desc_crc6;
+  logic desc_crc11;
+  logic desc_valid;
+  logic desc_segmented;
+  logic [CODE_W-1:0] desc_code;
+
+  assign desc_k = desc_word0_q[9:0];
+  assign desc_e = desc_word0_q[29:16];
+  assign desc_crc_len = desc_word0_q[35:32];
+  assign desc_ilv = desc_word0_q[36];
+  assign desc_list_log2 = desc_word0_q[41:40];
+  assign desc_user_tag = desc_word0_q[63:48];
+
+  assign desc_crc6 = desc_crc_len == 4'd6;
+  assign desc_crc11 = desc_crc_len == 4'd11;
+  assign desc_a_len = desc_k - K_W'(desc_crc_len);
+
+  // K bounds stand for 12 <= A <= 19 and 20 <= A <= 1012
+  assign desc_valid = ((desc_crc6 && desc_k >= K_W'(18) && desc_k <= K_W'(25))
+      || (desc_crc11 && desc_k >= K_W'(31)))
+      && E_W'(desc_k) <= desc_e && desc_e <= E_W'(E_LIMIT)
+      && desc_llr_addr_q[2:0] == 3'd0;
+  assign desc_segmented = desc_a_len >= K_W'(1013)
+      || (desc_a_len >= K_W'(360) && desc_e >= E_W'(1088));
+
+  always_comb begin
+    if (!desc_valid) begin
+      desc_code = ST_INVALID;
+    end else if (desc_segmented) begin
+      desc_code = ST_SEGMENTED;
+    end else if (desc_ilv) begin
+      desc_code = ST_ILV;
+    end else begin
+      desc_code = ST_CRC_OK;
+    end
+  end
+
+  assign desc_take = desc_state_q == DESC_FULL && load_state_q == LOAD_EMPTY;
+
+  // ---------------------------------------------------------------------
+  // load stage
+
+  lmt_wb_entry_t load_entry_q;
+  lmt_job_t load_job_q;
+  logic buf_busy_q;
+  logic [JOB_ID_W-1:0] buf_job_id_q;
+  logic [JOB_ID_W-1:0] job_id_q;
+  logic [AXI_ADDR_W-1:0] req_addr_q;
+  logic [BEAT_CNT_W-1:0] req_left_q;
+  logic [BEAT_CNT_W-1:0] rx_beat_q;
+  logic [BEAT_CNT_W-1:0] last_beat_q;
+  logic [2:0] last_bytes_q;
+  logic [OUTST_W-1:0] outst_q;
+  logic load_err_q;
+  logic tok_valid_q;
+  lmt_job_t tok_job_q;
+
+  // The LLR address has to outlive the descriptor stage, which refills while
+  // the load stage waits for the buffer.
+  logic [AXI_ADDR_W-1:0] load_llr_addr_q;
+
+  logic load_start;
+  logic req_issue;
+  logic load_finish;
+  logic load_push;
+  logic buf_release;
+  logic [BEAT_CNT_W-1:0] desc_beats;
+  logic [9:0] beats_to_4k;
+  logic [BEAT_CNT_W-1:0] req_len;
+
+  assign desc_beats  = BEAT_CNT_W'((desc_e + E_W'(7)) >> 3);
+
+  // longest burst: 16 beats, the beats left, and the beats to the 4 KB line
+  assign beats_to_4k = 10'd512 - {1'b0, req_addr_q[11:3]};
+  always_comb begin
+    req_len = BEAT_CNT_W'(BURST_MAX);
+    if (req_left_q < req_len) begin
+      req_len = req_left_q;
+    end
+    if (BEAT_CNT_W'(beats_to_4k) < req_len) begin
+      req_len = BEAT_CNT_W'(beats_to_4k);
+    end
+  end
+
+  assign buf_release = core_fe_llr_done && core_fe_llr_done_id == buf_job_id_q;
+  assign load_start = load_state_q == LOAD_WAIT && (!buf_busy_q || buf_release);
+  assign req_issue = load_state_q == LOAD_RUN && !load_err_q && req_left_q != '0
+      && outst_q != OUTST_W'(LLR_BURSTS_MAX) && ar_free && !desc_issue;
+  assign load_finish = load_state_q == LOAD_RUN && outst_q == '0
+      && (req_left_q == '0 || load_err_q);
+  assign load_push = load_state_q == LOAD_DONE && wb_fetch_ready
+      && (load_entry_q.kind != WB_DECODED || !tok_valid_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      load_state_q <= LOAD_EMPTY;
+      outst_q <= '0;
+      load_err_q <= 1'b0;
+      req_left_q <= '0;
+      rx_beat_q <= '0;
+    end else begin
+      case (load_state_q)
+        LOAD_EMPTY: begin
+          if (desc_take) begin
+            load_state_q <= (!desc_err_q && desc_code == ST_CRC_OK) ? LOAD_WAIT : LOAD_DONE;
+          end
+        end
+        LOAD_WAIT: begin
+          if (load_start) begin
+            load_state_q <= LOAD_RUN;
+          end
+        end
+        LOAD_RUN: begin
+          if (load_finish) begin
+            load_state_q <= LOAD_DONE;
+          end
+        end
+        LOAD_DONE: begin
+          if (load_push) begin
+            load_state_q <= LOAD_EMPTY;
+          end
+        end
+        default: load_state_q <= LOAD_EMPTY;
+      endcase
+
+      if (desc_take) begin
+        load_err_q <= 1'b0;
+        req_left_q <= desc_beats;
+        rx_beat_q  <= '0;
+      end else begin
+        if (llr_beat) begin
+          rx_beat_q <= rx_beat_q + 1'b1;
+          if (m_axi_rresp[1]) begin
+            load_err_q <= 1'b1;
+          end
+        end
+        if (req_issue) begin
+          req_left_q <= req_left_q - req_len;
+        end
+      end
+
+      // bursts requested and not yet ended by rlast
+      if (req_issue && !(llr_beat && m_axi_rlast)) begin
+        outst_q <= outst_q + 1'b1;
+      end else if (!req_issue && llr_beat && m_axi_rlast) begin
+        outst_q <= outst_q - 1'b1;
+      end
+    end
+  end
+
+  // job record of the load stage
+  always_ff @(posedge clk) begin
+    if (desc_take) begin
+      load_entry_q.kind <= desc_err_q ? WB_DESC_ERROR
+          : (desc_code == ST_CRC_OK ? WB_DECODED : WB_REJECTED);
+      load_entry_q.code <= desc_code;
+      load_entry_q.ring_idx <= desc_idx_q;
+      load_entry_q.user_tag <= desc_user_tag;
+      load_entry_q.a_len <= desc_a_len;
+      load_entry_q.res_addr <= desc_res_addr_q;
+      load_entry_q.status_addr <= desc_status_addr_q;
+      last_beat_q <= desc_beats - 1'b1;
+      last_bytes_q <= desc_e[2:0];
+      load_llr_addr_q <= desc_llr_addr_q;
+
+      load_job_q <= '0;
+      load_job_q.k <= desc_k;
+      load_job_q.e <= desc_e;
+      load_job_q.crc <= desc_crc6 ? CRC_6 : CRC_11;
+      load_job_q.list_log2 <= desc_list_log2;
+      load_job_q.bit_ilv <= desc_ilv;
+    end
+    if (load_start) begin
+      req_addr_q <= load_llr_addr_q;
+    end else if (req_issue) begin
+      req_addr_q <= req_addr_q + AXI_ADDR_W'({req_len, 3'd0});
+    end
+    if (load_finish && load_err_q) begin
+      load_entry_q.kind <= WB_REJECTED;
+      load_entry_q.code <= ST_LLR_ERROR;
+    end
+  end
+
+  // buffer ownership and job tokens
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_busy_q <= 1'b0;
+      buf_job_id_q <= '0;
+      job_id_q <= '0;
+      tok_valid_q <= 1'b0;
+    end else begin
+      if (load_start) begin
+        buf_busy_q   <= 1'b1;
+        buf_job_id_q <= job_id_q;
+      end else if (buf_release || (load_finish && load_err_q)) begin
+        buf_busy_q <= 1'b0;
+      end
+
+      if (load_push && load_entry_q.kind == WB_DECODED) begin
+        tok_valid_q <= 1'b1;
+        job_id_q <= job_id_q + 1'b1;
+      end else if (tok_valid_q && core_fe_job_ready) begin
+        tok_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_push && load_entry_q.kind == WB_DECODED) begin
+      tok_job_q <= load_job_q;
+      tok_job_q.id <= job_id_q;
+    end
+  end
+
+  assign fe_core_job_valid = tok_valid_q;
+  assign fe_core_job = tok_job_q;
+
+  assign fetch_wb_valid = load_state_q == LOAD_DONE
+      && (load_entry_q.kind != WB_DECODED || !tok_valid_q);
+  assign fetch_wb_entry = load_entry_q;
+
+  // ---------------------------------------------------------------------
+  // read address register, descriptor reads first
+
+  assign ar_free = !ar_valid_q || m_axi_arready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_valid_q <= 1'b0;
+      ar_id_q <= '0;
+      ar_addr_q <= '0;
+      ar_len_q <= '0;
+    end else begin
+      if (desc_issue) begin
+        ar_valid_q <= 1'b1;
+        ar_id_q <= ID_DESC;
+        ar_addr_q <= {csr_fetch_ring_base, 5'd0} + {11'd0, fetch_idx_q, 5'd0};
+        ar_len_q <= DESC_LEN;
+      end else if (req_issue) begin
+        ar_valid_q <= 1'b1;
+        ar_id_q <= ID_LLR;
+        ar_addr_q <= req_addr_q;
+        ar_len_q <= 8'(req_len - 1'b1);
+      end else if (m_axi_arready) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_q;
+  assign m_axi_arid = ar_id_q;
+  assign m_axi_araddr = ar_addr_q;
+  assign m_axi_arlen = ar_len_q;
+
+  // ---------------------------------------------------------------------
+  // LLR buffer write, one beat a cycle
+
+  logic wr_valid_q;
+  logic [BUF_BANKS-1:0] wr_mask_q;
+  logic [BUF_BANK_ADDR_W-1:0] wr_addr_q;
+  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] wr_llr_q;
+  logic [BUF_BANKS-1:0] beat_mask;
+
+  // bytes past E in the last beat are not written
+  always_comb begin
+    beat_mask = '1;
+    if (rx_beat_q == last_beat_q && last_bytes_q != 3'd0) begin
+      for (int i = 0; i < BUF_BANKS; i++) begin
+        beat_mask[i] = 3'(i) < last_bytes_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= llr_beat;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (llr_beat) begin
+      wr_mask_q <= beat_mask;
+      wr_addr_q <= rx_beat_q;
+      for (int i = 0; i < BUF_BANKS; i++) begin
+        wr_llr_q[i] <= saturate_llr(m_axi_rdata[8*i+:8]);
+      end
+    end
+  end
+
+  assign fetch_buf_wr_en = wr_valid_q ? wr_mask_q : '0;
+  always_comb begin
+    for (int i = 0; i < BUF_BANKS; i++) begin
+      fetch_buf_wr_addr[i] = wr_addr_q;
+    end
+  end
+  assign fetch_buf_wr_llr = wr_llr_q;
+
+  function automatic logic [LLR_CH_W-1:0] saturate_llr(input logic signed [7:0] value);
+    if (value > 8'sd31) begin
+      return LLR_CH_MAX;
+    end else if (value < -8'sd31) begin
+      return -LLR_CH_MAX;
+    end
+    return value[LLR_CH_W-1:0];
+  endfunction
+
+  logic unused_fields;
+  assign unused_fields = ^{m_axi_rresp[0], desc_word0_q[47:42], desc_word0_q[39:37],
+                           desc_word0_q[31:30], desc_word0_q[15:10]};
+
+  assign fetch_ctl_busy = desc_state_q != DESC_IDLE || load_state_q != LOAD_EMPTY || tok_valid_q;
+
+endmodule

@@ -70,8 +70,9 @@ value before the write. ``awprot`` and ``arprot`` are ignored.
   are ignored.
 * A write to a read/write register updates only the bytes whose ``wstrb`` bit is
   set. A write-1-to-clear register clears the bits set in the enabled bytes.
-  A write to a command register (``SD_SUBMIT``, ``RES_POP``, ``CTRL.RESTART``)
-  acts when any strobe bit is set.
+  A write to a command register (``SD_SUBMIT``, ``RES_POP``) acts when any
+  strobe bit is set. The command bit ``CTRL.RESTART`` acts when byte 0 is
+  written with bit 1 set.
 * A write to a read-only register is ignored and answered OKAY. A read of a
   command register returns 0.
 * An access to an offset that is not in the register map is answered SLVERR.
@@ -468,7 +469,8 @@ is a code without them, and it rejects payloads that 38.212 segments.
 AXI4 manager port
 ~~~~~~~~~~~~~~~~~
 
-The manager has 32-bit addresses, 64-bit data and 4-bit IDs. Every burst is
+The manager has 32-bit addresses, 64-bit data and 4-bit IDs. A response of
+SLVERR or DECERR is an error, and EXOKAY is taken as OKAY. Every burst is
 INCR with 8-byte beats (``axsize`` = 3), at most 16 beats long, and never
 crosses a 4 KB boundary. ``axcache`` is 0b0011 and ``axprot`` is 0. Descriptor
 reads use ID 0 and LLR reads ID 1; writes use ID 0. The memory may return read
@@ -626,7 +628,9 @@ Result record
 ~~~~~~~~~~~~~
 
 The result record is written to the result address as 1 + ceil(A / 64) words
-when the job was decoded, or as word 0 alone otherwise.
+when the job was decoded, or as word 0 alone otherwise. In a record that was not
+decoded, the PM gap, the cycles and A are 0. When several checks fail, the
+status code is the first of 0x10, 0x11, 0x12 and 0x20 that applies.
 
 .. list-table::
    :header-rows: 1
@@ -731,14 +735,19 @@ Errors and contention
    * - SLVERR or DECERR on an LLR read (ul)
      - No decode, result word 0 and status with code 0x20, the ring continues
    * - SLVERR or DECERR on a descriptor read (ul)
-     - Halt at that index, cause 1, ``IRQ_STATUS.HALT``, ``ERR.HALT``
+     - Halt at that index, cause 1, ``IRQ_STATUS.HALT``, ``ERR.HALT``. The
+       halt shows once the jobs before it are written back, so ``CONS_IDX``
+       equals the halt index.
    * - SLVERR or DECERR on a result write (ul)
      - Halt at that index, cause 2; the status word is not written
    * - SLVERR or DECERR on a status write (ul)
      - Halt at that index, cause 3; ``CONS_IDX`` does not advance
    * - ``CTRL.RESTART`` while halted (ul)
-     - The engine leaves the halt and starts again at ``CONS_IDX``: the
-       descriptor is fetched and the job is run and written back again
+     - The engine leaves the halt, clears the halt cause and index, and starts
+       again at ``CONS_IDX``: the descriptor is fetched and the job is run and
+       written back again. Jobs fetched after the failing one are discarded
+       when the engine halts, and ``STATUS.busy`` stays set until they have
+       drained; a restart during the drain acts when the drain ends.
    * - ``CTRL.RESTART`` while not halted (ul)
      - Ignored
    * - ``PROD_IDX`` write during a fetch (ul)

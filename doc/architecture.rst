@@ -324,14 +324,15 @@ hard decision of its LLR α. All additions saturate at 1023.
   index on equal magnitudes. When the parity of the hard decisions is odd, bit
   i1 is flipped and ``|α[i1]|`` is added. Then one fork step runs: the kept
   child is this word, and the alternative child also flips bit i2 and bit i1,
-  which restores even parity. Its PM is the kept child's PM plus
-  ``|α[i2]|`` plus ``|α[i1]|`` when parity was even, or minus ``|α[i1]|`` when
-  it was odd.
+  which restores even parity. Its PM is computed from the parent's PM and
+  saturated once: the parent's PM plus ``|α[i2]|`` when parity was odd, or plus
+  ``|α[i1]| + |α[i2]|`` when it was even.
 * An R1 leaf sets every bit to its hard decision and takes two fork steps: the
   first on bit i1, whose alternative flips i1 and adds ``|α[i1]|``, the second
   on bit i2, whose alternative flips i2 and adds ``|α[i2]|``.
 
-Between fork steps a leaf works on each surviving path's own LLRs. The PMs
+Between fork steps a leaf works on each surviving path's own LLRs, so the second
+fork step of an R1 leaf finds i1 and i2 again on the LLRs of each survivor. The PMs
 that R0 leaves and frozen bits add between forks are added to each path without
 reordering the list.
 
@@ -375,7 +376,9 @@ order, and the initial syndrome covers the 24 leading ones.
 Syndrome bit m is final after the last information bit, in decoding order,
 whose column has bit m set. On the downlink with early_stop = 1, after the fork
 step of that bit the survivors whose syndrome bit m differs from mask bit m are
-dropped. When no valid path remains, the job ends at once with status
+dropped. A leaf with several information bits updates the syndromes and makes
+its checks after its last fork step. A dropped path keeps its list position,
+marked invalid, until the next fork step. When no valid path remains, the job ends at once with status
 early-terminated. With early_stop = 0 nothing is dropped and only the final
 check applies.
 

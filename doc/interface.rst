@@ -379,8 +379,10 @@ Hit record
      - Payload: bit a[i] (a[0] first in transmission) is bit i mod 32 of word
        3 + i / 32. Bits past A = K - 24 are 0.
 
-The duplicate check is not built yet. Until it is, ``DUP`` and
-``DUP_UNCHECKED`` read 0.
+Each of the first eight hits of a search, duplicates included, is kept in the
+duplicate table. A later hit whose payload equals a kept one sets ``DUP`` and
+names the earliest such candidate. The duplicate check is not built yet. Until
+it is, ``DUP`` and ``DUP_UNCHECKED`` read 0.
 
 Summary record
 ~~~~~~~~~~~~~~
@@ -439,6 +441,12 @@ Summary record
    * - 4 to 7
      - all
      - 0
+
+Candidates ended by early termination count as decoded. A candidate that is
+invalid and whose span also ends past the packet counts as invalid only. The
+summary of a search with an invalid header carries the candidate count, the
+``HEADER_INVALID`` flag and, when it applies, ``OVERFLOW``, and its counts are
+0.
 
 Summary bound
 ~~~~~~~~~~~~~
@@ -590,7 +598,7 @@ words.
      - Bits
      - Field
    * - 0
-     - [9:0]
+     - [10:0]
      - K, payload plus CRC bits
    * - 0
      - [29:16]
@@ -619,9 +627,9 @@ words.
      - Status address; bits [2:0] are ignored
 
 Other bits are reserved and ignored. A descriptor is valid when the CRC length
-is 6 or 11, A = K - CRC length satisfies 12 <= A <= 19 for CRC-6 and
-20 <= A <= 1,012 for CRC-11, K <= E <= 8,192 and the LLR address is 8-byte
-aligned. A valid descriptor with A >= 360 and E >= 1,088 is a payload that
+is 6 or 11, A = K - CRC length satisfies 12 <= A <= 19 for CRC-6 and A >= 20
+for CRC-11, K <= E <= 8,192 and the LLR address is 8-byte aligned. A valid
+descriptor with A >= 1,013, or with A >= 360 and E >= 1,088, is a payload that
 38.212 segments and is rejected with its own status.
 
 Result record

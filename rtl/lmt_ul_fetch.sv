@@ -188,20 +188,23 @@ module lmt_ul_fetch
   end
 
   // descriptor fields and checks
+  logic [K_W:0] desc_k_field;
   logic [K_W-1:0] desc_k;
   logic [E_W-1:0] desc_e;
   logic [3:0] desc_crc_len;
   logic desc_ilv;
   logic [LIST_LOG_W-1:0] desc_list_log2;
   logic [USER_TAG_W-1:0] desc_user_tag;
-  logic [K_W-1:0] desc_a_len;
+  logic [K_W:0] desc_a_len;
   logic desc_crc6;
   logic desc_crc11;
   logic desc_valid;
   logic desc_segmented;
   logic [CODE_W-1:0] desc_code;
 
-  assign desc_k = desc_word0_q[9:0];
+  // K is 11 bits wide so that A = 1013 with CRC-11 can be named and rejected
+  assign desc_k_field = desc_word0_q[10:0];
+  assign desc_k = desc_k_field[K_W-1:0];
   assign desc_e = desc_word0_q[29:16];
   assign desc_crc_len = desc_word0_q[35:32];
   assign desc_ilv = desc_word0_q[36];
@@ -210,15 +213,16 @@ module lmt_ul_fetch
 
   assign desc_crc6 = desc_crc_len == 4'd6;
   assign desc_crc11 = desc_crc_len == 4'd11;
-  assign desc_a_len = desc_k - K_W'(desc_crc_len);
+  assign desc_a_len = desc_k_field - (K_W + 1)'(desc_crc_len);
 
   // K bounds stand for 12 <= A <= 19 and 20 <= A <= 1012
-  assign desc_valid = ((desc_crc6 && desc_k >= K_W'(18) && desc_k <= K_W'(25))
-      || (desc_crc11 && desc_k >= K_W'(31)))
-      && E_W'(desc_k) <= desc_e && desc_e <= E_W'(E_LIMIT)
+  assign desc_valid = ((desc_crc6 && desc_k_field >= (K_W + 1)'(18)
+      && desc_k_field <= (K_W + 1)'(25))
+      || (desc_crc11 && desc_k_field >= (K_W + 1)'(31)))
+      && E_W'(desc_k_field) <= desc_e && desc_e <= E_W'(E_LIMIT)
       && desc_llr_addr_q[2:0] == 3'd0;
-  assign desc_segmented = desc_a_len >= K_W'(1013)
-      || (desc_a_len >= K_W'(360) && desc_e >= E_W'(1088));
+  assign desc_segmented = desc_a_len >= (K_W + 1)'(1013)
+      || (desc_a_len >= (K_W + 1)'(360) && desc_e >= E_W'(1088));
 
   always_comb begin
     if (!desc_valid) begin
@@ -353,7 +357,7 @@ module lmt_ul_fetch
       load_entry_q.code <= desc_code;
       load_entry_q.ring_idx <= desc_idx_q;
       load_entry_q.user_tag <= desc_user_tag;
-      load_entry_q.a_len <= desc_a_len;
+      load_entry_q.a_len <= desc_a_len[K_W-1:0];
       load_entry_q.res_addr <= desc_res_addr_q;
       load_entry_q.status_addr <= desc_status_addr_q;
       last_beat_q <= desc_beats - 1'b1;

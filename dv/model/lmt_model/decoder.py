@@ -1,0 +1,271 @@
+"""Fixed-point CA-SCL decoder, vectorized over frames and list paths."""
+
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from . import construct, encode
+
+LLR_MAX = 127
+PM_MAX = 1023
+
+CRC_OK = 0
+CRC_FAIL = 1
+EARLY_TERMINATED = 2
+
+INVALID_KEY = 1 << 20
+
+
+@dataclass
+class DecodeResult:
+    status: np.ndarray
+    payload: np.ndarray
+    u: np.ndarray
+    pm_gap: np.ndarray
+    pm: np.ndarray
+    valid: np.ndarray
+    winner: np.ndarray
+    syndrome: np.ndarray
+    trace: list = field(default_factory=list)
+
+
+def f_minsum(a, b):
+    magnitude = np.minimum(np.abs(a), np.abs(b))
+    return np.where((a < 0) ^ (b < 0), -magnitude, magnitude).astype(np.int16)
+
+
+def g_sat(a, b, u):
+    value = np.where(u.astype(bool), b - a, b + a)
+    return np.clip(value, -LLR_MAX, LLR_MAX).astype(np.int16)
+
+
+def sat_pm(value):
+    return np.minimum(value, PM_MAX)
+
+
+def gather(array, parent):
+    """Reorder array [frames, L, ...] by parent list positions [frames, L]."""
+    frames, list_size = parent.shape
+    flat = (parent + np.arange(frames)[:, None] * list_size).ravel()
+    rows = array.reshape((frames * list_size,) + array.shape[2:])
+    return np.take(rows, flat, axis=0).reshape(array.shape)
+
+
+class _State:
+    def __init__(self, frames, list_size, n_log):
+        self.frames = frames
+        self.list_size = list_size
+        self.pm = np.zeros((frames, list_size), dtype=np.int32)
+        self.valid = np.zeros((frames, list_size), dtype=bool)
+        self.valid[:, 0] = True
+        self.alpha = [None] * n_log
+        self.beta_left = [None] * n_log
+
+    def reorder(self, parent, stage, extra):
+        for t in range(stage, len(self.alpha)):
+            if self.alpha[t] is not None:
+                self.alpha[t] = gather(self.alpha[t], parent)
+            if self.beta_left[t] is not None:
+                self.beta_left[t] = gather(self.beta_left[t], parent)
+        return [gather(item, parent) for item in extra]
+
+
+def _select(state, kept_pm, alt_pm, debug):
+    """One fork step: the first L children by key, renormalized."""
+    frames, list_size = state.pm.shape
+    position = np.arange(list_size)
+    kept_key = (kept_pm.astype(np.int64) * 2) * list_size + position
+    alt_key = (alt_pm.astype(np.int64) * 2 + 1) * list_size + position
+    keys = np.concatenate([kept_key, alt_key], axis=1)
+    valid2 = np.concatenate([state.valid, state.valid], axis=1)
+    keys = np.where(valid2, keys, INVALID_KEY + np.arange(2 * list_size))
+
+    order = np.argsort(keys, axis=1)[:, :list_size]
+    chosen = np.take_along_axis(keys, order, axis=1)
+    parent = order % list_size
+    kind = (order // list_size).astype(np.uint8)
+    valid = chosen < INVALID_KEY
+    child_pm = np.where(kind == 0, np.take_along_axis(kept_pm, parent, 1), np.take_along_axis(alt_pm, parent, 1))
+    child_pm = np.where(valid, child_pm, 0)
+
+    best = np.where(valid[:, :1], child_pm[:, :1], 0)
+    renormalized = np.where(valid, child_pm - best, 0).astype(np.int32)
+
+    if debug:
+        pairs = np.where(valid, parent * 2 + kind, -1 - position[None, :])
+        assert all(len(set(row)) == list_size for row in pairs.tolist()), "survivors not distinct"
+        assert (np.take_along_axis(state.valid, parent, 1) | ~valid).all(), "child of an invalid path"
+        for before, after, ok in zip(child_pm, renormalized, valid):
+            count = int(ok.sum())
+            assert (np.diff(before[:count]) >= 0).all(), "survivors out of key order"
+            assert (np.diff(after[:count]) >= 0).all() and (after[:count] >= 0).all(), "renormalization reordered"
+            assert ok[:count].all() and not ok[count:].any(), "invalid survivor before a valid one"
+
+    state.pm = renormalized
+    state.valid = valid
+    return parent, kind
+
+
+def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace=False, debug=False):
+    """Decode internal LLRs d [frames, N]. mask is the syndrome mask (int or [frames])."""
+    d = np.atleast_2d(np.asarray(llr, dtype=np.int16))
+    frames, n_size = d.shape
+    if n_size != code.n_size:
+        raise ValueError("LLR count differs from N")
+    if list_size not in (1, 2, 4, 8):
+        raise ValueError("list size must be 1, 2, 4 or 8")
+    n_log = code.n_log
+    schedule = code.schedule(leaves)
+    crc_length = code.crc_length
+    target = np.broadcast_to(np.asarray(mask, dtype=np.int64), (frames,))[:, None]
+
+    info_rank = np.cumsum(~code.frozen) - 1
+    state = _State(frames, list_size, n_log)
+    syndrome = np.full((frames, list_size), code.init_syndrome, dtype=np.int64)
+    terminated = np.zeros(frames, dtype=bool)
+    leaf_words = []
+    leaf_parents = []
+    steps = []
+
+    def record(entry):
+        if trace:
+            steps.append(entry)
+
+    for leaf_index, (cls, first, size) in enumerate(schedule):
+        stage = size.bit_length() - 1
+
+        # descend to the leaf
+        top = n_log - 1 if first == 0 else min((first & -first).bit_length() - 1, n_log - 1)
+        for t in range(top, stage - 1, -1):
+            if t + 1 == n_log:
+                parent_llr = d[:, None, :]
+            else:
+                parent_llr = state.alpha[t + 1]
+            half = 1 << t
+            left = parent_llr[..., :half]
+            right = parent_llr[..., half:]
+            if (first >> t) & 1:
+                value = g_sat(left, right, state.beta_left[t])
+            else:
+                value = f_minsum(left, right)
+            state.alpha[t] = np.broadcast_to(value, (frames, list_size, half)).copy()
+        alpha = state.alpha[stage]
+        magnitude = np.abs(alpha).astype(np.int32)
+        hard = (alpha < 0).astype(np.uint8)
+        parent_total = None
+
+        def fork(kept_pm, alt_pm, kept_word, alt_word, fork_step):
+            nonlocal parent_total, alpha, magnitude, hard
+            parent, kind = _select(state, kept_pm, alt_pm, debug)
+            kept_word, alt_word, alpha, magnitude, hard = state.reorder(
+                parent, stage, [kept_word, alt_word, alpha, magnitude, hard])
+            parent_total = parent if parent_total is None else np.take_along_axis(parent_total, parent, 1)
+            word = np.where(kind[..., None] == 1, alt_word, kept_word)
+            record({"leaf": leaf_index, "class": cls, "first": first, "size": size, "fork": fork_step,
+                    "parent": parent.copy(), "kind": kind.copy(),
+                    "bit": word[..., -1].copy() if cls == construct.BIT else None,
+                    "pm": state.pm.copy(), "valid": state.valid.copy()})
+            return word
+
+        # leaf decisions
+        if cls == construct.R0:
+            penalty = np.where(alpha < 0, magnitude, 0).sum(axis=-1)
+            state.pm = sat_pm(state.pm + penalty)
+            beta = np.zeros((frames, list_size, size), dtype=np.uint8)
+        elif cls == construct.BIT:
+            beta = fork(state.pm, sat_pm(state.pm + magnitude[..., 0]), hard, 1 - hard, 0)
+        elif cls == construct.REP:
+            cost0 = np.where(alpha < 0, magnitude, 0).sum(axis=-1)
+            cost1 = np.where(alpha >= 0, magnitude, 0).sum(axis=-1)
+            ones = cost1 < cost0
+            kept = np.broadcast_to(ones[..., None], alpha.shape).astype(np.uint8)
+            beta = fork(sat_pm(state.pm + np.minimum(cost0, cost1)), sat_pm(state.pm + np.maximum(cost0, cost1)),
+                        kept, 1 - kept, 0)
+        elif cls == construct.SPC:
+            order = np.argsort(magnitude, axis=-1, kind="stable")
+            i1, i2 = order[..., :1], order[..., 1:2]
+            m1 = np.take_along_axis(magnitude, i1, -1)[..., 0]
+            m2 = np.take_along_axis(magnitude, i2, -1)[..., 0]
+            odd = (hard.sum(axis=-1) & 1).astype(bool)
+            kept = hard.copy()
+            np.put_along_axis(kept, i1, np.take_along_axis(kept, i1, -1) ^ odd[..., None], -1)
+            alt = kept.copy()
+            np.put_along_axis(alt, i1, 1 - np.take_along_axis(alt, i1, -1), -1)
+            np.put_along_axis(alt, i2, 1 - np.take_along_axis(alt, i2, -1), -1)
+            kept_pm = sat_pm(state.pm + np.where(odd, m1, 0))
+            alt_pm = sat_pm(state.pm + np.where(odd, m2, m1 + m2))
+            beta = fork(kept_pm, alt_pm, kept, alt, 0)
+        elif cls == construct.R1:
+            word = hard.copy()
+            for fork_step in range(2):
+                order = np.argsort(magnitude, axis=-1, kind="stable")
+                flip = order[..., fork_step : fork_step + 1]
+                m = np.take_along_axis(magnitude, flip, -1)[..., 0]
+                alt = word.copy()
+                np.put_along_axis(alt, flip, 1 - np.take_along_axis(alt, flip, -1), -1)
+                word = fork(state.pm, sat_pm(state.pm + m), word, alt, fork_step)
+            beta = word
+        else:
+            raise ValueError(cls)
+
+        # traceback log and syndrome
+        u_word = beta if size == 1 else encode.polar_transform(beta)
+        leaf_words.append(u_word)
+        leaf_parents.append(parent_total)
+        if parent_total is not None:
+            syndrome = np.take_along_axis(syndrome, parent_total, 1)
+        info = np.nonzero(~code.frozen[first : first + size])[0]
+        if len(info):
+            ranks = info_rank[first + info]
+            contribution = np.where(u_word[..., info].astype(bool), code.columns[ranks], 0)
+            syndrome ^= np.bitwise_xor.reduce(contribution, axis=-1)
+            final = int(np.bitwise_or.reduce(code.final_mask[ranks]))
+            if early_stop and final:
+                failed = ((syndrome ^ target) & final) != 0
+                state.valid &= ~failed
+                terminated |= ~state.valid.any(axis=1)
+        record({"leaf": leaf_index, "class": cls, "first": first, "size": size, "fork": None,
+                "pm": state.pm.copy(), "valid": state.valid.copy(), "syndrome": syndrome.copy()})
+
+        # partial sums up the tree
+        t = stage
+        while t < n_log and (first >> t) & 1:
+            beta = np.concatenate([state.beta_left[t] ^ beta, beta], axis=-1)
+            t += 1
+        if t < n_log:
+            state.beta_left[t] = beta
+
+    return _finish(code, state, syndrome, target, terminated, leaf_words, leaf_parents, schedule, steps)
+
+
+def _finish(code, state, syndrome, target, terminated, leaf_words, leaf_parents, schedule, steps):
+    frames, list_size = state.pm.shape
+    match = state.valid & (syndrome == target)
+    position = np.arange(list_size)
+    key = np.where(match, state.pm.astype(np.int64) * list_size + position, INVALID_KEY)
+    winner = np.argmin(key, axis=1)
+    found = match.any(axis=1)
+    first_valid = np.argmax(state.valid, axis=1)
+    winner = np.where(found, winner, first_valid)
+
+    winner_pm = state.pm[np.arange(frames), winner]
+    others = state.valid & (position[None, :] != winner[:, None])
+    best_other = np.where(others, state.pm, INVALID_KEY).min(axis=1)
+    gap = np.where(others.any(axis=1), np.clip(best_other - winner_pm, 0, PM_MAX), PM_MAX)
+    gap = np.where(found, gap, 0)
+
+    status = np.where(terminated, EARLY_TERMINATED, np.where(found, CRC_OK, CRC_FAIL))
+
+    # trace the chosen path back through the leaf log
+    u = np.zeros((frames, code.n_size), dtype=np.uint8)
+    pointer = winner.copy()
+    rows = np.arange(frames)
+    for (cls, first, size), word, parent in zip(reversed(schedule), reversed(leaf_words), reversed(leaf_parents)):
+        u[:, first : first + size] = word[rows, pointer]
+        if parent is not None:
+            pointer = parent[rows, pointer]
+    payload = u[:, code.payload_map]
+
+    return DecodeResult(status=status, payload=payload, u=u, pm_gap=gap.astype(np.int32),
+                        pm=state.pm, valid=state.valid, winner=winner,
+                        syndrome=syndrome[rows, winner], trace=steps)

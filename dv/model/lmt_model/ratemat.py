@@ -1,0 +1,45 @@
+"""Fixed-point rate recovery into N internal LLRs."""
+
+import numpy as np
+
+from . import construct, encode
+
+LLR_INTERNAL_MAX = 127
+CHANNEL_MAX = 31
+
+
+def saturate_channel(llr_bytes):
+    """Channel bytes as two's complement, saturated to [-31, 31]."""
+    values = np.asarray(llr_bytes).astype(np.int64)
+    values = np.where(values > 127, values - 256, values)
+    return np.clip(values, -CHANNEL_MAX, CHANNEL_MAX).astype(np.int16)
+
+
+def recover(code, llr, ilv=False):
+    """Channel LLRs [frames, E] (or [E]) to internal LLRs d [frames, N]."""
+    llr = saturate_channel(np.atleast_2d(llr))
+    frames, e_size = llr.shape
+    if e_size != code.e_size:
+        raise ValueError("LLR count differs from E")
+    if ilv:
+        received = np.empty_like(llr)
+        received[:, encode.coded_bit_interleaver(e_size)] = llr
+    else:
+        received = llr
+
+    n_size = code.n_size
+    jmap = code.jmap
+    d = np.zeros((frames, n_size), dtype=np.int16)
+    if code.mode == construct.REPETITION:
+        # combine in transmission order, saturating after every addition
+        d[:, jmap] = received[:, :n_size]
+        for start in range(n_size, e_size, n_size):
+            chunk = received[:, start : start + n_size]
+            target = jmap[: chunk.shape[1]]
+            d[:, target] = np.clip(d[:, target] + chunk, -LLR_INTERNAL_MAX, LLR_INTERNAL_MAX)
+    elif code.mode == construct.PUNCTURING:
+        d[:, jmap[n_size - e_size :]] = received
+    else:
+        d[:, jmap[:e_size]] = received
+        d[:, jmap[e_size:]] = LLR_INTERNAL_MAX
+    return d

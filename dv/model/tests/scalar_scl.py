@@ -1,0 +1,164 @@
+"""Scalar CA-SCL written path by path from the decoding rules, for cross-checks."""
+
+import copy
+
+PM_MAX = 1023
+
+
+def sat(value):
+    return max(-127, min(127, value))
+
+
+def f(a, b):
+    magnitude = min(abs(a), abs(b))
+    return -magnitude if (a < 0) != (b < 0) else magnitude
+
+
+def transform(bits):
+    x = list(bits)
+    half = 1
+    while half < len(x):
+        for start in range(0, len(x), 2 * half):
+            for i in range(start, start + half):
+                x[i] ^= x[i + half]
+        half *= 2
+    return x
+
+
+def lowest_two(magnitudes):
+    order = sorted(range(len(magnitudes)), key=lambda i: (magnitudes[i], i))
+    return order[0], order[1]
+
+
+def decode(code, llr, list_size, leaves, early_stop, mask):
+    n_log = code.n_log
+    ranks = {int(p): r for r, p in enumerate(code.info_positions)}
+    paths = [{"pm": 0, "valid": True, "alpha": {n_log: [int(v) for v in llr]}, "left": {},
+              "u": [0] * code.n_size, "syndrome": code.init_syndrome}]
+    terminated = False
+
+    def select(children):
+        children.sort(key=lambda child: (child[0], child[1], child[2]))
+        chosen = children[:list_size]
+        result = []
+        for pm, kind, position, word in chosen:
+            path = copy.deepcopy(paths[position])
+            path["pm"] = pm
+            path["word"] = word
+            result.append(path)
+        best = result[0]["pm"]
+        for path in result:
+            path["pm"] -= best
+        return result
+
+    for cls, first, size in code.schedule(leaves):
+        stage = size.bit_length() - 1
+        for path in paths:
+            for t in range(n_log - 1, stage - 1, -1):
+                if first % (1 << t):
+                    continue
+                parent = path["alpha"][t + 1]
+                half = 1 << t
+                if (first >> t) & 1:
+                    left = path["left"][t]
+                    path["alpha"][t] = [sat(parent[half + i] + (-parent[i] if left[i] else parent[i]))
+                                        for i in range(half)]
+                else:
+                    path["alpha"][t] = [f(parent[i], parent[half + i]) for i in range(half)]
+
+        def leaf(path):
+            return path["alpha"][stage]
+
+        if cls == "R0":
+            for path in paths:
+                path["pm"] = min(PM_MAX, path["pm"] + sum(-a for a in leaf(path) if a < 0))
+                path["word"] = [0] * size
+        elif cls == "BIT":
+            children = []
+            for i, path in enumerate(paths):
+                if path["valid"]:
+                    a = leaf(path)[0]
+                    hard = int(a < 0)
+                    children += [(path["pm"], 0, i, [hard]), (min(PM_MAX, path["pm"] + abs(a)), 1, i, [1 - hard])]
+            paths = select(children)
+        elif cls == "REP":
+            children = []
+            for i, path in enumerate(paths):
+                if path["valid"]:
+                    cost0 = sum(-a for a in leaf(path) if a < 0)
+                    cost1 = sum(a for a in leaf(path) if a >= 0)
+                    value = 0 if cost0 <= cost1 else 1
+                    children += [(min(PM_MAX, path["pm"] + min(cost0, cost1)), 0, i, [value] * size),
+                                 (min(PM_MAX, path["pm"] + max(cost0, cost1)), 1, i, [1 - value] * size)]
+            paths = select(children)
+        elif cls == "SPC":
+            children = []
+            for i, path in enumerate(paths):
+                if path["valid"]:
+                    alpha = leaf(path)
+                    word = [int(a < 0) for a in alpha]
+                    magnitudes = [abs(a) for a in alpha]
+                    i1, i2 = lowest_two(magnitudes)
+                    odd = sum(word) % 2 == 1
+                    if odd:
+                        word[i1] ^= 1
+                    alt = list(word)
+                    alt[i1] ^= 1
+                    alt[i2] ^= 1
+                    kept_pm = path["pm"] + (magnitudes[i1] if odd else 0)
+                    alt_pm = path["pm"] + magnitudes[i2] + (0 if odd else magnitudes[i1])
+                    children += [(min(PM_MAX, kept_pm), 0, i, word), (min(PM_MAX, alt_pm), 1, i, alt)]
+            paths = select(children)
+        elif cls == "R1":
+            for path in paths:
+                path["word"] = [int(a < 0) for a in leaf(path)]
+            for step in range(2):
+                children = []
+                for i, path in enumerate(paths):
+                    if path["valid"]:
+                        magnitudes = [abs(a) for a in leaf(path)]
+                        flip = lowest_two(magnitudes)[step]
+                        alt = list(path["word"])
+                        alt[flip] ^= 1
+                        children += [(path["pm"], 0, i, list(path["word"])),
+                                     (min(PM_MAX, path["pm"] + magnitudes[flip]), 1, i, alt)]
+                paths = select(children)
+
+        final = 0
+        for path in paths:
+            u_word = transform(path["word"])
+            path["u"][first : first + size] = u_word
+            for offset in range(size):
+                if not code.frozen[first + offset]:
+                    rank = ranks[first + offset]
+                    final |= int(code.final_mask[rank])
+                    if u_word[offset]:
+                        path["syndrome"] ^= int(code.columns[rank])
+        if early_stop and final:
+            for path in paths:
+                if (path["syndrome"] ^ mask) & final:
+                    path["valid"] = False
+            if not any(path["valid"] for path in paths):
+                terminated = True
+                break
+
+        for path in paths:
+            beta = path["word"]
+            t = stage
+            while t < n_log and (first >> t) & 1:
+                left = path["left"][t]
+                beta = [left[i] ^ beta[i] for i in range(len(beta))] + beta
+                t += 1
+            if t < n_log:
+                path["left"][t] = beta
+
+    if terminated:
+        return {"status": 2}
+    valid = [(path["pm"], index) for index, path in enumerate(paths) if path["valid"]]
+    matching = [(pm, index) for pm, index in valid if paths[index]["syndrome"] == mask]
+    if not matching:
+        return {"status": 1, "pm": [pm for pm, _ in valid]}
+    pm, winner = min(matching)
+    others = [other for other, index in valid if index != winner]
+    gap = max(0, min(PM_MAX, min(others) - pm)) if others else PM_MAX
+    return {"status": 0, "u": paths[winner]["u"], "pm_gap": gap, "pm": [pm for pm, _ in valid]}

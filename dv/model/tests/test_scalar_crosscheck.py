@@ -1,0 +1,36 @@
+import numpy as np
+import pytest
+
+from lmt_model import channel, construct, decoder, encode, ratemat
+
+import scalar_scl
+
+CASES = [("dl", 40, 108, 24, -1.0), ("dl", 64, 216, 24, -1.0), ("ul", 40, 70, 11, 0.0), ("ul", 18, 40, 6, 1.0)]
+
+
+@pytest.mark.parametrize("link,k_size,e_size,crc_length,snr_db", CASES)
+def test_vectorized_decoder_matches_scalar_reference(link, k_size, e_size, crc_length, snr_db):
+    generator = np.random.default_rng(k_size * 7 + e_size)
+    code = construct.build(link, k_size, e_size, crc_length)
+    payload = channel.random_payloads(generator, 4, code.a_size)
+    mask = 0x4A21 if link == "dl" else 0
+    if link == "dl":
+        bits, _ = encode.dci_encode(payload, mask, e_size)
+    else:
+        bits, _ = encode.uci_encode(payload, e_size, crc_length)
+    d = ratemat.recover(code, channel.quantize(channel.awgn_llr(generator, bits, snr_db)))
+    for list_size in (1, 2, 4, 8):
+        for leaves in ("bit", "special"):
+            for early_stop in ((False, True) if link == "dl" else (False,)):
+                result = decoder.decode(code, d, list_size, leaves, early_stop, mask)
+                for frame in range(len(d)):
+                    expected = scalar_scl.decode(code, d[frame].tolist(), list_size, leaves, early_stop, mask)
+                    context = (list_size, leaves, early_stop, frame)
+                    assert result.status[frame] == expected["status"], context
+                    if expected["status"] == decoder.EARLY_TERMINATED:
+                        continue
+                    valid_pm = result.pm[frame][result.valid[frame]].tolist()
+                    assert valid_pm == expected["pm"], context
+                    if expected["status"] == decoder.CRC_OK:
+                        assert result.u[frame].tolist() == expected["u"], context
+                        assert result.pm_gap[frame] == expected["pm_gap"], context

@@ -1,0 +1,61 @@
+import numpy as np
+import pytest
+
+from lmt_model import channel, encode, uplink
+
+
+def job(k_size, e_size, crc_length=11, **fields):
+    return uplink.UlDescriptor(k_size=k_size, e_size=e_size, crc_length=crc_length, **fields)
+
+
+@pytest.mark.parametrize("descriptor,status", [
+    (job(17, 40, 6), uplink.STATUS_INVALID),          # A = 11
+    (job(18, 40, 6), None),                           # A = 12
+    (job(25, 40, 6), None),                           # A = 19
+    (job(26, 40, 6), uplink.STATUS_INVALID),          # A = 20 with CRC-6
+    (job(30, 40, 11), uplink.STATUS_INVALID),         # A = 19 with CRC-11
+    (job(31, 40, 11), None),                          # A = 20
+    (job(40, 39, 11), uplink.STATUS_INVALID),         # E < K
+    (job(40, 8192, 11), None),
+    (job(40, 8193, 11), uplink.STATUS_INVALID),
+    (job(40, 100, 7), uplink.STATUS_INVALID),
+    (job(370, 1088, 11), None),                       # A = 359
+    (job(371, 1087, 11), None),                       # A = 360
+    (job(371, 1088, 11), uplink.STATUS_SEGMENTED),
+    (job(1023, 1087, 11), None),                      # A = 1012
+    (job(40, 100, 11, llr_address=4), uplink.STATUS_INVALID),
+])
+def test_descriptor_checks(descriptor, status):
+    assert uplink.check(descriptor) == status
+
+
+@pytest.mark.parametrize("k_size,e_size,crc_length,ilv,list_size", [
+    (120, 1600, 11, True, 4), (370, 1600, 11, False, 8), (512, 1060, 11, False, 1), (18, 50, 6, True, 2)])
+def test_decode_and_words(k_size, e_size, crc_length, ilv, list_size):
+    generator = np.random.default_rng(k_size)
+    payload = channel.random_payloads(generator, 1, k_size - crc_length)
+    bits, _ = encode.uci_encode(payload, e_size, crc_length, ilv)
+    llr = channel.quantize(channel.awgn_llr(generator, bits[0], 3.0))
+    descriptor = job(k_size, e_size, crc_length, ilv=ilv, list_size=list_size, user_tag=0xBEEF)
+    assert uplink.UlDescriptor.from_words(descriptor.to_words()) == descriptor
+
+    result = uplink.run(descriptor, llr, ilv_supported=True)
+    assert result.status == uplink.STATUS_OK
+    assert np.array_equal(result.payload, payload[0])
+    words = result.to_words()
+    assert len(words) == 1 + -(-(k_size - crc_length) // 64)
+    assert (words[0] >> 48) & 0x3FF == k_size - crc_length
+    assert result.status_word(5, 0xBEEF) == 1 | (5 << 16) | (0xBEEF << 48)
+    if ilv:
+        assert uplink.run(descriptor, llr).status == uplink.STATUS_ILV_UNSUPPORTED
+
+
+def test_crc_failure_and_errors():
+    generator = np.random.default_rng(2)
+    llr = generator.integers(-31, 32, 200)
+    result = uplink.run(job(60, 200), llr)
+    assert result.status == uplink.STATUS_CRC_FAIL and result.pm_gap == 0
+    assert len(result.to_words()) == 2
+    error = uplink.run(job(60, 200), llr, read_error=True)
+    assert error.status == uplink.STATUS_READ_ERROR and error.to_words() == [0x20]
+    assert uplink.run(job(60, 20), llr).to_words() == [0x10]

@@ -1,4 +1,9 @@
 // Two-port RAM wrapper, one write port and one read port, one-cycle read latency
+//
+// With IHP_MACRO set, an array of more than MACRO_MIN_BITS bits is tiled onto
+// IHP SG13G2 two-port SRAM macros, writing through port A and reading through
+// port B, otherwise it is a behavioral array. rd_data holds its last read
+// value while rd_en is low, in both paths.
 module lmt_ram_2p #(
   parameter int DEPTH = 256,
   parameter int WIDTH = 8,
@@ -14,20 +19,338 @@ module lmt_ram_2p #(
   output logic [WIDTH-1:0] rd_data
 );
 
-  logic [WIDTH-1:0] mem [DEPTH];
+  // IHP SG13G2 macros
+  //
+  // DEPTH is tiled in rows of one macro depth, WIDTH in columns of one macro
+  // width with an optional narrower last column of the same depth, and the
+  // plan of least datasheet area wins. A shape that would leave more than
+  // half of its macro bits empty (shallow and very wide, for example) is
+  // unusual for these macros and stays a behavioral array.
+  //
+  //   DEPTH x WIDTH   macros
+  //   1024 x 6        2 x 512x8, stacked in depth
+  //   1152 x 6        3 x 512x8, stacked in depth
+  //   1024 x 17       1024x32
+  //   2048 x 17       2 x 1024x32, stacked in depth
+  //   512 x 34        512x32 + 512x8
+  //   1024 x 16       1024x16
+  //   64 x 128        behavioral, 4 x 512x32 would be 12.5 % used
+  //   4096 bits or less (128 x 32, for example), behavioral
+  localparam int MACRO_MIN_BITS = 4096;
 
-  // The macros have no collision logic, so a read of the address written in
-  // the same cycle returns old data here too.
-  always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
+  localparam int KIND_512X8 = 0;
+  localparam int KIND_512X32 = 1;
+  localparam int KIND_1024X16 = 2;
+  localparam int KIND_1024X32 = 3;
+  localparam int KINDS = 4;
+  localparam int NO_KIND = KINDS;
+
+  typedef struct packed {
+    int depth;
+    int width;
+    int area;
+  } kind_t;
+
+  typedef struct packed {
+    int main_kind;
+    int main_cols;
+    int tail_kind;
+    int rows;
+  } plan_t;
+
+  // area in square microns from the macro datasheets
+  function automatic kind_t kind_info(input int kind);
+    case (kind)
+      KIND_512X8: return '{depth: 512, width: 8, area: 57397};
+      KIND_512X32: return '{depth: 512, width: 32, area: 150650};
+      KIND_1024X16: return '{depth: 1024, width: 16, area: 155154};
+      KIND_1024X32: return '{depth: 1024, width: 32, area: 264167};
+      default: return '{depth: 0, width: 0, area: 0};
+    endcase
+  endfunction
+
+  function automatic plan_t pick_plan();
+    plan_t best;
+    plan_t plan;
+    kind_t main;
+    kind_t tail;
+    int best_area;
+    int area;
+    int rest;
+    best = '{main_kind: NO_KIND, main_cols: 0, tail_kind: NO_KIND, rows: 0};
+    best_area = 0;
+    if (IHP_MACRO && (DEPTH * WIDTH > MACRO_MIN_BITS)) begin
+      for (int main_kind = 0; main_kind < KINDS; main_kind++) begin
+        for (int tail_kind = 0; tail_kind <= KINDS; tail_kind++) begin
+          main = kind_info(main_kind);
+          tail = kind_info(tail_kind);
+          plan.main_kind = main_kind;
+          plan.tail_kind = tail_kind;
+          plan.rows = (DEPTH + main.depth - 1) / main.depth;
+
+          // without a tail the main columns cover the whole width
+          if (tail_kind == NO_KIND) begin
+            plan.main_cols = (WIDTH + main.width - 1) / main.width;
+            rest = 0;
+          end else begin
+            plan.main_cols = WIDTH / main.width;
+            rest = WIDTH - plan.main_cols * main.width;
+          end
+
+          area = plan.rows * (plan.main_cols * main.area + tail.area);
+          if ((tail_kind == NO_KIND || (plan.main_cols > 0 && rest > 0 &&
+               tail.depth == main.depth && tail.width >= rest && tail.width < main.width)) &&
+              (2 * DEPTH * WIDTH >=
+               plan.rows * main.depth * (plan.main_cols * main.width + tail.width)) &&
+              (best.main_kind == NO_KIND || area < best_area)) begin
+            best = plan;
+            best_area = area;
+          end
+        end
+      end
     end
-    if (rd_en) begin
-      rd_data <= mem[rd_addr];
+    return best;
+  endfunction
+
+  localparam plan_t PLAN = pick_plan();
+
+  if (PLAN.main_kind != NO_KIND) begin : g_macro
+    localparam kind_t MAIN = kind_info(PLAN.main_kind);
+    localparam kind_t TAIL = kind_info(PLAN.tail_kind);
+    localparam int ROWS = PLAN.rows;
+    localparam int COLS = PLAN.main_cols + ((PLAN.tail_kind == NO_KIND) ? 0 : 1);
+    localparam int MACRO_AW = $clog2(MAIN.depth);
+    localparam int PAD_W = PLAN.main_cols * MAIN.width + TAIL.width;
+    localparam int ROW_W = (ROWS > 1) ? ADDR_W - MACRO_AW : 1;
+
+    logic [ROW_W-1:0] wr_row;
+    logic [ROW_W-1:0] rd_row;
+    logic [ROW_W-1:0] rd_row_q;
+    logic [MACRO_AW-1:0] macro_wr_addr;
+    logic [MACRO_AW-1:0] macro_rd_addr;
+    logic [PAD_W-1:0] macro_wr_data;
+    logic [ROWS-1:0][PAD_W-1:0] row_rd_data;
+
+    // address split
+    if (ROWS > 1) begin : g_rows
+      assign wr_row = wr_addr[ADDR_W-1:MACRO_AW];
+      assign rd_row = rd_addr[ADDR_W-1:MACRO_AW];
+      assign macro_wr_addr = wr_addr[MACRO_AW-1:0];
+      assign macro_rd_addr = rd_addr[MACRO_AW-1:0];
+    end else begin : g_one_row
+      assign wr_row = '0;
+      assign rd_row = '0;
+      assign macro_wr_addr = MACRO_AW'(wr_addr);
+      assign macro_rd_addr = MACRO_AW'(rd_addr);
+    end
+
+    assign macro_wr_data = PAD_W'(wr_data);
+
+    // The row of the last read picks rd_data. It changes only on a read, so
+    // rd_data holds as the macro outputs do.
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_row_q <= rd_row;
+      end
+    end
+
+    assign rd_data = row_rd_data[rd_row_q][WIDTH-1:0];
+
+    if (PAD_W > WIDTH) begin : g_pad
+      logic [ROWS-1:0][PAD_W-WIDTH-1:0] unused_pad;
+      for (genvar row = 0; row < ROWS; row++) begin : g_pad_row
+        assign unused_pad[row] = row_rd_data[row][PAD_W-1:WIDTH];
+      end
+    end
+
+    // macro array
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_wr_en;
+      logic row_rd_en;
+      assign row_wr_en = wr_en && (wr_row == ROW_W'(row));
+      assign row_rd_en = rd_en && (rd_row == ROW_W'(row));
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        localparam int KIND = (col < PLAN.main_cols) ? PLAN.main_kind : PLAN.tail_kind;
+        localparam kind_t COL = kind_info(KIND);
+        localparam int LSB = col * MAIN.width;
+
+        // port A writes the whole word, port B reads
+        logic [COL.width-1:0] unused_write_dout;
+
+        case (KIND)
+          KIND_512X8: begin : g_512x8
+            RM_IHPSG13_2P_512x8_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(row_wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(macro_wr_addr),
+              .A_DIN(macro_wr_data[LSB+:COL.width]),
+              .A_DLY(1'b1),
+              .A_DOUT(unused_write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(row_rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(macro_rd_addr),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(row_rd_data[row][LSB+:COL.width]),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+            );
+          end
+          KIND_512X32: begin : g_512x32
+            RM_IHPSG13_2P_512x32_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(row_wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(macro_wr_addr),
+              .A_DIN(macro_wr_data[LSB+:COL.width]),
+              .A_DLY(1'b1),
+              .A_DOUT(unused_write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(row_rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(macro_rd_addr),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(row_rd_data[row][LSB+:COL.width]),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+            );
+          end
+          KIND_1024X16: begin : g_1024x16
+            RM_IHPSG13_2P_1024x16_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(row_wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(macro_wr_addr),
+              .A_DIN(macro_wr_data[LSB+:COL.width]),
+              .A_DLY(1'b1),
+              .A_DOUT(unused_write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(row_rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(macro_rd_addr),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(row_rd_data[row][LSB+:COL.width]),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+            );
+          end
+          KIND_1024X32: begin : g_1024x32
+            RM_IHPSG13_2P_1024x32_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(row_wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(macro_wr_addr),
+              .A_DIN(macro_wr_data[LSB+:COL.width]),
+              .A_DLY(1'b1),
+              .A_DOUT(unused_write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(row_rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(macro_rd_addr),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(row_rd_data[row][LSB+:COL.width]),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+            );
+          end
+          default:
+          begin : g_no_kind
+            $error("lmt_ram_2p: no macro for kind %0d", KIND);
+          end
+        endcase
+      end
+    end
+  end else begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    // The macros have no collision logic, so a read of the address written in
+    // the same cycle returns old data here too.
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
+      if (rd_en) begin
+        rd_data <= mem[rd_addr];
+      end
     end
   end
-
-  logic unused_macro;
-  assign unused_macro = IHP_MACRO;
 
 endmodule

@@ -1,0 +1,106 @@
+// Both paths of one RAM wrapper side by side, for a list of shapes
+module lmt_ram_pair_tb #(
+  parameter bit TWO_PORT = 1'b0,
+  localparam int SHAPES = 9,
+  localparam int ADDR_MAX = 11,
+  localparam int WIDTH_MAX = 512
+) (
+  input logic clk,
+
+  // 1P req, we and addr, 2P wr_en (req), wr_addr (addr) and rd_en, rd_addr
+  input logic [SHAPES-1:0] req,
+  input logic [SHAPES-1:0] we,
+  input logic [SHAPES-1:0][ADDR_MAX-1:0] addr,
+  input logic [SHAPES-1:0][WIDTH_MAX-1:0] wmask,
+  input logic [SHAPES-1:0][WIDTH_MAX-1:0] wdata,
+  input logic [SHAPES-1:0] rd_en,
+  input logic [SHAPES-1:0][ADDR_MAX-1:0] rd_addr,
+
+  output logic [SHAPES-1:0][WIDTH_MAX-1:0] array_rdata,
+  output logic [SHAPES-1:0][WIDTH_MAX-1:0] macro_rdata
+);
+
+  // shape list, kept in step with SHAPES_1P and SHAPES_2P in ram_wrappers_tb.py
+  function automatic int shape_depth(input int shape);
+    int depths_1p[SHAPES] = '{512, 1024, 48, 64, 512, 1152, 1024, 16, 24};
+    int depths_2p[SHAPES] = '{1024, 1152, 1024, 2048, 512, 1024, 512, 64, 128};
+    return TWO_PORT ? depths_2p[shape] : depths_1p[shape];
+  endfunction
+
+  function automatic int shape_width(input int shape);
+    int widths_1p[SHAPES] = '{34, 34, 128, 128, 128, 6, 6, 512, 128};
+    int widths_2p[SHAPES] = '{6, 6, 17, 17, 34, 16, 128, 128, 32};
+    return TWO_PORT ? widths_2p[shape] : widths_1p[shape];
+  endfunction
+
+  for (genvar s = 0; s < SHAPES; s++) begin : g_shape
+    localparam int DEPTH = shape_depth(s);
+    localparam int WIDTH = shape_width(s);
+    localparam int ADDR_W = $clog2(DEPTH);
+
+    logic [WIDTH-1:0] array_data;
+    logic [WIDTH-1:0] macro_data;
+
+    if (TWO_PORT) begin : g_2p
+      lmt_ram_2p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH),
+        .IHP_MACRO(1'b0)
+      ) u_array (
+        .clk(clk),
+        .wr_en(req[s]),
+        .wr_addr(addr[s][ADDR_W-1:0]),
+        .wr_data(wdata[s][WIDTH-1:0]),
+        .rd_en(rd_en[s]),
+        .rd_addr(rd_addr[s][ADDR_W-1:0]),
+        .rd_data(array_data)
+      );
+
+      lmt_ram_2p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH),
+        .IHP_MACRO(1'b1)
+      ) u_macro (
+        .clk(clk),
+        .wr_en(req[s]),
+        .wr_addr(addr[s][ADDR_W-1:0]),
+        .wr_data(wdata[s][WIDTH-1:0]),
+        .rd_en(rd_en[s]),
+        .rd_addr(rd_addr[s][ADDR_W-1:0]),
+        .rd_data(macro_data)
+      );
+    end else begin : g_1p
+      lmt_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH),
+        .IHP_MACRO(1'b0)
+      ) u_array (
+        .clk(clk),
+        .req(req[s]),
+        .we(we[s]),
+        .addr(addr[s][ADDR_W-1:0]),
+        .wmask(wmask[s][WIDTH-1:0]),
+        .wdata(wdata[s][WIDTH-1:0]),
+        .rdata(array_data)
+      );
+
+      lmt_ram_1p #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH),
+        .IHP_MACRO(1'b1)
+      ) u_macro (
+        .clk(clk),
+        .req(req[s]),
+        .we(we[s]),
+        .addr(addr[s][ADDR_W-1:0]),
+        .wmask(wmask[s][WIDTH-1:0]),
+        .wdata(wdata[s][WIDTH-1:0]),
+        .rdata(macro_data)
+      );
+    end
+
+    assign array_rdata[s] = WIDTH_MAX'(array_data);
+    assign macro_rdata[s] = WIDTH_MAX'(macro_data);
+  end
+
+endmodule

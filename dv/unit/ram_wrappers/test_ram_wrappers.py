@@ -1,0 +1,137 @@
+"""RAM wrappers: array and IHP SG13G2 macro paths in simulation, Verilator and slang lint, and the macro choice per shape."""
+
+import collections
+import json
+import os
+import shutil
+import subprocess
+from pathlib import Path
+
+import pytest
+
+from ram_wrappers_tb import SHAPES_1P, SHAPES_2P
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+BUILD = ROOT / "build" / "unit_ram_wrappers"
+MODELS = sorted((ROOT / "dv" / "macro_models").glob("*.sv"))
+WRAPPERS = {"1p": ROOT / "rtl" / "lmt_ram_1p.sv", "2p": ROOT / "rtl" / "lmt_ram_2p.sv"}
+
+# macros per shape, as listed at the top of each wrapper's macro section
+MACROS = {
+    ("1p", 512, 34): {"RM_IHPSG13_1P_512x32_c2_bm_bist": 1, "RM_IHPSG13_1P_512x8_c3_bm_bist": 1},
+    ("1p", 1024, 34): {"RM_IHPSG13_1P_1024x32_c2_bm_bist": 1, "RM_IHPSG13_1P_1024x8_c2_bm_bist": 1},
+    ("1p", 48, 128): {"RM_IHPSG13_1P_64x64_c2_bm_bist": 2},
+    ("1p", 64, 128): {"RM_IHPSG13_1P_64x64_c2_bm_bist": 2},
+    ("1p", 512, 128): {"RM_IHPSG13_1P_512x64_c2_bm_bist": 2},
+    ("1p", 1152, 6): {"RM_IHPSG13_1P_512x8_c3_bm_bist": 3},
+    ("1p", 1024, 6): {"RM_IHPSG13_1P_1024x8_c2_bm_bist": 1},
+    ("1p", 16, 512): {},
+    ("1p", 24, 128): {},
+    ("2p", 1024, 6): {"RM_IHPSG13_2P_512x8_c2_bm_bist": 2},
+    ("2p", 1152, 6): {"RM_IHPSG13_2P_512x8_c2_bm_bist": 3},
+    ("2p", 1024, 17): {"RM_IHPSG13_2P_1024x32_c2_bm_bist": 1},
+    ("2p", 2048, 17): {"RM_IHPSG13_2P_1024x32_c2_bm_bist": 2},
+    ("2p", 512, 34): {"RM_IHPSG13_2P_512x32_c2_bm_bist": 1, "RM_IHPSG13_2P_512x8_c2_bm_bist": 1},
+    ("2p", 1024, 16): {"RM_IHPSG13_2P_1024x16_c2_bm_bist": 1},
+    ("2p", 512, 128): {"RM_IHPSG13_2P_512x32_c2_bm_bist": 4},
+    ("2p", 64, 128): {},
+    ("2p", 128, 32): {},
+}
+
+CASES = [("1p", depth, width) for depth, width in SHAPES_1P] + [("2p", depth, width) for depth, width in SHAPES_2P]
+
+
+def tool(name):
+    path = shutil.which(name)
+    assert path, f"{name} is not on PATH"
+    return path
+
+
+def case_id(case):
+    return f"{case[0]}_{case[1]}x{case[2]}"
+
+
+@pytest.mark.parametrize("ports", ["1p", "2p"])
+def test_random_traffic(ports):
+    from cocotb_tools.runner import get_results, get_runner
+
+    two_port = ports == "2p"
+    build_dir = BUILD / ports
+    runner = get_runner("verilator")
+    runner.build(
+        sources=[WRAPPERS["1p"], WRAPPERS["2p"], *MODELS, HERE / "lmt_ram_pair_tb.sv"],
+        hdl_toplevel="lmt_ram_pair_tb",
+        parameters={"TWO_PORT": int(two_port)},
+        build_args=["--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "unique"],
+        build_dir=build_dir,
+        timescale=("1ns", "1ps"),
+        waves=False,
+    )
+    results = runner.test(
+        hdl_toplevel="lmt_ram_pair_tb",
+        test_module="ram_wrappers_tb",
+        test_dir=build_dir,
+        build_dir=build_dir,
+        plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
+        extra_env={
+            "TWO_PORT": str(int(two_port)),
+            "RAM_SEED": "11",
+            "PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")]),
+        },
+        waves=False,
+        results_xml=str(build_dir / "results.xml"),
+    )
+    tests, failures = get_results(results)
+    assert tests > 0 and failures == 0, f"{failures} of {tests} cocotb tests failed"
+
+
+@pytest.mark.parametrize("macro", [0, 1], ids=["array", "macro"])
+@pytest.mark.parametrize("case", CASES, ids=case_id)
+def test_lint_verilator(case, macro):
+    ports, depth, width = case
+    command = [tool("verilator"), "--lint-only", "-Wall", f"-GDEPTH={depth}", f"-GWIDTH={width}",
+               f"-GIHP_MACRO={macro}", "-y", str(ROOT / "dv" / "macro_models"), str(WRAPPERS[ports]),
+               "--top-module", f"lmt_ram_{ports}"]
+    result = subprocess.run(command, capture_output=True, text=True, cwd=ROOT)
+    assert result.returncode == 0, result.stdout + result.stderr
+
+
+def slang_command(case, macro, extra):
+    ports, depth, width = case
+    return [tool("slang"), "-q", "-G", f"DEPTH={depth}", "-G", f"WIDTH={width}", "-G", f"IHP_MACRO={macro}",
+            str(WRAPPERS[ports]), *map(str, MODELS), "--top", f"lmt_ram_{ports}", "-Wextra", "-Werror",
+            "-f", str(ROOT / "syn" / "slang_waivers.f"), "--error-limit", "0", *extra]
+
+
+@pytest.mark.parametrize("macro", [0, 1], ids=["array", "macro"])
+@pytest.mark.parametrize("case", CASES, ids=case_id)
+def test_lint_slang(case, macro):
+    result = subprocess.run(slang_command(case, macro, []), capture_output=True, text=True, cwd=ROOT)
+    assert result.returncode == 0, result.stdout + result.stderr
+
+
+def instantiated_macros(node, found):
+    if isinstance(node, dict):
+        if node.get("kind") == "Instance" and node.get("name") == "u_sram":
+            body = node.get("body")
+            # slang names a repeated body by reference, "<id> <definition>"
+            name = body.get("name") if isinstance(body, dict) else str(body)
+            found[name.split()[-1]] += 1
+        for value in node.values():
+            instantiated_macros(value, found)
+    elif isinstance(node, list):
+        for value in node:
+            instantiated_macros(value, found)
+
+
+@pytest.mark.parametrize("case", CASES, ids=case_id)
+def test_macro_choice(case):
+    BUILD.mkdir(parents=True, exist_ok=True)
+    ast = BUILD / f"ast_{case_id(case)}.json"
+    result = subprocess.run(slang_command(case, 1, ["--ast-json", str(ast)]), capture_output=True, text=True,
+                            cwd=ROOT)
+    assert result.returncode == 0, result.stdout + result.stderr
+    found = collections.Counter()
+    instantiated_macros(json.loads(ast.read_text()), found)
+    assert dict(found) == MACROS[case]

@@ -319,22 +319,39 @@ hard decision of its LLR α. All additions saturate at 1023.
   LLRs and P1 the sum over the others. The kept child has every bit equal to 0
   when P0 <= P1 and to 1 otherwise, and adds the smaller sum. The alternative
   child takes the other value and adds the larger sum.
-* An SPC leaf first sets every bit to its hard decision. Let i1 and i2 be the
-  positions of the smallest and the second smallest ``|α|``, taking the lower
-  index on equal magnitudes. When the parity of the hard decisions is odd, bit
-  i1 is flipped and ``|α[i1]|`` is added. Then one fork step runs: the kept
-  child is this word, and the alternative child also flips bit i2 and bit i1,
-  which restores even parity. Its PM is computed from the parent's PM and
-  saturated once: the parent's PM plus ``|α[i2]|`` when parity was odd, or plus
-  ``|α[i1]| + |α[i2]|`` when it was even.
+* An SPC leaf takes two fork steps. Let i1, i2 and i3 be the positions of the
+  smallest, second smallest and third smallest ``|α|``, taking the lower index
+  on equal magnitudes. Bit i1 is the parity bit. Every bit is first set to its
+  hard decision, and bit i1 is flipped when the parity of the hard decisions is
+  odd. In each fork step the kept child keeps its parent's word, and the
+  alternative child flips bit i1 together with bit i2 in the first step or bit
+  i3 in the second, so parity stays even. Each child's PM is the parent's PM plus the
+  amount below, saturated once. In the first step the kept child adds
+  ``|α[i1]|`` when parity was odd and nothing when it was even, and the
+  alternative adds ``|α[i2]|`` when parity was odd and ``|α[i1]| + |α[i2]|``
+  when it was even. In the second step the kept child adds nothing, and the
+  alternative adds ``|α[i3]| - |α[i1]|`` when bit i1 differs from its hard
+  decision and ``|α[i3]| + |α[i1]|`` otherwise. The first amount is never
+  negative because ``|α[i3]| >= |α[i1]|``.
 * An R1 leaf sets every bit to its hard decision and takes two fork steps: the
   first on bit i1, whose alternative flips i1 and adds ``|α[i1]|``, the second
   on bit i2, whose alternative flips i2 and adds ``|α[i2]|``.
 
+The first plan forked an SPC leaf once, on i2 alone. In reduced runs of the
+model's BLER comparison (2,000 and 4,000 frames a point, against floating-point
+CA-SCL at L = 8) that rule lost up to 0.33 dB at (K = 64, E = 432) and 0.30 dB
+at (K = 120, E = 1,600), at or past the 0.3 dB limit. The second fork step
+brings the loss to about 0.1 dB at a cost of 8 to 26 extra fork steps per
+codeword. A third step gained only 0.02 to 0.03 dB more, and R1 leaves gained
+nothing from more steps. The PM unit therefore finds the three smallest
+magnitudes of a leaf with comparator trees. The full 10,000-frame comparison
+(``make bler``) has not been run yet.
+
 Between fork steps a leaf works on each surviving path's own LLRs, so the second
-fork step of an R1 leaf finds i1 and i2 again on the LLRs of each survivor. The PMs
-that R0 leaves and frozen bits add between forks are added to each path without
-reordering the list.
+fork step of an SPC or R1 leaf finds its positions again on the LLRs of each
+survivor. A survivor of the first step has the same LLRs as its parent, and so
+the same i1, i2 and i3. The PMs that R0 leaves and frozen bits add between forks
+are added to each path without reordering the list.
 
 Survivor selection
 ~~~~~~~~~~~~~~~~~~

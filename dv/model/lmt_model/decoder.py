@@ -8,6 +8,7 @@ from . import construct, encode
 
 LLR_MAX = 127
 PM_MAX = 1023
+SPC_FORKS = 2
 
 CRC_OK = 0
 CRC_FAIL = 1
@@ -182,19 +183,28 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
             beta = fork(sat_pm(state.pm + np.minimum(cost0, cost1)), sat_pm(state.pm + np.maximum(cost0, cost1)),
                         kept, 1 - kept, 0)
         elif cls == construct.SPC:
-            order = np.argsort(magnitude, axis=-1, kind="stable")
-            i1, i2 = order[..., :1], order[..., 1:2]
-            m1 = np.take_along_axis(magnitude, i1, -1)[..., 0]
-            m2 = np.take_along_axis(magnitude, i2, -1)[..., 0]
+            # i1 carries the parity, so every alternative flips its own bit and i1 together
             odd = (hard.sum(axis=-1) & 1).astype(bool)
-            kept = hard.copy()
-            np.put_along_axis(kept, i1, np.take_along_axis(kept, i1, -1) ^ odd[..., None], -1)
-            alt = kept.copy()
-            np.put_along_axis(alt, i1, 1 - np.take_along_axis(alt, i1, -1), -1)
-            np.put_along_axis(alt, i2, 1 - np.take_along_axis(alt, i2, -1), -1)
-            kept_pm = sat_pm(state.pm + np.where(odd, m1, 0))
-            alt_pm = sat_pm(state.pm + np.where(odd, m2, m1 + m2))
-            beta = fork(kept_pm, alt_pm, kept, alt, 0)
+            for fork_step in range(SPC_FORKS):
+                order = np.argsort(magnitude, axis=-1, kind="stable")
+                i1 = order[..., :1]
+                flip = order[..., fork_step + 1 : fork_step + 2]
+                m1 = np.take_along_axis(magnitude, i1, -1)[..., 0]
+                m = np.take_along_axis(magnitude, flip, -1)[..., 0]
+                if fork_step == 0:
+                    word = hard.copy()
+                    np.put_along_axis(word, i1, np.take_along_axis(hard, i1, -1) ^ odd[..., None], -1)
+                    kept_pm = sat_pm(state.pm + np.where(odd, m1, 0))
+                    alt_pm = sat_pm(state.pm + np.where(odd, m, m1 + m))
+                else:
+                    flipped = (np.take_along_axis(word, i1, -1) != np.take_along_axis(hard, i1, -1))[..., 0]
+                    kept_pm = state.pm
+                    alt_pm = sat_pm(state.pm + np.where(flipped, m - m1, m + m1))
+                alt = word.copy()
+                np.put_along_axis(alt, i1, 1 - np.take_along_axis(alt, i1, -1), -1)
+                np.put_along_axis(alt, flip, 1 - np.take_along_axis(alt, flip, -1), -1)
+                word = fork(kept_pm, alt_pm, word, alt, fork_step)
+            beta = word
         elif cls == construct.R1:
             word = hard.copy()
             for fork_step in range(2):

@@ -3,6 +3,7 @@
 import copy
 
 PM_MAX = 1023
+SPC_FORKS = 2
 
 
 def sat(value):
@@ -25,8 +26,12 @@ def transform(bits):
     return x
 
 
+def smallest_first(magnitudes):
+    return sorted(range(len(magnitudes)), key=lambda i: (magnitudes[i], i))
+
+
 def lowest_two(magnitudes):
-    order = sorted(range(len(magnitudes)), key=lambda i: (magnitudes[i], i))
+    order = smallest_first(magnitudes)
     return order[0], order[1]
 
 
@@ -92,23 +97,32 @@ def decode(code, llr, list_size, leaves, early_stop, mask):
                                  (min(PM_MAX, path["pm"] + max(cost0, cost1)), 1, i, [1 - value] * size)]
             paths = select(children)
         elif cls == "SPC":
-            children = []
-            for i, path in enumerate(paths):
-                if path["valid"]:
-                    alpha = leaf(path)
-                    word = [int(a < 0) for a in alpha]
-                    magnitudes = [abs(a) for a in alpha]
-                    i1, i2 = lowest_two(magnitudes)
-                    odd = sum(word) % 2 == 1
-                    if odd:
-                        word[i1] ^= 1
-                    alt = list(word)
-                    alt[i1] ^= 1
-                    alt[i2] ^= 1
-                    kept_pm = path["pm"] + (magnitudes[i1] if odd else 0)
-                    alt_pm = path["pm"] + magnitudes[i2] + (0 if odd else magnitudes[i1])
-                    children += [(min(PM_MAX, kept_pm), 0, i, word), (min(PM_MAX, alt_pm), 1, i, alt)]
-            paths = select(children)
+            for path in paths:
+                alpha = leaf(path)
+                path["word"] = [int(a < 0) for a in alpha]
+                path["order"] = smallest_first([abs(a) for a in alpha])
+            for step in range(SPC_FORKS):
+                children = []
+                for i, path in enumerate(paths):
+                    if path["valid"]:
+                        magnitudes = [abs(a) for a in leaf(path)]
+                        word = path["word"]
+                        i1, flip = path["order"][0], path["order"][step + 1]
+                        pm = path["pm"]
+                        if step == 0:
+                            odd = sum(word) % 2 == 1
+                            word[i1] ^= int(odd)
+                            kept_pm = pm + (magnitudes[i1] if odd else 0)
+                            alt_pm = pm + magnitudes[flip] + (0 if odd else magnitudes[i1])
+                        else:
+                            flipped = word[i1] != int(leaf(path)[i1] < 0)
+                            kept_pm = pm
+                            alt_pm = pm + magnitudes[flip] + (-magnitudes[i1] if flipped else magnitudes[i1])
+                        alt = list(word)
+                        alt[i1] ^= 1
+                        alt[flip] ^= 1
+                        children += [(min(PM_MAX, kept_pm), 0, i, list(word)), (min(PM_MAX, alt_pm), 1, i, alt)]
+                paths = select(children)
         elif cls == "R1":
             for path in paths:
                 path["word"] = [int(a < 0) for a in leaf(path)]

@@ -1,3 +1,5 @@
+from collections import Counter
+
 import numpy as np
 import pytest
 from py3gpp import nrPolarDecode, nrRateRecoverPolar
@@ -85,6 +87,21 @@ def test_list_invariants_under_noise(leaves, early_stop):
         for list_size in (2, 4, 8):
             decoder.decode(code, d, list_size, leaves, early_stop=early_stop and link == "dl",
                            mask=RNTI if link == "dl" else 0, debug=True)
+
+
+def test_special_leaf_fork_steps():
+    code, payload, u, llr = transmit("ul", 120, 1600, 11, 32, 4, snr_db=-9.5)
+    result = decoder.decode(code, ratemat.recover(code, llr), 8, "special", trace=True, debug=True)
+    forks = Counter(step["leaf"] for step in result.trace if step["fork"] is not None)
+    expected = {construct.R0: 0, construct.BIT: 1, construct.REP: 1, construct.SPC: 2, construct.R1: 2}
+    schedule = code.schedule("special")
+    assert any(cls == construct.SPC for cls, _, _ in schedule)
+    for index, (cls, first, size) in enumerate(schedule):
+        assert forks[index] == expected[cls], (cls, first, size)
+
+    # the SPC parity bit is a frozen u bit, so every winner has zeros there, CRC match or not
+    assert (result.status != decoder.CRC_OK).any()
+    assert not result.u[:, code.frozen].any()
 
 
 def test_saturated_ties_are_deterministic():

@@ -1,35 +1,436 @@
 // Decoder core shared by both variants
+//
+// Code construction and rate recovery prepare the next job while the tree
+// sequencer drives the PE array, path LLR memory, partial sums and PM unit
+// through the current one. The CRC unit picks the winner and the result writer
+// traces it back and emits the record. All unit boundaries are valid/ready or
+// start/done pairs on double-buffered halves.
 module lmt_core
   import lmt_pkg::*;
 #(
-  parameter int N_MAX = 1024,
-  parameter bit IHP_MACRO = 1'b0
+    parameter int N_MAX = 1024,
+    parameter bit IHP_MACRO = 1'b0
 ) (
-  input  logic clk,
-  input  logic rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // job tokens
-  input  logic fe_core_job_valid,
-  output logic core_fe_job_ready,
-  input  lmt_job_t fe_core_job,
+    // job tokens
+    input logic fe_core_job_valid,
+    output logic core_fe_job_ready,
+    input lmt_job_t fe_core_job,
 
-  // LLR buffer read, one address per bank
-  output logic [BUF_BANKS-1:0] core_buf_rd_en,
-  output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_addr,
-  input  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_llr,
+    // LLR buffer read, one address per bank
+    output logic [BUF_BANKS-1:0] core_buf_rd_en,
+    output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_addr,
+    input logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_llr,
 
-  // LLR span of a job read completely
-  output logic core_fe_llr_done,
-  output logic [JOB_ID_W-1:0] core_fe_llr_done_id,
+    // LLR span of a job read completely
+    output logic core_fe_llr_done,
+    output logic [JOB_ID_W-1:0] core_fe_llr_done_id,
 
-  // result records
-  output logic core_fe_res_valid,
-  input  logic fe_core_res_ready,
-  output lmt_res_hdr_t core_fe_res_hdr,
-  output logic [RES_DATA_W-1:0] core_fe_res_data,
-  output logic core_fe_res_last,
+    // result records
+    output logic core_fe_res_valid,
+    input logic fe_core_res_ready,
+    output lmt_res_hdr_t core_fe_res_hdr,
+    output logic [RES_DATA_W-1:0] core_fe_res_data,
+    output logic core_fe_res_last,
 
-  output logic core_fe_idle
+    output logic core_fe_idle
 );
+
+  localparam int CHUNK_W = POS_W - 4;
+  localparam int JOBS_W = 4;
+
+  // preparation
+  logic ctor_rr_prep_valid;
+  logic rr_ctor_prep_ready;
+  lmt_prep_t ctor_rr_prep;
+  logic ctor_seq_prep_valid;
+  logic seq_ctor_prep_ready;
+  lmt_prep_t ctor_seq_prep;
+  logic seq_ctor_frz_rd_en;
+  logic seq_ctor_frz_half;
+  logic [N_LOG_W-1:0] seq_ctor_frz_addr;
+  logic [63:0] ctor_seq_frz_data;
+  logic crc_ctor_col_rd_en;
+  logic crc_ctor_col_half;
+  logic [K_W-1:0] crc_ctor_col_addr;
+  lmt_crc_col_t [LANES-1:0] ctor_crc_col;
+  logic rw_ctor_map_rd_en;
+  logic rw_ctor_map_half;
+  logic [K_W-1:0] rw_ctor_map_addr;
+  logic [LANES-1:0][POS_W-1:0] ctor_rw_map_pos;
+  logic rw_ctor_tbl_release;
+  logic rw_ctor_tbl_release_half;
+
+  // channel memory
+  logic [LANES-1:0] rr_ch_wr_en;
+  logic rr_ch_wr_half;
+  logic rr_ch_wr_acc;
+  logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr;
+  logic signed [LANES-1:0][LLR_W-1:0] rr_ch_wr_llr;
+  logic rr_seq_prep_valid;
+  logic seq_rr_prep_ready;
+  lmt_prep_t rr_seq_prep;
+  logic seq_rr_ch_release;
+  logic seq_rr_ch_release_half;
+
+  // sequencer to datapath
+  logic seq_dp_start;
+  lmt_prep_t seq_dp_prep;
+  logic seq_dp_abort;
+  logic seq_dp_step_valid_s0;
+  logic [N_LOG_W-1:0] seq_dp_step_stage_s0;
+  logic [PE_GROUPS-1:0] seq_dp_grp_valid_s0;
+  logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s0;
+  logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s0;
+  logic seq_dp_step_valid_s1;
+  logic seq_dp_step_g_s1;
+  logic [N_LOG_W-1:0] seq_dp_step_stage_s1;
+  logic seq_dp_step_last_s1;
+  logic seq_dp_step_leaf_s1;
+  lmt_leaf_t seq_dp_leaf_s1;
+  logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1;
+  logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s1;
+  logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s1;
+
+  // PE operands and results
+  logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_a;
+  logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_b;
+  logic [PE_NUM-1:0] psum_pe_beta;
+  logic signed [PE_NUM-1:0][LLR_W-1:0] pe_dp_llr;
+
+  // PM unit
+  logic pm_seq_hold;
+  logic pm_seq_dec_idle;
+  logic [L_MAX-1:0] pm_seq_pos_valid;
+  logic [L_MAX-1:0][SLOT_W-1:0] pm_seq_pos_slot;
+  logic [LIST_LOG_W-1:0] pm_seq_path_log2;
+  logic pm_dp_commit_valid;
+  logic pm_dp_commit_fork;
+  logic [LEAF_LOG_W-1:0] pm_dp_commit_size_log2;
+  lmt_dec_t pm_dp_commit;
+  logic [1:0] psum_seq_msg_free;
+
+  // CRC unit
+  logic seq_crc_start;
+  lmt_prep_t seq_crc_prep;
+  logic seq_crc_end;
+  logic [CYC_W-1:0] seq_crc_cycles;
+  logic pm_crc_dec_valid;
+  logic crc_pm_dec_ready;
+  lmt_dec_t pm_crc_dec;
+  logic crc_pm_drop_valid;
+  logic [L_MAX-1:0] crc_pm_drop_mask;
+  logic crc_seq_abort;
+  logic [L_MAX-1:0] pm_crc_slot_valid;
+  logic [L_MAX-1:0][PM_W-1:0] pm_crc_pm;
+  logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos;
+  logic crc_rw_final_valid;
+  logic rw_crc_final_ready;
+  lmt_final_t crc_rw_final;
+  lmt_prep_t crc_rw_prep;
+
+  // result writer
+  logic rw_psum_log_rd_en;
+  logic rw_psum_log_half;
+  logic [CNT_W-1:0] rw_psum_log_addr;
+  lmt_slot_log_t psum_rw_log;
+  logic [CNT_W-1:0] psum_rw_log_count;
+  logic rw_psum_row_rd_en;
+  logic rw_psum_row_half;
+  logic [LANES-1:0][SLOT_W-1:0] rw_psum_row_slot;
+  logic [LANES-1:0][POS_W-1:0] rw_psum_row_pos;
+  logic [LANES-1:0] psum_rw_row_bits;
+  logic rw_psum_msg_release;
+  logic rw_psum_msg_release_half;
+
+  // preparation
+  lmt_code_ctor #(
+      .N_MAX(N_MAX)
+  ) u_code_ctor (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fe_ctor_job_valid(fe_core_job_valid),
+      .ctor_fe_job_ready(core_fe_job_ready),
+      .fe_ctor_job(fe_core_job),
+      .ctor_rr_prep_valid(ctor_rr_prep_valid),
+      .rr_ctor_prep_ready(rr_ctor_prep_ready),
+      .ctor_rr_prep(ctor_rr_prep),
+      .ctor_seq_prep_valid(ctor_seq_prep_valid),
+      .seq_ctor_prep_ready(seq_ctor_prep_ready),
+      .ctor_seq_prep(ctor_seq_prep),
+      .seq_ctor_frz_rd_en(seq_ctor_frz_rd_en),
+      .seq_ctor_frz_half(seq_ctor_frz_half),
+      .seq_ctor_frz_addr(seq_ctor_frz_addr),
+      .ctor_seq_frz_data(ctor_seq_frz_data),
+      .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
+      .crc_ctor_col_half(crc_ctor_col_half),
+      .crc_ctor_col_addr(crc_ctor_col_addr),
+      .ctor_crc_col(ctor_crc_col),
+      .rw_ctor_map_rd_en(rw_ctor_map_rd_en),
+      .rw_ctor_map_half(rw_ctor_map_half),
+      .rw_ctor_map_addr(rw_ctor_map_addr),
+      .ctor_rw_map_pos(ctor_rw_map_pos),
+      .rw_ctor_tbl_release(rw_ctor_tbl_release),
+      .rw_ctor_tbl_release_half(rw_ctor_tbl_release_half)
+  );
+
+  lmt_rate_recovery #(
+      .N_MAX(N_MAX)
+  ) u_rate_recovery (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctor_rr_prep_valid(ctor_rr_prep_valid),
+      .rr_ctor_prep_ready(rr_ctor_prep_ready),
+      .ctor_rr_prep(ctor_rr_prep),
+      .rr_buf_rd_en(core_buf_rd_en),
+      .rr_buf_rd_addr(core_buf_rd_addr),
+      .buf_rr_rd_llr(buf_core_rd_llr),
+      .rr_ch_wr_en(rr_ch_wr_en),
+      .rr_ch_wr_half(rr_ch_wr_half),
+      .rr_ch_wr_acc(rr_ch_wr_acc),
+      .rr_ch_wr_addr(rr_ch_wr_addr),
+      .rr_ch_wr_llr(rr_ch_wr_llr),
+      .rr_seq_prep_valid(rr_seq_prep_valid),
+      .seq_rr_prep_ready(seq_rr_prep_ready),
+      .rr_seq_prep(rr_seq_prep),
+      .seq_rr_ch_release(seq_rr_ch_release),
+      .seq_rr_ch_release_half(seq_rr_ch_release_half),
+      .rr_fe_llr_done(core_fe_llr_done),
+      .rr_fe_llr_done_id(core_fe_llr_done_id)
+  );
+
+  // decode
+  lmt_tree_seq #(
+      .N_MAX(N_MAX),
+      .IHP_MACRO(IHP_MACRO)
+  ) u_tree_seq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctor_seq_prep_valid(ctor_seq_prep_valid),
+      .seq_ctor_prep_ready(seq_ctor_prep_ready),
+      .ctor_seq_prep(ctor_seq_prep),
+      .seq_ctor_frz_rd_en(seq_ctor_frz_rd_en),
+      .seq_ctor_frz_half(seq_ctor_frz_half),
+      .seq_ctor_frz_addr(seq_ctor_frz_addr),
+      .ctor_seq_frz_data(ctor_seq_frz_data),
+      .rr_seq_prep_valid(rr_seq_prep_valid),
+      .seq_rr_prep_ready(seq_rr_prep_ready),
+      .rr_seq_prep(rr_seq_prep),
+      .seq_rr_ch_release(seq_rr_ch_release),
+      .seq_rr_ch_release_half(seq_rr_ch_release_half),
+      .psum_seq_msg_free(psum_seq_msg_free),
+      .pm_seq_hold(pm_seq_hold),
+      .pm_seq_dec_idle(pm_seq_dec_idle),
+      .pm_seq_pos_valid(pm_seq_pos_valid),
+      .pm_seq_pos_slot(pm_seq_pos_slot),
+      .pm_seq_path_log2(pm_seq_path_log2),
+      .seq_crc_start(seq_crc_start),
+      .seq_crc_prep(seq_crc_prep),
+      .seq_crc_end(seq_crc_end),
+      .seq_crc_cycles(seq_crc_cycles),
+      .crc_seq_abort(crc_seq_abort),
+      .seq_dp_start(seq_dp_start),
+      .seq_dp_prep(seq_dp_prep),
+      .seq_dp_abort(seq_dp_abort),
+      .seq_dp_step_valid_s0(seq_dp_step_valid_s0),
+      .seq_dp_step_stage_s0(seq_dp_step_stage_s0),
+      .seq_dp_grp_valid_s0(seq_dp_grp_valid_s0),
+      .seq_dp_grp_slot_s0(seq_dp_grp_slot_s0),
+      .seq_dp_grp_chunk_s0(seq_dp_grp_chunk_s0),
+      .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
+      .seq_dp_step_g_s1(seq_dp_step_g_s1),
+      .seq_dp_step_stage_s1(seq_dp_step_stage_s1),
+      .seq_dp_step_last_s1(seq_dp_step_last_s1),
+      .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
+      .seq_dp_leaf_s1(seq_dp_leaf_s1),
+      .seq_dp_grp_valid_s1(seq_dp_grp_valid_s1),
+      .seq_dp_grp_slot_s1(seq_dp_grp_slot_s1),
+      .seq_dp_grp_chunk_s1(seq_dp_grp_chunk_s1)
+  );
+
+  lmt_llr_mem #(
+      .N_MAX(N_MAX),
+      .IHP_MACRO(IHP_MACRO)
+  ) u_llr_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rr_ch_wr_en(rr_ch_wr_en),
+      .rr_ch_wr_half(rr_ch_wr_half),
+      .rr_ch_wr_acc(rr_ch_wr_acc),
+      .rr_ch_wr_addr(rr_ch_wr_addr),
+      .rr_ch_wr_llr(rr_ch_wr_llr),
+      .seq_dp_start(seq_dp_start),
+      .seq_dp_prep(seq_dp_prep),
+      .seq_dp_step_valid_s0(seq_dp_step_valid_s0),
+      .seq_dp_step_stage_s0(seq_dp_step_stage_s0),
+      .seq_dp_grp_valid_s0(seq_dp_grp_valid_s0),
+      .seq_dp_grp_slot_s0(seq_dp_grp_slot_s0),
+      .seq_dp_grp_chunk_s0(seq_dp_grp_chunk_s0),
+      .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
+      .seq_dp_step_stage_s1(seq_dp_step_stage_s1),
+      .seq_dp_grp_valid_s1(seq_dp_grp_valid_s1),
+      .seq_dp_grp_slot_s1(seq_dp_grp_slot_s1),
+      .seq_dp_grp_chunk_s1(seq_dp_grp_chunk_s1),
+      .mem_pe_llr_a(mem_pe_llr_a),
+      .mem_pe_llr_b(mem_pe_llr_b),
+      .pe_dp_llr(pe_dp_llr),
+      .pm_dp_commit_valid(pm_dp_commit_valid),
+      .pm_dp_commit_fork(pm_dp_commit_fork),
+      .pm_dp_commit(pm_dp_commit)
+  );
+
+  lmt_pe_array u_pe_array (
+      .seq_dp_step_g_s1(seq_dp_step_g_s1),
+      .mem_pe_llr_a(mem_pe_llr_a),
+      .mem_pe_llr_b(mem_pe_llr_b),
+      .psum_pe_beta(psum_pe_beta),
+      .pe_dp_llr(pe_dp_llr)
+  );
+
+  lmt_psum #(
+      .N_MAX(N_MAX),
+      .IHP_MACRO(IHP_MACRO)
+  ) u_psum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_dp_start(seq_dp_start),
+      .seq_dp_prep(seq_dp_prep),
+      .psum_seq_msg_free(psum_seq_msg_free),
+      .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
+      .seq_dp_step_g_s1(seq_dp_step_g_s1),
+      .seq_dp_step_stage_s1(seq_dp_step_stage_s1),
+      .seq_dp_grp_valid_s1(seq_dp_grp_valid_s1),
+      .seq_dp_grp_slot_s1(seq_dp_grp_slot_s1),
+      .seq_dp_grp_chunk_s1(seq_dp_grp_chunk_s1),
+      .psum_pe_beta(psum_pe_beta),
+      .pm_dp_commit_valid(pm_dp_commit_valid),
+      .pm_dp_commit_fork(pm_dp_commit_fork),
+      .pm_dp_commit_size_log2(pm_dp_commit_size_log2),
+      .pm_dp_commit(pm_dp_commit),
+      .rw_psum_log_rd_en(rw_psum_log_rd_en),
+      .rw_psum_log_half(rw_psum_log_half),
+      .rw_psum_log_addr(rw_psum_log_addr),
+      .psum_rw_log(psum_rw_log),
+      .psum_rw_log_count(psum_rw_log_count),
+      .rw_psum_row_rd_en(rw_psum_row_rd_en),
+      .rw_psum_row_half(rw_psum_row_half),
+      .rw_psum_row_slot(rw_psum_row_slot),
+      .rw_psum_row_pos(rw_psum_row_pos),
+      .psum_rw_row_bits(psum_rw_row_bits),
+      .rw_psum_msg_release(rw_psum_msg_release),
+      .rw_psum_msg_release_half(rw_psum_msg_release_half)
+  );
+
+  lmt_pm_unit u_pm_unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_dp_start(seq_dp_start),
+      .seq_dp_prep(seq_dp_prep),
+      .seq_dp_abort(seq_dp_abort),
+      .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
+      .seq_dp_step_last_s1(seq_dp_step_last_s1),
+      .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
+      .seq_dp_leaf_s1(seq_dp_leaf_s1),
+      .seq_dp_grp_valid_s1(seq_dp_grp_valid_s1),
+      .pe_dp_llr(pe_dp_llr),
+      .pm_seq_hold(pm_seq_hold),
+      .pm_seq_dec_idle(pm_seq_dec_idle),
+      .pm_seq_pos_valid(pm_seq_pos_valid),
+      .pm_seq_pos_slot(pm_seq_pos_slot),
+      .pm_seq_path_log2(pm_seq_path_log2),
+      .pm_dp_commit_valid(pm_dp_commit_valid),
+      .pm_dp_commit_fork(pm_dp_commit_fork),
+      .pm_dp_commit_size_log2(pm_dp_commit_size_log2),
+      .pm_dp_commit(pm_dp_commit),
+      .pm_crc_dec_valid(pm_crc_dec_valid),
+      .crc_pm_dec_ready(crc_pm_dec_ready),
+      .pm_crc_dec(pm_crc_dec),
+      .crc_pm_drop_valid(crc_pm_drop_valid),
+      .crc_pm_drop_mask(crc_pm_drop_mask),
+      .pm_crc_slot_valid(pm_crc_slot_valid),
+      .pm_crc_pm(pm_crc_pm),
+      .pm_crc_list_pos(pm_crc_list_pos)
+  );
+
+  // result
+  lmt_crc_unit u_crc_unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_crc_start(seq_crc_start),
+      .seq_crc_prep(seq_crc_prep),
+      .seq_crc_end(seq_crc_end),
+      .seq_crc_cycles(seq_crc_cycles),
+      .pm_crc_dec_valid(pm_crc_dec_valid),
+      .crc_pm_dec_ready(crc_pm_dec_ready),
+      .pm_crc_dec(pm_crc_dec),
+      .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
+      .crc_ctor_col_half(crc_ctor_col_half),
+      .crc_ctor_col_addr(crc_ctor_col_addr),
+      .ctor_crc_col(ctor_crc_col),
+      .crc_pm_drop_valid(crc_pm_drop_valid),
+      .crc_pm_drop_mask(crc_pm_drop_mask),
+      .crc_seq_abort(crc_seq_abort),
+      .pm_crc_slot_valid(pm_crc_slot_valid),
+      .pm_crc_pm(pm_crc_pm),
+      .pm_crc_list_pos(pm_crc_list_pos),
+      .crc_rw_final_valid(crc_rw_final_valid),
+      .rw_crc_final_ready(rw_crc_final_ready),
+      .crc_rw_final(crc_rw_final),
+      .crc_rw_prep(crc_rw_prep)
+  );
+
+  lmt_result_writer #(
+      .N_MAX(N_MAX)
+  ) u_result_writer (
+      .clk(clk),
+      .rst_n(rst_n),
+      .crc_rw_final_valid(crc_rw_final_valid),
+      .rw_crc_final_ready(rw_crc_final_ready),
+      .crc_rw_final(crc_rw_final),
+      .crc_rw_prep(crc_rw_prep),
+      .rw_psum_log_rd_en(rw_psum_log_rd_en),
+      .rw_psum_log_half(rw_psum_log_half),
+      .rw_psum_log_addr(rw_psum_log_addr),
+      .psum_rw_log(psum_rw_log),
+      .psum_rw_log_count(psum_rw_log_count),
+      .rw_psum_row_rd_en(rw_psum_row_rd_en),
+      .rw_psum_row_half(rw_psum_row_half),
+      .rw_psum_row_slot(rw_psum_row_slot),
+      .rw_psum_row_pos(rw_psum_row_pos),
+      .psum_rw_row_bits(psum_rw_row_bits),
+      .rw_ctor_map_rd_en(rw_ctor_map_rd_en),
+      .rw_ctor_map_half(rw_ctor_map_half),
+      .rw_ctor_map_addr(rw_ctor_map_addr),
+      .ctor_rw_map_pos(ctor_rw_map_pos),
+      .rw_ctor_tbl_release(rw_ctor_tbl_release),
+      .rw_ctor_tbl_release_half(rw_ctor_tbl_release_half),
+      .rw_psum_msg_release(rw_psum_msg_release),
+      .rw_psum_msg_release_half(rw_psum_msg_release_half),
+      .core_fe_res_valid(core_fe_res_valid),
+      .fe_core_res_ready(fe_core_res_ready),
+      .core_fe_res_hdr(core_fe_res_hdr),
+      .core_fe_res_data(core_fe_res_data),
+      .core_fe_res_last(core_fe_res_last)
+  );
+
+  // idle when every accepted job has left its last result beat
+  logic [JOBS_W-1:0] jobs_q;
+  logic job_in;
+  logic job_out;
+
+  assign job_in  = fe_core_job_valid && core_fe_job_ready;
+  assign job_out = core_fe_res_valid && fe_core_res_ready && core_fe_res_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_q <= '0;
+    end else if (job_in != job_out) begin
+      jobs_q <= job_in ? jobs_q + 1'b1 : jobs_q - 1'b1;
+    end
+  end
+
+  assign core_fe_idle = (jobs_q == '0);
 
 endmodule

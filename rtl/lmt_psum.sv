@@ -1,3 +1,285 @@
-// placeholder until the unit lands
-module lmt_psum;
+// Partial sums, message rows and slot log
+//
+// Every slot keeps, per stage t, the 2^t partial sums of the last finished left
+// child at that stage, read through a per-stage copy-on-write pointer. When a
+// leaf commits we combine its partial sums with the stored left siblings up the
+// chain of right children in the same cycle and store the result at the first
+// stage where the node is a left child. Message rows and the slot log are
+// double-buffered with user counts and read by the result writer.
+module lmt_psum
+  import lmt_pkg::*;
+#(
+    parameter int N_MAX = 1024,
+    parameter bit IHP_MACRO = 1'b0,
+    localparam int CHUNK_W = POS_W - 4
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // job start
+    input logic seq_dp_start,
+    input lmt_prep_t seq_dp_prep,
+    output logic [1:0] psum_seq_msg_free,
+
+    // left partial sums for G steps
+    input logic seq_dp_step_valid_s1,
+    input logic seq_dp_step_g_s1,
+    input logic [N_LOG_W-1:0] seq_dp_step_stage_s1,
+    input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
+    input logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s1,
+    input logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s1,
+    output logic [PE_NUM-1:0] psum_pe_beta,
+
+    // leaf commit
+    input logic pm_dp_commit_valid,
+    input logic pm_dp_commit_fork,
+    input logic [LEAF_LOG_W-1:0] pm_dp_commit_size_log2,
+    input lmt_dec_t pm_dp_commit,
+
+    // slot log read
+    input logic rw_psum_log_rd_en,
+    input logic rw_psum_log_half,
+    input logic [CNT_W-1:0] rw_psum_log_addr,
+    output lmt_slot_log_t psum_rw_log,
+    output logic [CNT_W-1:0] psum_rw_log_count,
+
+    // message row read
+    input logic rw_psum_row_rd_en,
+    input logic rw_psum_row_half,
+    input logic [LANES-1:0][SLOT_W-1:0] rw_psum_row_slot,
+    input logic [LANES-1:0][POS_W-1:0] rw_psum_row_pos,
+    output logic [LANES-1:0] psum_rw_row_bits,
+
+    // message half release
+    input logic rw_psum_msg_release,
+    input logic rw_psum_msg_release_half
+);
+
+  localparam int N_MAX_LOG = $clog2(N_MAX);
+  localparam int PSUM_W = N_MAX - 1;
+  localparam int LEAF_LOG_MAX = $clog2(LEAF_MAX);
+  localparam int LOG_W = $bits(lmt_slot_log_t);
+  localparam int LOG_AW = $clog2(N_MAX);
+  localparam int USERS_W = 2;
+
+  function automatic int stage_offset(input int stage);
+    return (1 << stage) - 1;
+  endfunction
+
+  // β = u G of a leaf of 2^size_log2 bits
+  function automatic logic [LEAF_MAX-1:0] leaf_transform(input logic [LEAF_MAX-1:0] bits,
+                                                         input logic [LEAF_LOG_W-1:0] size_log2);
+    logic [LEAF_MAX-1:0] word;
+    word = bits;
+    for (int level = 0; level < LEAF_LOG_MAX; level++) begin
+      if (level < int'(size_log2)) begin
+        for (int i = 0; i < LEAF_MAX; i++) begin
+          if (((i >> level) & 1) == 0) begin
+            word[i] = word[i] ^ word[i+(1<<level)];
+          end
+        end
+      end
+    end
+    return word;
+  endfunction
+
+  logic [L_MAX-1:0][PSUM_W-1:0] psum_q;
+  logic [L_MAX-1:0][N_MAX_LOG-1:0][SLOT_W-1:0] ptr_q;
+  logic msg_half_q;
+  logic [1:0][USERS_W-1:0] users_q;
+  logic [1:0][CNT_W-1:0] log_count_q;
+  logic [L_MAX-1:0] msg_q[2][N_MAX];
+
+  // job state and message half users
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      msg_half_q <= 1'b0;
+      users_q <= '0;
+      log_count_q <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if ((seq_dp_start && (int'(seq_dp_prep.msg_half) == h))
+            != (rw_psum_msg_release && (int'(rw_psum_msg_release_half) == h))) begin
+          users_q[h] <= (seq_dp_start && (int'(seq_dp_prep.msg_half) == h)) ? users_q[h] + 1'b1
+                                                                             : users_q[h] - 1'b1;
+        end
+      end
+      if (seq_dp_start) begin
+        msg_half_q <= seq_dp_prep.msg_half;
+        log_count_q[seq_dp_prep.msg_half] <= '0;
+      end else if (pm_dp_commit_valid && pm_dp_commit_fork) begin
+        log_count_q[msg_half_q] <= log_count_q[msg_half_q] + 1'b1;
+      end
+    end
+  end
+
+  assign psum_seq_msg_free[0] = (users_q[0] == '0);
+  assign psum_seq_msg_free[1] = (users_q[1] == '0);
+
+  // left partial sums of G steps, bit i of the stage for lane i of the step
+  logic [N_LOG_W-1:0] left_stage;
+  logic [SLOT_W-1:0] left_copy;
+  int left_bit;
+
+  assign left_stage = seq_dp_step_stage_s1 - N_LOG_W'(1);
+
+  always_comb begin
+    psum_pe_beta = '0;
+    left_copy = '0;
+    left_bit = 0;
+    if (seq_dp_step_valid_s1 && seq_dp_step_g_s1) begin
+      for (int g = 0; g < PE_GROUPS; g++) begin
+        left_copy = ptr_q[seq_dp_grp_slot_s1[g]][left_stage[$clog2(N_MAX_LOG)-1:0]];
+        for (int l = 0; l < PE_PER_GROUP; l++) begin
+          left_bit = int'(seq_dp_grp_chunk_s1[g]) * PE_PER_GROUP + l;
+          if (seq_dp_grp_valid_s1[g] && (left_bit < (1 << left_stage))) begin
+            psum_pe_beta[g*PE_PER_GROUP+l] =
+                psum_q[left_copy][stage_offset(int'(left_stage))+left_bit];
+          end
+        end
+      end
+    end
+  end
+
+  // commit: combine up the chain of right children
+  logic [L_MAX-1:0][ LEAF_MAX-1:0] leaf_beta;
+  logic [L_MAX-1:0][N_MAX_LOG-1:0] store_en;
+
+  for (genvar q = 0; q < L_MAX; q++) begin : g_slot
+    logic [SLOT_W-1:0] parent;
+    logic [PSUM_W-1:0] view;
+
+    assign parent = pm_dp_commit.src_slot[q];
+    assign leaf_beta[q] = leaf_transform(pm_dp_commit.bits[q], pm_dp_commit_size_log2);
+
+    for (genvar t = 0; t < N_MAX_LOG; t++) begin : g_view
+      assign view[stage_offset(t)+:(1<<t)] = psum_q[ptr_q[parent][t]][stage_offset(t)+:(1<<t)];
+    end
+
+    // beta: partial sums of the node at stage t, chain: that node is on the leaf's right chain
+    for (genvar t = 0; t < N_MAX_LOG; t++) begin : g_chain
+      logic [(1<<t)-1:0] beta;
+      logic chain;
+
+      if (t == 0) begin : g_first
+        assign beta  = leaf_beta[q][0];
+        assign chain = (pm_dp_commit_size_log2 == '0);
+      end else if (t <= LEAF_LOG_MAX) begin : g_leaf
+        assign beta = (int'(pm_dp_commit_size_log2) == t)
+                      ? leaf_beta[q][(1<<t)-1:0]
+                      : {g_chain[t-1].beta, g_chain[t-1].beta ^ view[stage_offset(
+            t-1
+        )+:(1<<(t-1))]};
+        assign chain = (int'(pm_dp_commit_size_log2) == t)
+                       || (g_chain[t-1].chain && pm_dp_commit.first_bit[t-1]);
+      end else begin : g_upper
+        assign beta  = {g_chain[t-1].beta, g_chain[t-1].beta ^ view[stage_offset(t-1)+:(1<<(t-1))]};
+        assign chain = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];
+      end
+
+      assign store_en[q][t] = pm_dp_commit_valid && pm_dp_commit.slot_valid[q] && chain
+                              && !pm_dp_commit.first_bit[t];
+
+      always_ff @(posedge clk) begin
+        if (store_en[q][t]) begin
+          psum_q[q][stage_offset(t)+:(1<<t)] <= beta;
+        end
+      end
+    end
+  end
+
+  // copy-on-write pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int q = 0; q < L_MAX; q++) begin
+        for (int t = 0; t < N_MAX_LOG; t++) begin
+          ptr_q[q][t] <= SLOT_W'(q);
+        end
+      end
+    end else if (seq_dp_start) begin
+      for (int q = 0; q < L_MAX; q++) begin
+        for (int t = 0; t < N_MAX_LOG; t++) begin
+          ptr_q[q][t] <= SLOT_W'(q);
+        end
+      end
+    end else if (pm_dp_commit_valid) begin
+      for (int q = 0; q < L_MAX; q++) begin
+        if (pm_dp_commit.slot_valid[q]) begin
+          for (int t = 0; t < N_MAX_LOG; t++) begin
+            ptr_q[q][t] <= store_en[q][t] ? SLOT_W'(q) : ptr_q[pm_dp_commit.src_slot[q]][t];
+          end
+        end
+      end
+    end
+  end
+
+  // message rows
+  always_ff @(posedge clk) begin
+    if (pm_dp_commit_valid) begin
+      for (int q = 0; q < L_MAX; q++) begin
+        for (int i = 0; i < LEAF_MAX; i++) begin
+          if (pm_dp_commit.slot_valid[q] && pm_dp_commit.info_mask[i]) begin
+            msg_q[msg_half_q][pm_dp_commit.first_bit[LOG_AW-1:0]+LOG_AW'(i)][q] <=
+                pm_dp_commit.bits[q][i];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rw_psum_row_rd_en) begin
+      for (int l = 0; l < LANES; l++) begin
+        psum_rw_row_bits[l] <= msg_q[rw_psum_row_half][rw_psum_row_pos[l][LOG_AW-1:0]][rw_psum_row_slot[l]];
+      end
+    end
+  end
+
+  // slot log, one macro per half so traceback and decode never share a port
+  lmt_slot_log_t log_entry;
+  logic [1:0][LOG_W-1:0] log_rdata;
+  logic log_rd_half_q;
+
+  always_comb begin
+    log_entry.first_bit = pm_dp_commit.first_bit;
+    log_entry.parent = pm_dp_commit.src_slot;
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_log
+    logic log_write;
+    logic log_read;
+
+    assign log_write = pm_dp_commit_valid && pm_dp_commit_fork && (int'(msg_half_q) == h);
+    assign log_read  = rw_psum_log_rd_en && (int'(rw_psum_log_half) == h);
+
+    lmt_ram_1p #(
+        .DEPTH(N_MAX),
+        .WIDTH(LOG_W),
+        .IHP_MACRO(IHP_MACRO)
+    ) u_log (
+        .clk(clk),
+        .req(log_write || log_read),
+        .we(log_write),
+        .addr(log_write ? log_count_q[h][LOG_AW-1:0] : rw_psum_log_addr[LOG_AW-1:0]),
+        .wmask('1),
+        .wdata(log_entry),
+        .rdata(log_rdata[h])
+    );
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_rd_half_q <= 1'b0;
+    end else if (rw_psum_log_rd_en) begin
+      log_rd_half_q <= rw_psum_log_half;
+    end
+  end
+
+  assign psum_rw_log = log_rdata[log_rd_half_q];
+  assign psum_rw_log_count = log_count_q[rw_psum_log_half];
+
+  logic unused_inputs;
+  assign unused_inputs = ^{seq_dp_prep, pm_dp_commit.first_info, pm_dp_commit.last,
+                           rw_psum_log_addr, rw_psum_row_pos};
+
 endmodule

@@ -1,0 +1,97 @@
+// Tree sequencer schedule, issue and job checks
+module lmt_tree_seq_chk
+  import lmt_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic build_write,
+    input logic build_half_q,
+    input logic [1:0] sched_full_q,
+    input logic run_half_q,
+    input logic running,
+    input logic issue,
+    input logic ram_conflict,
+    input logic load_leaf,
+    input logic [LEAF_LOG_W-1:0] head_size_log2,
+    input logic [N_LOG_W-1:0] job_n_log2,
+    input logic [2:0] queue_count_q,
+    input logic seq_dp_start,
+    input logic seq_crc_end,
+    input logic seq_rr_ch_release,
+    input logic ch_held_q,
+    input logic seq_dp_step_valid_s1,
+    input logic seq_dp_step_leaf_s1,
+    input logic seq_dp_step_last_s1,
+    input logic [LEAF_LOG_W-1:0] leaf_size_log2_s1,
+    input logic [POS_W-1:0] leaf_first_bit_s1
+);
+
+  logic job_open_q;
+  logic [POS_W-1:0] next_bit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_open_q <= 1'b0;
+      next_bit_q <= '0;
+    end else begin
+      if (seq_dp_start) begin
+        job_open_q <= 1'b1;
+        next_bit_q <= '0;
+      end else if (seq_crc_end) begin
+        job_open_q <= 1'b0;
+      end
+      if (seq_dp_step_valid_s1 && seq_dp_step_leaf_s1 && seq_dp_step_last_s1) begin
+        next_bit_q <= leaf_first_bit_s1 + (POS_W'(1) << leaf_size_log2_s1);
+      end
+    end
+  end
+
+  // the builder never writes a half that holds a schedule
+  assert property (@(posedge clk) disable iff (!rst_n) build_write |-> !sched_full_q[build_half_q]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    build_write && running |-> build_half_q != run_half_q);
+
+  // no block issues into a macro conflict
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !ram_conflict);
+
+  // leaves are contiguous, aligned and below the root
+  assert property (@(posedge clk) disable iff (!rst_n)
+    load_leaf |-> (N_LOG_W'(head_size_log2) < job_n_log2));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_dp_step_valid_s1 && seq_dp_step_leaf_s1 && seq_dp_step_last_s1
+    |-> leaf_first_bit_s1 == next_bit_q);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= 3'd4);
+
+  // one end per start, one channel release per job
+  assert property (@(posedge clk) disable iff (!rst_n) seq_dp_start |-> !job_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_crc_end |-> job_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_crc_end |-> !seq_dp_start);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    seq_rr_ch_release |=> !ch_held_q && !seq_rr_ch_release);
+
+endmodule
+
+bind lmt_tree_seq lmt_tree_seq_chk u_lmt_tree_seq_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .build_write(build_write),
+    .build_half_q(build_half_q),
+    .sched_full_q(sched_full_q),
+    .run_half_q(run_half_q),
+    .running(run_state_q != RUN_IDLE),
+    .issue(issue),
+    .ram_conflict(ram_conflict),
+    .load_leaf(load_leaf),
+    .head_size_log2(queue_head.size_log2),
+    .job_n_log2(job_prep_q.code.n_log2),
+    .queue_count_q(queue_count_q),
+    .seq_dp_start(seq_dp_start),
+    .seq_crc_end(seq_crc_end),
+    .seq_rr_ch_release(seq_rr_ch_release),
+    .ch_held_q(ch_held_q),
+    .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
+    .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
+    .seq_dp_step_last_s1(seq_dp_step_last_s1),
+    .leaf_size_log2_s1(seq_dp_leaf_s1.size_log2),
+    .leaf_first_bit_s1(seq_dp_leaf_s1.first_bit)
+);

@@ -1,6 +1,10 @@
 // Lint waivers for lmt_dl and lmt_ul
 `verilator_config
 
-// The bound checkers qualify their assertions with disable iff (!rst_n), a
-// synchronous use of the asynchronous reset that never reaches a flop.
-lint_off -rule SYNCASYNCNET -file "*" -match "*rst_n*"
+// The synchronizer chain is flopped by the asynchronous reset and its last
+// stage is the reset of everything downstream, which is its purpose.
+lint_off -rule SYNCASYNCNET -file "*/lmt_reset_sync.sv"
+
+// lmt_pkg holds the limits of both variants, and each variant reads only
+// its own.
+lint_off -rule UNUSEDPARAM -file "*/lmt_pkg.sv"

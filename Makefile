@@ -1,0 +1,109 @@
+# Lumut-SCL build, lint, test and elaboration
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+PYTHON ?= python3
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+TOPS := lmt_dl lmt_ul
+BUILD := build
+
+LINT_VERILATOR := $(addprefix lint-verilator-,$(TOPS))
+LINT_SLANG := $(addprefix lint-slang-,$(TOPS))
+ELAB := $(addprefix elab-,$(TOPS))
+
+# pytest-xdist workers; JOBS=0 runs in one process
+JOBS ?= auto
+
+# Tests of one file stay on one worker, because a cocotb module builds its
+# simulator once into its own folder under build/ and reuses it.
+PYTEST := $(PYTHON) -m pytest
+PYTEST_ARGS ?= -n $(JOBS) --dist loadfile -rfEX -p no:cacheprovider
+
+# run_pytest name, paths, extra arguments
+# pytest exits with 5 when it collects nothing, which must never pass.
+define run_pytest
+	@mkdir -p $(BUILD)/pytest
+	@status=0; \
+	$(PYTEST) $(PYTEST_ARGS) --junitxml=$(BUILD)/pytest/$(1).xml $(3) $(2) || status=$$?; \
+	if [ $$status -eq 5 ]; then \
+	  echo "make $(1): FAILED, pytest collected no tests under $(2)"; \
+	  exit 1; \
+	fi; \
+	exit $$status
+endef
+
+.PHONY: all lint elab test test-model test-unit test-top perf bler clean
+.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
+
+all: lint test elab
+
+# lint
+lint: $(LINT_VERILATOR) $(LINT_SLANG)
+
+# A top's bound checkers, when it has a list of them, are linted with it as
+# they are simulated with it.
+chk_list = $(if $(wildcard rtl/chk/$(1)_chk.f),-f rtl/chk/$(1)_chk.f)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --assert --top-module $* -f rtl/$*.f $(call chk_list,$*) syn/verilator_waivers.vlt
+
+# slang reads the same lists as a second front end, with its default and
+# extra warnings as errors, less those in syn/slang_waivers.f.
+$(LINT_SLANG): lint-slang-%:
+	$(SLANG) -q -f rtl/$*.f $(call chk_list,$*) --top $* -Wextra -Werror -f syn/slang_waivers.f --error-limit 0
+
+# elab
+# Assertions live in bound checkers that read_slang cannot lower, so they are
+# left out here and checked by Verilator instead.
+elab: $(ELAB)
+
+$(ELAB): elab-%:
+	@mkdir -p $(BUILD)/elab
+	@echo "yosys: elaborating $* (log in $(BUILD)/elab/$*.log)"
+	@status=0; \
+	TMPDIR=/tmp $(YOSYS) -l $(BUILD)/elab/$*.log \
+	  -p "read_slang --ignore-assertions -f rtl/$*.f --top $*; hierarchy -check -top $*; script syn/elab.ys" \
+	  > /dev/null || status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	  tail -n 40 $(BUILD)/elab/$*.log; \
+	  echo "make elab-$*: FAILED"; \
+	  exit $$status; \
+	fi; \
+	grep -A24 "Printing statistics" $(BUILD)/elab/$*.log | grep -E "^ +[0-9]+ (cells|memories|memory bits)$$" || true
+
+# tests
+test:
+	$(call run_pytest,test,dv,-m "not bler")
+
+test-model:
+	$(call run_pytest,test-model,dv/model,-m "not bler")
+
+test-unit:
+	$(call run_pytest,test-unit,dv/unit)
+
+test-top:
+	$(call run_pytest,test-top,dv/tests)
+
+# targets
+perf:
+	@mkdir -p $(BUILD)/pytest
+	@status=0; \
+	$(PYTEST) $(PYTEST_ARGS) --junitxml=$(BUILD)/pytest/perf.xml -rP -m perf dv/tests || status=$$?; \
+	if [ $$status -eq 5 ]; then \
+	  echo "make perf: FAILED, measured nothing, no test under dv/tests is marked perf"; \
+	  exit 1; \
+	fi; \
+	exit $$status
+
+# BLER curves take hours, so they run outside CI.
+bler:
+	$(call run_pytest,bler,dv/model,-rP -m bler)
+
+clean:
+	rm -rf $(BUILD)
+	find dv -name __pycache__ -type d -prune -exec rm -rf {} +

@@ -323,6 +323,18 @@ module lmt_llr_mem
 
   assign rd_stage_s1 = seq_dp_step_stage_s1;
 
+  // Channel rows of eight LLRs from the decoding half, so each group reads
+  // one 64-bit row by a row index instead of eight LLRs by full addresses.
+  logic [CH_ROWS-1:0][PE_PER_GROUP*LLR_W-1:0] ch_row_data;
+
+  always_comb begin
+    for (int r = 0; r < CH_ROWS; r++) begin
+      for (int l = 0; l < PE_PER_GROUP; l++) begin
+        ch_row_data[r][l*LLR_W+:LLR_W] = ch_q[ch_half_q][r*PE_PER_GROUP+l];
+      end
+    end
+  end
+
   always_comb begin
     mem_pe_llr_a = '0;
     mem_pe_llr_b = '0;
@@ -337,8 +349,8 @@ module lmt_llr_mem
       for (int l = 0; l < PE_PER_GROUP; l++) begin
         case (src_s1_q)
           SRC_CHANNEL: begin
-            mem_pe_llr_a[g*PE_PER_GROUP+l] = ch_q[ch_half_q][{ch_row_a, 3'(l)}];
-            mem_pe_llr_b[g*PE_PER_GROUP+l] = ch_q[ch_half_q][{ch_row_b, 3'(l)}];
+            mem_pe_llr_a[g*PE_PER_GROUP+l] = ch_row_data[ch_row_a][l*LLR_W+:LLR_W];
+            mem_pe_llr_b[g*PE_PER_GROUP+l] = ch_row_data[ch_row_b][l*LLR_W+:LLR_W];
           end
           SRC_RAM: begin
             mem_pe_llr_a[g*PE_PER_GROUP+l] = ram_word[l*LLR_W+:LLR_W];

@@ -88,7 +88,7 @@ module lmt_psum
   logic msg_half_q;
   logic [1:0][USERS_W-1:0] users_q;
   logic [1:0][CNT_W-1:0] log_count_q;
-  logic [L_MAX-1:0] msg_q[2][N_MAX];
+  logic [1:0][L_MAX-1:0][N_MAX-1:0] msg_q;
 
   // job state and message half users
   always_ff @(posedge clk or negedge rst_n) begin
@@ -214,14 +214,39 @@ module lmt_psum
   end
 
   // message rows
+  // A leaf of up to 32 bits never crosses an aligned 32-bit block, so its bits
+  // are shifted into block position once and repeated over all blocks, and a
+  // block decode masks the write. Larger leaves are R0 and write nothing.
+  localparam int BLOCKS = (N_MAX + LEAF_MAX - 1) / LEAF_MAX;
+  localparam int BLOCK_LOG = $clog2(LEAF_MAX);
+
+  logic [LEAF_MAX-1:0] msg_wr_lane;
+  logic [POS_W-BLOCK_LOG-1:0] msg_wr_block;
+  logic [N_MAX-1:0] msg_wr_mask;
+  logic [L_MAX-1:0][N_MAX-1:0] msg_wr_data;
+
+  assign msg_wr_lane = pm_dp_commit.info_mask << pm_dp_commit.first_bit[BLOCK_LOG-1:0];
+  assign msg_wr_block = pm_dp_commit.first_bit[POS_W-1:BLOCK_LOG];
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      for (int i = 0; i < LEAF_MAX; i++) begin
+        if (b * LEAF_MAX + i < N_MAX) begin
+          msg_wr_mask[b*LEAF_MAX+i] = msg_wr_lane[i] && (msg_wr_block == (POS_W - BLOCK_LOG)'(b));
+        end
+      end
+    end
+    for (int q = 0; q < L_MAX; q++) begin
+      msg_wr_data[q] = {BLOCKS{pm_dp_commit.bits[q] << pm_dp_commit.first_bit[BLOCK_LOG-1:0]}};
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (pm_dp_commit_valid) begin
       for (int q = 0; q < L_MAX; q++) begin
-        for (int i = 0; i < LEAF_MAX; i++) begin
-          if (pm_dp_commit.slot_valid[q] && pm_dp_commit.info_mask[i]) begin
-            msg_q[msg_half_q][pm_dp_commit.first_bit[LOG_AW-1:0]+LOG_AW'(i)][q] <=
-                pm_dp_commit.bits[q][i];
-          end
+        if (pm_dp_commit.slot_valid[q]) begin
+          msg_q[msg_half_q][q] <= (msg_q[msg_half_q][q] & ~msg_wr_mask)
+              | (msg_wr_data[q] & msg_wr_mask);
         end
       end
     end
@@ -230,7 +255,7 @@ module lmt_psum
   always_ff @(posedge clk) begin
     if (rw_psum_row_rd_en) begin
       for (int l = 0; l < LANES; l++) begin
-        psum_rw_row_bits[l] <= msg_q[rw_psum_row_half][rw_psum_row_pos[l][LOG_AW-1:0]][rw_psum_row_slot[l]];
+        psum_rw_row_bits[l] <= msg_q[rw_psum_row_half][rw_psum_row_slot[l]][rw_psum_row_pos[l][LOG_AW-1:0]];
       end
     end
   end

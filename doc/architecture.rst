@@ -360,7 +360,7 @@ The list is an ordered sequence of up to L valid paths, each at a list position
 0 .. a-1. Every comparison of children uses the total key below, in this order,
 and a smaller key wins.
 
-1. Validity: invalid children (missing or dropped paths) order after every
+1. Validity: invalid children (children of missing paths) order after every
    valid child.
 2. The child's PM.
 3. The kind: a kept child orders before an alternative child.
@@ -391,13 +391,24 @@ Code construction stores one syndrome column per information bit in decoding
 order, and the initial syndrome covers the 24 leading ones.
 
 Syndrome bit m is final after the last information bit, in decoding order,
-whose column has bit m set. On the downlink with early_stop = 1, after the fork
-step of that bit the survivors whose syndrome bit m differs from mask bit m are
-dropped. A leaf with several information bits updates the syndromes and makes
-its checks after its last fork step. A dropped path keeps its list position,
-marked invalid, until the next fork step. When no valid path remains, the job ends at once with status
-early-terminated. With early_stop = 0 nothing is dropped and only the final
-check applies.
+whose column has bit m set. A path fails when one of its final syndrome bits
+differs from the mask bit. On the downlink with early_stop = 1, the checks are
+made after the fork step of each such bit, and when every valid path has
+failed, the job ends at once with status early-terminated. A leaf with several
+information bits updates the syndromes and makes its checks after its last fork
+step. A failed path is not removed from the list. It keeps competing in
+survivor selection and it can never win the final choice, because its syndrome
+cannot match. With early_stop = 0 only the final check applies, and the list
+and the final choice are the same as with early_stop = 1 up to the point where
+the job would have stopped.
+
+We first removed failed paths at each check, as the plan had it. The model then
+returned a hit for 35 of the 36 candidates of the search mix at L = 8 with
+noise-only LLRs, because every fork on a CRC bit leaves one child whose bit
+agrees with its syndrome, so the list refills with paths that pass every check
+and the CRC no longer detects errors. Marking instead of removing keeps the
+false-alarm rate of plain CA-SCL and still stops a candidate that cannot pass.
+It also means the number of valid paths never falls within a codeword.
 
 Final choice and PM gap
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -268,8 +268,9 @@ queued.
 
 ``CFG`` only affects searches submitted after it is written. A search runs to
 its end with the list size, ``early_stop`` and ``pm_gap_min`` that were in force
-at its submit. At present the decoder runs every job at list size 1 and without
-early termination, whatever ``CFG`` says; the README lists this.
+at its submit. At present the decoder runs every job at list size 1, whatever
+``CFG.list_log2`` says; the README lists this. ``early_stop`` and
+``pm_gap_min`` act as specified.
 
 A search header is valid when the CRC length is 24, 36 <= K <= 164 and the
 candidate count is 1 to 64. Candidate c is valid when K <= E <= 8,192 and

@@ -1,0 +1,119 @@
+"""Verilator builds of a top and cocotb runs against them."""
+
+import os
+import shlex
+from pathlib import Path
+
+from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
+
+ROOT = Path(__file__).resolve().parents[2]
+PYTHON_PATHS = [ROOT / "dv" / "tests", ROOT / "dv" / "tb", ROOT / "dv" / "model"]
+WAIVERS = ROOT / "syn" / "verilator_waivers.vlt"
+# X and uninitialized state start random, so nothing can rely on initial values
+BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
+TIMESCALE = ("1ns", "1ps")
+
+
+def expand_file_list(path, seen=None):
+    """Sources, include folders and defines of a .f list, paths relative to the repository root."""
+    seen = set() if seen is None else seen
+    path = Path(path)
+    if not path.is_file():
+        raise FileNotFoundError(f"file list {path} is missing")
+    sources, includes, defines = [], [], {}
+    for line in path.read_text().splitlines():
+        line = line.split("//")[0].split("#")[0].strip()
+        if not line:
+            continue
+        words = shlex.split(line)
+        if words[0] == "-f":
+            nested = expand_file_list(ROOT / words[1], seen)
+            sources += nested[0]
+            includes += nested[1]
+            defines.update(nested[2])
+        elif words[0].startswith("+incdir+"):
+            includes += [ROOT / item for item in words[0].split("+")[2:] if item]
+        elif words[0].startswith("+define+"):
+            for item in words[0].split("+")[2:]:
+                name, _, value = item.partition("=")
+                defines[name] = value or 1
+        else:
+            source = ROOT / words[0]
+            if not source.is_file():
+                raise FileNotFoundError(f"{words[0]}, listed in {path.relative_to(ROOT)}, is missing")
+            if source not in seen:
+                seen.add(source)
+                sources.append(source)
+    return sources, includes, defines
+
+
+def top_sources(top):
+    """The top's file list plus its bound checkers when the checker list exists."""
+    sources, includes, defines = expand_file_list(ROOT / "rtl" / f"{top}.f")
+    checkers = ROOT / "rtl" / "chk" / f"{top}_chk.f"
+    if checkers.is_file():
+        more = expand_file_list(checkers, set(sources))
+        sources += more[0]
+        includes += more[1]
+        defines.update(more[2])
+    return sources, includes, defines
+
+
+def build_dir(name):
+    return ROOT / "build" / name
+
+
+def build(top, name, parameters=None, extra_args=(), waves=None):
+    """Builds the top into build/<name>; Verilator and make skip unchanged work."""
+    sources, includes, defines = top_sources(top)
+    if WAIVERS.is_file():
+        sources = sources + [VerilatorControlFile(WAIVERS)]
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        includes=includes,
+        defines=defines,
+        parameters=parameters or {},
+        hdl_toplevel=top,
+        build_args=BUILD_ARGS + list(extra_args),
+        build_dir=build_dir(name),
+        timescale=TIMESCALE,
+        waves=bool(int(os.environ.get("WAVES", "0"))) if waves is None else waves,
+        log_file=build_dir(name) / "build.log",
+    )
+    return runner
+
+
+def run(runner, top, name, module, testcase, seed=1, extra_env=None):
+    """Runs one cocotb test of module and raises AssertionError when it fails."""
+    environment = {
+        "PYTHONPATH": os.pathsep.join([str(path) for path in PYTHON_PATHS] + [os.environ.get("PYTHONPATH", "")]),
+    }
+    environment.update(extra_env or {})
+    results = build_dir(name) / "results" / f"{testcase}.xml"
+    results.parent.mkdir(parents=True, exist_ok=True)
+    (build_dir(name) / "logs").mkdir(parents=True, exist_ok=True)
+    try:
+        runner.test(
+            test_module=module,
+            hdl_toplevel=top,
+            hdl_toplevel_lang="verilog",
+            build_dir=build_dir(name),
+            test_dir=build_dir(name),
+            test_filter=rf"^{module}\.{testcase}$",
+            seed=seed,
+            extra_env=environment,
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            results_xml=str(results),
+            timescale=TIMESCALE,
+            log_file=build_dir(name) / "logs" / f"{testcase}.log",
+        )
+    except SystemExit as exit_status:
+        # the runner exits under pytest when a test fails; turn that into an ordinary failure
+        raise AssertionError(f"{module}.{testcase} failed (exit {exit_status.code}), "
+                             f"log in build/{name}/logs/{testcase}.log") from None
+    tests, failed = get_results(results)
+    if tests != 1:
+        raise AssertionError(f"{module}.{testcase}: expected one cocotb test, ran {tests}")
+    if failed:
+        raise AssertionError(f"{module}.{testcase} failed, log in build/{name}/logs/{testcase}.log")

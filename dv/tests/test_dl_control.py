@@ -1,0 +1,576 @@
+"""lmt_dl top level: registers, queues, packet binding, errors and resets."""
+
+import numpy as np
+import pytest
+
+import cocotb
+from cocotb.triggers import RisingEdge
+from lmt_model.search import Config, Features
+
+import build
+from axil import ADDRESS_FIRST, DATA_FIRST, OKAY, SLVERR, TOGETHER
+from dl_env import MISSING_SUMMARY_CYCLES, TIMEOUT_UNIT, DlEnv
+from dl_stimulus import Transmission, aggregation_spans, make_search
+from regs import REGS
+
+TOP = "lmt_dl"
+BUILD = "tb_dl_control"
+MODULE = __name__.rsplit(".", 1)[-1]
+
+RNTI = 0xC0DE
+OTHER_RNTI = 0x0101
+HIGH_SNR = 8.0
+
+RESET_VALUES = {
+    "LMT_ID": REGS.LMT_ID_DL,
+    "LMT_VERSION": 0x00010000,
+    "LMT_CAPS": 0x00000089,
+    "LMT_STATUS": 0,
+    "LMT_ERR": 0,
+    "LMT_IRQ_STATUS": 0,
+    "LMT_IRQ_ENABLE": 0,
+    "LMT_DL_CFG": 0,
+    "LMT_DL_PKT_TIMEOUT": 0x000000FF,
+    "LMT_DL_DROP_COUNT": 0,
+    "LMT_DL_SD_ID": 0,
+    "LMT_DL_SD_CODE": 0,
+}
+
+
+CFG_FIELDS = REGS.LMT_DL_CFG_LIST_LOG2_MASK | REGS.LMT_DL_CFG_EARLY_STOP | REGS.LMT_DL_CFG_GAP_MASK
+SD_ID_FIELDS = REGS.LMT_DL_SD_ID_TAG_MASK | (0xFFFF << REGS.LMT_DL_SD_ID_RNTI_SHIFT)
+SD_CAND_FIELDS = REGS.LMT_DL_SD_CAND_E_MASK | REGS.LMT_DL_SD_CAND_OFF_MASK
+
+
+def hits(*indices, rnti=RNTI, snr_db=HIGH_SNR):
+    return [Transmission(candidate=index, rnti=rnti, snr_db=snr_db) for index in indices]
+
+
+def simple_search(generator, tag, levels=(1, 2, 4), k_size=64, sent=None, **options):
+    spans = aggregation_spans(levels)
+    sent = hits(*range(len(spans))) if sent is None else sent
+    return make_search(generator, tag=tag, rnti=RNTI, k_size=k_size, spans=spans, transmissions=sent, **options)
+
+
+async def expect_read(env, offset, value, mask=0xFFFFFFFF, what=""):
+    data, response = await env.read(offset)
+    assert response == OKAY, f"read {offset:#05x} {what}: response {response}"
+    assert (data ^ value) & mask == 0, f"read {offset:#05x} {what}: got {data:#010x}, expected {value:#010x}"
+    return data
+
+
+async def wait_status(env, key, value, timeout=20000):
+    for _ in range(timeout // 16):
+        if (await env.status())[key] == value:
+            return
+        await env.cycles(16)
+    raise AssertionError(f"STATUS {key} did not reach {value} in {timeout} cycles")
+
+
+# registers
+@cocotb.test()
+async def register_map(dut):
+    env = DlEnv(dut, seed=30, axil_gaps=40)
+    await env.start(reader=False)
+    for name, value in RESET_VALUES.items():
+        await expect_read(env, getattr(REGS, name), value, what=f"{name} after reset")
+    for index in range(REGS.LMT_DL_RES_WORDS):
+        await expect_read(env, REGS.LMT_DL_RES_WORD(index), 0, what="empty result queue")
+    for index in range(REGS.LMT_DL_CAND_MAX):
+        await expect_read(env, REGS.LMT_DL_SD_CAND(index), 0, what="SD_CAND after reset")
+
+    # read/write registers and byte strobes
+    for order in (TOGETHER, ADDRESS_FIRST, DATA_FIRST):
+        assert await env.write(REGS.LMT_DL_SD_ID, 0xFFFF00A5, order=order) == OKAY
+        await expect_read(env, REGS.LMT_DL_SD_ID, 0xFFFF00A5, SD_ID_FIELDS, f"SD_ID written {order}")
+    assert await env.write(REGS.LMT_DL_SD_ID, 0x12345678, strobe=0b0101) == OKAY
+    await expect_read(env, REGS.LMT_DL_SD_ID, 0xFF340078, SD_ID_FIELDS, "SD_ID after a partial write")
+    assert await env.write(REGS.LMT_DL_SD_CAND(63), 0xFFFFFFFF, order=DATA_FIRST, delay=3) == OKAY
+    await expect_read(env, REGS.LMT_DL_SD_CAND(63), SD_CAND_FIELDS, SD_CAND_FIELDS, "SD_CAND[63]")
+    assert await env.write(REGS.LMT_DL_CFG, 0xFFFFFFFF) == OKAY
+    await expect_read(env, REGS.LMT_DL_CFG, CFG_FIELDS, CFG_FIELDS, "CFG")
+    assert await env.write(REGS.LMT_DL_CFG, 0, strobe=0b0100) == OKAY
+    await expect_read(env, REGS.LMT_DL_CFG, CFG_FIELDS & ~0x00FF0000, CFG_FIELDS, "CFG after clearing byte 2")
+    assert await env.write(REGS.LMT_DL_CFG, 0) == OKAY
+    assert await env.write(REGS.LMT_IRQ_ENABLE, 0x7) == OKAY
+    await expect_read(env, REGS.LMT_IRQ_ENABLE, 0x7, 0x7, "IRQ_ENABLE")
+    assert await env.write(REGS.LMT_IRQ_ENABLE, 0) == OKAY
+
+    # read-only and command registers
+    for name in ("LMT_ID", "LMT_VERSION", "LMT_CAPS", "LMT_STATUS", "LMT_DL_DROP_COUNT"):
+        assert await env.write(getattr(REGS, name), 0xA5A5A5A5) == OKAY, f"write to {name}"
+        await expect_read(env, getattr(REGS, name), RESET_VALUES[name], what=f"{name} after a write")
+    await expect_read(env, REGS.LMT_DL_RES_POP, 0, what="RES_POP")
+    assert await env.write(REGS.LMT_DL_RES_POP, 1) == OKAY
+    await expect_read(env, REGS.LMT_DL_SD_SUBMIT, 0, what="SD_SUBMIT")
+    assert int(dut.irq.value) == 0
+
+    # unmapped offsets
+    for offset in (0x028, 0x03C, 0x064, 0x08C, 0x0FC, 0x200, 0xFFC):
+        data, response = await env.read(offset)
+        assert response == SLVERR and data == 0, f"read of unmapped {offset:#05x}: {data:#x}, {response}"
+        assert await env.write(offset, 0xFFFFFFFF) == SLVERR, f"write of unmapped {offset:#05x}"
+    await expect_read(env, REGS.LMT_ERR, REGS.LMT_DL_ERR_UNMAPPED, what="ERR after unmapped accesses")
+    await expect_read(env, REGS.LMT_IRQ_STATUS, REGS.LMT_DL_IRQ_ERROR, REGS.LMT_DL_IRQ_ERROR, "IRQ_STATUS.ERROR")
+    assert int(dut.irq.value) == 0, "irq high with IRQ_ENABLE clear"
+    assert await env.write(REGS.LMT_IRQ_ENABLE, REGS.LMT_DL_IRQ_ERROR) == OKAY
+    await env.cycles(2)
+    assert int(dut.irq.value) == 1, "irq low with ERROR pending and enabled"
+    assert await env.write(REGS.LMT_ERR, REGS.LMT_DL_ERR_UNMAPPED, strobe=0b0010) == OKAY
+    await expect_read(env, REGS.LMT_ERR, REGS.LMT_DL_ERR_UNMAPPED, what="ERR after W1C on another byte")
+    assert await env.write(REGS.LMT_ERR, REGS.LMT_DL_ERR_UNMAPPED) == OKAY
+    await expect_read(env, REGS.LMT_ERR, 0, what="ERR after W1C")
+    assert await env.write(REGS.LMT_IRQ_STATUS, REGS.LMT_DL_IRQ_ERROR) == OKAY
+    await env.cycles(2)
+    assert int(dut.irq.value) == 0, "irq still high after IRQ_STATUS was cleared"
+    env.check()
+
+
+async def handshake_cycles(env, accepted):
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.clk)
+        for name in ("aw", "w", "ar"):
+            if int(getattr(dut, f"s_axil_{name}valid").value) and int(getattr(dut, f"s_axil_{name}ready").value):
+                accepted[name].append(env.cycle)
+
+
+@cocotb.test()
+async def read_and_write_same_cycle(dut):
+    """A read accepted with a write returns the value before the write."""
+    env = DlEnv(dut, seed=31)
+    await env.start(reader=False)
+    assert await env.write(REGS.LMT_DL_SD_ID, 0x11110011) == OKAY
+    accepted = {"aw": [], "w": [], "ar": []}
+    watcher = cocotb.start_soon(handshake_cycles(env, accepted))
+    same_cycle = 0
+    for value in (0x22220022, 0x33330033, 0x44440044, 0x55550055, 0x66660066):
+        previous = await env.read_value(REGS.LMT_DL_SD_ID)
+        for name in accepted:
+            accepted[name].clear()
+        write = cocotb.start_soon(env.write(REGS.LMT_DL_SD_ID, value, delay=0))
+        data, response = await env.read(REGS.LMT_DL_SD_ID, delay=0)
+        await write
+        assert response == OKAY
+        write_cycle = max(accepted["aw"][0], accepted["w"][0])
+        read_cycle = accepted["ar"][0]
+        if read_cycle <= write_cycle:
+            same_cycle += read_cycle == write_cycle
+            assert data == previous, f"read accepted at {read_cycle}, write at {write_cycle}: {data:#x}, before {previous:#x}"
+        else:
+            assert data in (previous, value), f"read returned {data:#x}, neither {previous:#x} nor {value:#x}"
+    watcher.cancel()
+    assert same_cycle, "no read was accepted in the cycle of a write"
+    env.check()
+
+
+@cocotb.test()
+async def access_in_first_cycle_after_reset(dut):
+    env = DlEnv(dut, seed=32)
+    await env.start(reader=False)
+    assert await env.write(REGS.LMT_DL_CFG, CFG_FIELDS) == OKAY
+    for operation in ("read", "write"):
+        dut.rst_n.value = 0
+        await env.cycles(3)
+        dut.rst_n.value = 1
+        if operation == "read":
+            data, response = await env.read(REGS.LMT_ID, delay=0)
+            assert (data, response) == (REGS.LMT_ID_DL, OKAY), f"first-cycle read: {data:#x}, {response}"
+            await expect_read(env, REGS.LMT_DL_CFG, 0, what="CFG after reset")
+        else:
+            assert await env.write(REGS.LMT_DL_CFG, 0x00070001, delay=0) == OKAY
+            await expect_read(env, REGS.LMT_DL_CFG, 0x00070001, CFG_FIELDS, "CFG written in the first cycle")
+    env.check()
+
+
+@cocotb.test()
+async def command_strobes(dut):
+    """SD_SUBMIT and RES_POP act on any strobe bit and never without one; HIT and SUMMARY are raised."""
+    env = DlEnv(dut, seed=51)
+    await env.start(reader=False)
+    generator = np.random.default_rng(51)
+    case = simple_search(generator, 1, levels=(1, 2))
+    await env.program(case.descriptor)
+    assert await env.write(REGS.LMT_DL_SD_SUBMIT, 1, strobe=0) == OKAY
+    await env.cycles(8)
+    assert (await env.status())["jobs"] == 0, "SD_SUBMIT without strobes queued a search"
+    entry = await env.submit(case, program=False, strobe=0b1000)
+    env.send_packet(case, entry)
+    await wait_status(env, "results", len(entry.expected), timeout=50_000)
+    assert await env.write(REGS.LMT_DL_RES_POP, 1, strobe=0) == OKAY
+    await env.cycles(4)
+    assert (await env.status())["results"] == len(entry.expected), "RES_POP without strobes popped a record"
+    raised = await env.read_value(REGS.LMT_IRQ_STATUS)
+    want = REGS.LMT_DL_IRQ_SUMMARY | (REGS.LMT_DL_IRQ_HIT if len(entry.expected) > 1 else 0)
+    assert raised == want, f"IRQ_STATUS {raised:#x}, expected {want:#x}"
+    env.start_reader()
+    await env.finish()
+
+
+# normal flow through the result queue
+@cocotb.test()
+async def irq_driven_reader(dut):
+    env = DlEnv(dut, seed=33)
+    await env.start(irq=True)
+    generator = np.random.default_rng(33)
+    for tag in range(3):
+        await env.search(simple_search(generator, tag, levels=(1, 2, 4, 8)))
+    await env.finish()
+    assert await env.read_value(REGS.LMT_ERR) == 0
+
+
+@cocotb.test()
+async def result_backpressure(dut):
+    """The reader stops while searches produce more than 16 records; the decoder stalls and loses nothing."""
+    env = DlEnv(dut, seed=34)
+    await env.start()
+    env.pause_reader()
+    generator = np.random.default_rng(34)
+    first = simple_search(generator, 1, levels=(1,) * 12 + (2,) * 6)
+    second = simple_search(generator, 2, levels=(1,) * 10)
+    entries = [await env.search(first), await env.search(second)]
+    for entry in entries:
+        entry.bound_check = False
+    await wait_status(env, "results", 16, timeout=200_000)
+    await env.cycles(5000)
+    status = await env.status()
+    assert status["results"] == 16 and status["busy"], f"queue should stay full and busy: {status}"
+    assert await env.read_value(REGS.LMT_IRQ_STATUS) & REGS.LMT_DL_IRQ_HIT
+    env.resume_reader()
+    await env.finish()
+
+
+# descriptor errors
+@cocotb.test()
+async def invalid_header_and_candidates(dut):
+    env = DlEnv(dut, seed=35)
+    await env.start()
+    generator = np.random.default_rng(35)
+    bad = [
+        dict(k_size=35),
+        dict(k_size=165),
+        dict(k_size=64, crc=16),
+        dict(k_size=64, count=0),
+        dict(k_size=64, count=65),
+    ]
+    for tag, fault in enumerate(bad, start=1):
+        case = simple_search(generator, tag, sent=hits(0, 1))
+        case.descriptor.k_size = fault["k_size"]
+        if "crc" in fault:
+            case.descriptor.crc_length = fault["crc"]
+        if "count" in fault:
+            case.descriptor.candidate_count = fault["count"]
+        await env.search(case)
+        await env.search(simple_search(generator, 100 + tag))
+
+    # invalid candidates: E below K, E past the buffer, span past the buffer
+    spans = [(108, 0), (63, 108), (8193, 0), (200, 8000), (216, 216), (8192, 0)]
+    case = make_search(generator, tag=50, rnti=RNTI, k_size=64, spans=spans, transmissions=hits(0, 4))
+    await env.search(case)
+    await env.search(simple_search(generator, 51))
+    await env.finish()
+    assert await env.error_bits() == 0
+
+
+@cocotb.test()
+async def submit_to_full_queue(dut):
+    """A refused submit's orphan packet is dropped, and later searches decode their own LLRs."""
+    env = DlEnv(dut, seed=36)
+    await env.start()
+    generator = np.random.default_rng(36)
+    first, second, refused = (simple_search(generator, tag) for tag in (1, 2, 3))
+    entries = [await env.submit(first), await env.submit(second)]
+    assert (await env.status())["jobs"] == 2
+    await env.program(refused.descriptor)
+    assert await env.submit(refused, expect_full=True, program=False) is None
+    errors = await env.read_value(REGS.LMT_ERR)
+    assert errors & REGS.LMT_DL_ERR_SUBMIT_FULL, f"ERR {errors:#x} without SUBMIT_FULL"
+    env.send_packet(first, entries[0])
+    env.send_packet(second, entries[1])
+    orphan = env.send_packet(refused)
+    await orphan.done.wait()
+    for tag in (4, 5, 3):
+        await env.search(simple_search(generator, tag))
+    await env.finish()
+    assert await env.read_value(REGS.LMT_DL_DROP_COUNT) == 1
+    errors = await env.error_bits()
+    assert errors == REGS.LMT_DL_ERR_SUBMIT_FULL | REGS.LMT_DL_ERR_ORPHAN, f"ERR {errors:#x}"
+
+
+# packet length
+@cocotb.test()
+async def overflow_packet(dut):
+    """A packet longer than 1,024 beats whose candidates finish early; the summary waits for tlast."""
+    env = DlEnv(dut, seed=37)
+    await env.start()
+    generator = np.random.default_rng(37)
+    case = simple_search(generator, 1, levels=(1, 2, 1), beats=1100)
+    entry = await env.search(case)
+    await env.wait_idle()
+    assert entry.packet.accepted == 1100
+    summary_cycle = entry.summary_cycle
+    assert summary_cycle >= entry.packet.last_cycle, "summary queued before the packet's last beat"
+    case = simple_search(generator, 2, levels=(1, 16, 16, 16, 16), beats=2000)
+    await env.search(case)
+    await env.search(simple_search(generator, 3))
+    await env.finish()
+    errors = await env.error_bits()
+    assert errors == REGS.LMT_DL_ERR_OVERFLOW, f"ERR {errors:#x}"
+
+
+@cocotb.test()
+async def span_error(dut):
+    env = DlEnv(dut, seed=38)
+    await env.start()
+    generator = np.random.default_rng(38)
+    case = simple_search(generator, 1, levels=(1, 2, 4, 8), beats=60)
+    await env.search(case)
+    case = simple_search(generator, 2, levels=(1, 2), beats=1)
+    await env.search(case)
+    await env.search(simple_search(generator, 3))
+    await env.finish()
+
+
+# configuration at submit
+@cocotb.test()
+async def cfg_follows_submit(dut):
+    """CFG written between queued submits and during a search applies to later submits only."""
+    env = DlEnv(dut, seed=39)
+    await env.start()
+    generator = np.random.default_rng(39)
+    settings = [Config(pm_gap_min=0), Config(pm_gap_min=1023, list_size=8), Config(pm_gap_min=1000, early_stop=True),
+                Config(list_size=2, pm_gap_min=5)]
+    for pair in (settings[:2], settings[2:]):
+        entries = []
+        for tag, config in enumerate(pair, start=len(env.done)):
+            await env.configure(config)
+            case = simple_search(generator, tag, levels=(1, 2, 4, 8, 16), config=config)
+            entries.append(await env.submit(case))
+        for entry in entries:
+            env.send_packet(entry.case, entry)
+            await env.cycles(300)
+            await env.configure(Config(pm_gap_min=1023, list_size=4))
+        await env.wait_idle()
+    await env.finish()
+
+
+@cocotb.test()
+async def cfg_list_size_follows_submit(dut):
+    env = DlEnv(dut, seed=40, features=Features(cfg_applied=True, dup_check=True))
+    await env.start()
+    generator = np.random.default_rng(40)
+    settings = [Config(list_size=8, pm_gap_min=10), Config(list_size=1), Config(list_size=4, early_stop=True)]
+    for tag, config in enumerate(settings):
+        await env.configure(config)
+        sent = [Transmission(index, RNTI, -1.0) for index in range(5)]
+        entry = await env.submit(simple_search(generator, tag, levels=(1, 1, 2, 2, 4), sent=sent, config=config))
+        env.send_packet(entry.case, entry)
+        await env.configure(Config(list_size=2, pm_gap_min=1023))
+    await env.finish()
+
+
+# searches that share state
+@cocotb.test()
+async def identical_first_candidates(dut):
+    env = DlEnv(dut, seed=41)
+    await env.start()
+    generator = np.random.default_rng(41)
+    for tag in (1, 2, 3):
+        await env.search(simple_search(generator, tag, levels=(2, 2, 4)))
+    await env.finish()
+    payloads = [entry.observed[0][3:] for entry in env.done]
+    assert payloads[0] != payloads[1], "the second search reported the first one's DCI"
+
+
+@cocotb.test()
+async def new_length_mid_search(dut):
+    env = DlEnv(dut, seed=42)
+    await env.start()
+    generator = np.random.default_rng(42)
+    first = make_search(generator, tag=1, rnti=RNTI, k_size=140, spans=aggregation_spans([16, 16, 8, 8, 4]),
+                        transmissions=hits(0, 1, 2, 3, 4))
+    await env.search(first)
+    await env.cycles(1500)
+    second = make_search(generator, tag=2, rnti=RNTI, k_size=40, spans=[(108, 0), (60, 108), (216, 200)],
+                         transmissions=hits(0, 1, 2))
+    await env.search(second)
+    await env.finish()
+
+
+# resets
+async def normal_searches(env, generator, first_tag):
+    for tag in (first_tag, first_tag + 1):
+        await env.search(simple_search(generator, tag, levels=(1, 2, 4, 8)))
+    await env.finish()
+
+
+@cocotb.test()
+async def reset_mid_search(dut):
+    env = DlEnv(dut, seed=43)
+    await env.start()
+    generator = np.random.default_rng(43)
+    await env.search(simple_search(generator, 1, levels=(16, 16, 8, 8, 4, 4)))
+    await env.search(simple_search(generator, 2))
+    await env.cycles(2500)
+    await env.reset()
+    for name in ("LMT_STATUS", "LMT_ERR", "LMT_DL_DROP_COUNT"):
+        await expect_read(env, getattr(REGS, name), 0, what=f"{name} after reset mid-search")
+    await expect_read(env, REGS.LMT_DL_RES_WORD(0), 0, what="result queue after reset")
+    env.start_reader()
+    await normal_searches(env, generator, 10)
+
+
+@cocotb.test()
+async def reset_mid_packet(dut):
+    env = DlEnv(dut, seed=44)
+    await env.start()
+    generator = np.random.default_rng(44)
+    env.stream.gap_percent = 50
+    entry = await env.search(simple_search(generator, 1, levels=(16, 16, 16, 16)))
+    while entry.packet.accepted < 300:
+        await RisingEdge(dut.clk)
+    assert (await env.status())["packet"], "STATUS shows no packet in progress mid-packet"
+    await env.reset()
+    assert (await env.status())["packet"] is False
+    env.start_reader()
+    await normal_searches(env, generator, 1)
+
+
+@cocotb.test()
+async def reset_with_full_result_queue(dut):
+    env = DlEnv(dut, seed=45)
+    await env.start()
+    env.pause_reader()
+    generator = np.random.default_rng(45)
+    await env.search(simple_search(generator, 1, levels=(1,) * 20))
+    await wait_status(env, "results", 16, timeout=100_000)
+    await env.reset()
+    env.start_reader()
+    await normal_searches(env, generator, 1)
+
+
+# packets that do not match their search
+@cocotb.test()
+async def missing_packet_closed_by_next(dut):
+    env = DlEnv(dut, seed=46)
+    await env.start()
+    generator = np.random.default_rng(46)
+    lost = simple_search(generator, 1)
+    await env.submit(lost, packet=False)
+    await env.search(simple_search(generator, 2))
+    await env.search(simple_search(generator, 3))
+    await env.finish()
+    errors = await env.error_bits()
+    assert errors == REGS.LMT_DL_ERR_MISSING, f"ERR {errors:#x}"
+
+
+@cocotb.test()
+async def missing_packet_timeout(dut):
+    env = DlEnv(dut, seed=47)
+    await env.start()
+    generator = np.random.default_rng(47)
+    for timeout in (0, 3):
+        assert await env.write(REGS.LMT_DL_PKT_TIMEOUT, timeout) == OKAY
+        entry = await env.submit(simple_search(generator, 1 + timeout), packet=False)
+        await env.wait_idle()
+        words = entry.observed[-1]
+        limit = (timeout + 1) * TIMEOUT_UNIT
+        seen = entry.summary_cycle - entry.submit_cycle
+        assert limit <= words[2] <= limit + MISSING_SUMMARY_CYCLES + 16, f"timeout {timeout}: summary cycles {words[2]}, close at {limit}"
+        assert seen >= limit, f"summary seen {seen} cycles after submit, before the timeout of {limit}"
+    await env.search(simple_search(generator, 9))
+    await env.finish()
+    errors = await env.error_bits()
+    assert errors == REGS.LMT_DL_ERR_MISSING, f"ERR {errors:#x}"
+
+
+@cocotb.test()
+async def packet_before_submit(dut):
+    env = DlEnv(dut, seed=48)
+    await env.start()
+    generator = np.random.default_rng(48)
+    assert await env.write(REGS.LMT_DL_PKT_TIMEOUT, 1) == OKAY
+    early = simple_search(generator, 7)
+    packet = env.send_packet(early)
+    await packet.done.wait()
+    await env.cycles(20)
+    assert await env.read_value(REGS.LMT_DL_DROP_COUNT) == 1
+    await env.submit(early, packet=False)
+    await env.wait_idle()
+    await env.submit(simple_search(generator, 8), packet=False)
+    await env.search(simple_search(generator, 9))
+    await env.finish()
+    errors = await env.error_bits()
+    assert errors == REGS.LMT_DL_ERR_ORPHAN | REGS.LMT_DL_ERR_MISSING, f"ERR {errors:#x}"
+
+
+@cocotb.test()
+async def swapped_packets(dut):
+    env = DlEnv(dut, seed=49)
+    await env.start()
+    generator = np.random.default_rng(49)
+    first, second = simple_search(generator, 1), simple_search(generator, 2)
+    await env.submit(first, packet=False)
+    entry = await env.submit(second)
+    env.send_packet(second, entry)
+    orphan = env.send_packet(first)
+    await orphan.done.wait()
+    await env.search(simple_search(generator, 3))
+    await env.finish()
+    assert await env.read_value(REGS.LMT_DL_DROP_COUNT) == 1
+    errors = await env.error_bits()
+    assert errors == REGS.LMT_DL_ERR_MISSING | REGS.LMT_DL_ERR_ORPHAN, f"ERR {errors:#x}"
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random searches with random register and stream gaps."""
+    env = DlEnv(dut, seed=50, axil_gaps=50, stream_gaps=40)
+    await env.start()
+    generator = np.random.default_rng(50)
+    for tag in range(6):
+        count = int(generator.integers(1, 13))
+        levels = [int(level) for level in generator.choice([1, 2, 4, 8, 16], size=count)]
+        k_size = int(generator.integers(36, 165))
+        spans = [(max(e, k_size), o) for e, o in aggregation_spans(levels)]
+        spans = [(e, o) for e, o in spans if o + e <= 8192] or [(k_size, 0)]
+        sent = [Transmission(int(c), RNTI if generator.random() < 0.7 else OTHER_RNTI, float(generator.uniform(0, 8)))
+                for c in generator.permutation(len(spans))[: max(1, len(spans) // 2)]]
+        case = make_search(generator, tag=tag, rnti=RNTI, k_size=k_size, spans=spans, transmissions=sent)
+        await env.search(case)
+        if generator.random() < 0.3:
+            await env.cycles(int(generator.integers(0, 3000)))
+    await env.finish()
+
+
+NOT_BUILT = "list sizes above 1 and early termination are not built yet"
+
+CASES = [
+    "register_map",
+    "read_and_write_same_cycle",
+    "access_in_first_cycle_after_reset",
+    "command_strobes",
+    "irq_driven_reader",
+    "result_backpressure",
+    "invalid_header_and_candidates",
+    "submit_to_full_queue",
+    "overflow_packet",
+    "span_error",
+    "cfg_follows_submit",
+    pytest.param("cfg_list_size_follows_submit", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
+    "identical_first_candidates",
+    "new_length_mid_search",
+    "reset_mid_search",
+    "reset_mid_packet",
+    "reset_with_full_result_queue",
+    "missing_packet_closed_by_next",
+    "missing_packet_timeout",
+    "packet_before_submit",
+    "swapped_packets",
+    "random_traffic",
+]
+
+
+@pytest.mark.parametrize("case", CASES)
+def test_dl_control(top_runner, case):
+    build.run(top_runner, TOP, BUILD, MODULE, case)

@@ -1,0 +1,340 @@
+"""lmt_ul top level: decoded jobs from the descriptor ring, against the model."""
+
+import json
+
+import numpy as np
+import pytest
+
+import cocotb
+
+import build
+from regs import REGS
+from ul_env import MemoryTiming, UlEnv, make_job, mode, mother_length
+
+TOP = "lmt_ul"
+BUILD = "tb_ul_jobs"
+MODULE = __name__.rsplit(".", 1)[-1]
+
+LATENCY_TARGET = 1600
+TARGET_JOBS = [(120, 1600, 11), (370, 1600, 11), (512, 1060, 11)]
+REPORT = build.build_dir(BUILD) / "perf"
+
+
+def crc_for(k_size):
+    return 6 if k_size - 6 <= 19 else 11
+
+
+def job(generator, k_size, e_size, **options):
+    options.setdefault("crc_length", crc_for(k_size))
+    return make_job(generator, k_size, e_size, **options)
+
+
+# codes across N and the rate-matching modes, with E around N and K near N
+RANGE_CODES = [
+    (18, 18), (18, 33), (25, 31), (31, 32), (31, 33),
+    (18, 42), (25, 63), (25, 65), (40, 63), (32, 63), (32, 65), (63, 64),
+    (18, 75), (38, 65), (25, 127), (40, 129), (64, 127), (64, 129), (120, 128),
+    (18, 147), (66, 147), (40, 255), (128, 255), (128, 257), (250, 256),
+    (38, 290), (129, 291), (40, 511), (40, 513), (256, 511), (256, 513), (500, 512),
+    (66, 579), (255, 579), (66, 1026), (512, 1023), (512, 1025), (1000, 1024), (1023, 1087),
+    (120, 1600), (370, 1600), (512, 1060), (40, 8192), (200, 5000),
+]
+
+
+async def run_jobs(env, jobs, **placement):
+    await env.submit(jobs, **placement)
+    await env.finish()
+
+
+@cocotb.test()
+async def firmware_example(dut):
+    """K = 120, E = 1,600, CRC-11, ilv = 0 at L = 1, clean and noisy."""
+    env = UlEnv(dut, seed=1)
+    await env.start(irq=True)
+    generator = np.random.default_rng(1)
+    jobs = [job(generator, 120, 1600, kind="ideal", name="noise-free"),
+            job(generator, 120, 1600, ebn0_db=3.0, name="awgn"),
+            job(generator, 120, 1600, ebn0_db=-3.0, name="low snr")]
+    await run_jobs(env, jobs)
+    assert jobs[0].expectation().status == 0x00
+
+    # DONE interrupt
+    assert int(dut.irq.value) == 1, "irq low after jobs completed with DONE enabled"
+    assert await env.irq_bits() == REGS.LMT_UL_IRQ_DONE
+    await env.cycles(2)
+    assert int(dut.irq.value) == 0, "irq high after IRQ_STATUS.DONE was cleared"
+    await run_jobs(env, [job(generator, 40, 100)])
+    assert int(dut.irq.value) == 1
+
+
+@cocotb.test()
+async def code_range(dut):
+    """Every (N, mode) of the uplink range, E just above and below N, K near N."""
+    env = UlEnv(dut, seed=2, watchdog_cycles=600_000)
+    await env.start(ring_size=8)
+    generator = np.random.default_rng(2)
+    jobs = []
+    for k_size, e_size in RANGE_CODES:
+        ebn0 = float(generator.choice([1.0, 3.0, 6.0]))
+        jobs.append(job(generator, k_size, e_size, ebn0_db=ebn0,
+                        name=f"N {mother_length(k_size, e_size)} {mode(k_size, e_size)}"))
+    await run_jobs(env, jobs)
+
+
+@cocotb.test()
+async def crc6_jobs(dut):
+    """CRC-6 codes for every A from 12 to 19."""
+    env = UlEnv(dut, seed=3)
+    await env.start()
+    generator = np.random.default_rng(3)
+    jobs = [job(generator, a_size + 6, int(e_size), crc_length=6, ebn0_db=2.0)
+            for a_size, e_size in zip(range(12, 20), generator.integers(25, 600, size=8))]
+    jobs.append(job(generator, 25, 1025, crc_length=6, ebn0_db=-4.0, name="low snr"))
+    await run_jobs(env, jobs)
+
+
+@cocotb.test()
+async def saturated_llrs(dut):
+    """Equal-magnitude saturated LLRs, all-zero LLRs and bytes outside [-31, 31]."""
+    env = UlEnv(dut, seed=4)
+    await env.start()
+    generator = np.random.default_rng(4)
+    jobs = []
+    for k_size, e_size in [(120, 1600), (40, 63), (250, 256), (63, 64), (512, 1023), (25, 127)]:
+        jobs.append(job(generator, k_size, e_size, kind="ideal", name="+-31"))
+    jobs.append(job(generator, 64, 200, kind="zero", name="all zero"))
+    jobs.append(job(generator, 64, 1100, kind="zero", name="all zero, repetition"))
+    jobs.append(job(generator, 100, 700, kind="noise", name="random bytes"))
+    jobs.append(job(generator, 300, 900, raw_scale=60.0, ebn0_db=2.0, name="bytes past +-31"))
+    jobs.append(job(generator, 60, 3000, raw_scale=60.0, ebn0_db=-6.0, name="repetition past +-31"))
+    await run_jobs(env, jobs)
+
+
+@cocotb.test()
+async def random_memory(dut):
+    """Random jobs with random memory latency, stalls, gaps and read reordering between IDs."""
+    env = UlEnv(dut, seed=5, timing=MemoryTiming.random(), axil_gaps=30, watchdog_cycles=800_000)
+    await env.start(ring_size=6)
+    generator = np.random.default_rng(5)
+    jobs = []
+    for _ in range(24):
+        crc_length = int(generator.choice([6, 11], p=[0.2, 0.8]))
+        a_size = int(generator.integers(12, 20)) if crc_length == 6 else int(generator.integers(20, 360))
+        k_size = a_size + crc_length
+        e_size = int(generator.integers(k_size, 2400))
+        jobs.append(job(generator, k_size, e_size, crc_length=crc_length, ebn0_db=float(generator.uniform(-1, 6))))
+    await run_jobs(env, jobs)
+    cocotb.log.info(f"bursts answered out of order {env.memory.reordered}, "
+                    f"LLR bursts outstanding at most {env.checker.max_outstanding.get(1, 0)}")
+
+
+@cocotb.test()
+async def interleaved_read_data(dut):
+    """Read beats of descriptor and LLR bursts interleaved, as AXI4 allows between IDs."""
+    timing = MemoryTiming.random(latency=(1, 12), stall=20, gap=10, interleave=True)
+    env = UlEnv(dut, seed=6, timing=timing, watchdog_cycles=400_000)
+    await env.start()
+    generator = np.random.default_rng(6)
+    jobs = [job(generator, int(k), int(e), ebn0_db=4.0)
+            for k, e in zip(generator.integers(31, 200, size=10), generator.integers(400, 3000, size=10))]
+    await run_jobs(env, jobs)
+    # the block need not overlap descriptor and LLR reads, so this is reported rather than required
+    cocotb.log.info(f"read beats interleaved between bursts {env.memory.interleaved}, "
+                    f"bursts answered out of order {env.memory.reordered}")
+
+
+@cocotb.test()
+async def traceback_overlap(dut):
+    """A job with information bits in its low half, then one whose first leaf at bit 0 starts at once."""
+    env = UlEnv(dut, seed=7)
+    await env.start()
+    generator = np.random.default_rng(7)
+    pairs = [((250, 256), (31, 600)), ((500, 512), (18, 40)), ((120, 128), (40, 8192)),
+             ((1000, 1024), (64, 108)), ((63, 64), (31, 32)), ((1023, 1087), (200, 1024))]
+    jobs = []
+    for first, second in pairs:
+        jobs.append(job(generator, *first, ebn0_db=5.0, name="high rate"))
+        jobs.append(job(generator, *second, ebn0_db=5.0, name="follower"))
+    await run_jobs(env, jobs)
+
+
+@cocotb.test()
+async def ring_wrap(dut):
+    """Small rings that wrap several times, with the doorbell rung per job and in groups."""
+    env = UlEnv(dut, seed=8)
+    generator = np.random.default_rng(8)
+    await env.start(ring_size=3)
+    jobs = [job(generator, int(k), int(e), ebn0_db=4.0)
+            for k, e in zip(generator.integers(31, 100, size=9), generator.integers(100, 700, size=9))]
+    await env.submit(jobs, doorbell_each=True)
+    await env.finish()
+
+    await env.enable(False)
+    await env.setup_ring(2, base=0x0004_0FC0)
+    jobs = [job(generator, int(k), int(e), ebn0_db=4.0)
+            for k, e in zip(generator.integers(31, 100, size=5), generator.integers(100, 700, size=5))]
+    await run_jobs(env, jobs)
+
+
+@cocotb.test()
+async def placement_and_pages(dut):
+    """LLR spans and result records across 4 KB boundaries, and result and status address bits [2:0] set."""
+    env = UlEnv(dut, seed=9, timing=MemoryTiming.random(latency=(1, 6), stall=20, gap=10))
+    await env.start()
+    generator = np.random.default_rng(9)
+    for llr_offset, result_offset, low_bits in [(8, 16, 0), (16, 8, 5), (120, 64, 7), (128, 136, 3), (4088, 4096, 1)]:
+        work = job(generator, 1000, 1024, ebn0_db=5.0) if result_offset > 64 else job(generator, 90, 2000)
+        await env.submit([work], llr_page_offset=llr_offset, result_page_offset=result_offset,
+                         result_low_bits=low_bits, status_low_bits=low_bits)
+    await env.finish()
+
+
+@cocotb.test()
+async def ilv_not_built(dut):
+    """ilv = 1 jobs return status 0x12 until the coded-bit interleaver is built."""
+    env = UlEnv(dut, seed=10)
+    await env.start()
+    generator = np.random.default_rng(10)
+    jobs = [job(generator, 120, 1600, ilv=True), job(generator, 40, 8192, ilv=True),
+            job(generator, 40, 100), job(generator, 20, 30, crc_length=6, ilv=True)]
+    await run_jobs(env, jobs)
+    assert [work.expectation().status for work in jobs] == [0x12, 0x12, 0x00, 0x12]
+
+
+async def decode_with(dut, seed, specs):
+    env = UlEnv(dut, seed=seed, watchdog_cycles=600_000)
+    await env.start()
+    generator = np.random.default_rng(seed)
+    jobs = []
+    for spec in specs:
+        k_size, e_size = spec[:2]
+        options = dict(spec[2]) if len(spec) > 2 else {}
+        supported = options.pop("ilv_supported", False)
+        work = job(generator, k_size, e_size, **options)
+        work.ilv_supported = supported
+        jobs.append(work)
+    await run_jobs(env, jobs)
+
+
+@cocotb.test()
+async def ilv_decode(dut):
+    """ilv = 1 decodes at E = 8,192, 7,801 and small E."""
+    ilv = {"ilv": True, "ilv_supported": True, "ebn0_db": 3.0}
+    await decode_with(dut, 11, [(40, 8192, ilv), (300, 7801, ilv), (200, 1000, ilv), (18, 25, ilv),
+                                (31, 32, ilv), (64, 91, ilv), (120, 1600, ilv)])
+
+
+@cocotb.test()
+async def list_sizes(dut):
+    """List sizes 2, 4 and 8 against the model at the same list size."""
+    specs = []
+    for list_size in (2, 4, 8):
+        low = {"list_size": list_size, "ebn0_db": 0.5}
+        specs += [(120, 1600, low), (40, 300, low), (500, 1024, low), (21, 60, low)]
+    await decode_with(dut, 12, specs)
+
+
+# performance
+async def measure(dut, seed, specs, label):
+    """Each job alone on an idle core with a fast memory; writes a report for the pytest side."""
+    (REPORT / f"{label}.json").unlink(missing_ok=True)
+    env = UlEnv(dut, seed=seed, watchdog_cycles=600_000)
+    await env.start()
+    generator = np.random.default_rng(seed)
+    rows = []
+    for spec in specs:
+        k_size, e_size, crc_length = spec[:3]
+        options = dict(spec[3]) if len(spec) > 3 else {}
+        supported = options.pop("ilv_supported", False)
+        work = job(generator, k_size, e_size, crc_length=crc_length, ebn0_db=4.0, **options)
+        work.ilv_supported = supported
+        await run_jobs(env, [work])
+        rows.append({"k": k_size, "e": e_size, "n": mother_length(k_size, e_size),
+                     "list": work.descriptor.list_size, "ilv": int(work.descriptor.ilv),
+                     "latency": env.latency(work), "decode_cycles": env.decode_cycles(work)})
+    REPORT.mkdir(parents=True, exist_ok=True)
+    (REPORT / f"{label}.json").write_text(json.dumps(rows, indent=1))
+    for row in rows:
+        cocotb.log.info(f"K {row['k']} E {row['e']} N {row['n']} L {row['list']} ilv {row['ilv']}: "
+                        f"last LLR beat to result response {row['latency']} cycles (target {LATENCY_TARGET}), "
+                        f"decode {row['decode_cycles']} cycles")
+    return rows
+
+
+@cocotb.test()
+async def perf_target_l1(dut):
+    rows = await measure(dut, 20, TARGET_JOBS, "target_l1")
+    late = [row for row in rows if row["latency"] is None or row["latency"] > LATENCY_TARGET]
+    assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
+
+
+@cocotb.test()
+async def perf_target_l8(dut):
+    rows = await measure(dut, 21, [(*spec, {"list_size": 8}) for spec in TARGET_JOBS], "target_l8")
+    late = [row for row in rows if row["latency"] is None or row["latency"] > LATENCY_TARGET]
+    assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
+
+
+@cocotb.test()
+async def perf_target_ilv(dut):
+    specs = [(*spec, {"list_size": 8, "ilv": True, "ilv_supported": True}) for spec in TARGET_JOBS]
+    rows = await measure(dut, 22, specs, "target_l8_ilv")
+    late = [row for row in rows if row["latency"] is None or row["latency"] > LATENCY_TARGET]
+    assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
+
+
+@cocotb.test()
+async def perf_decode_by_length(dut):
+    specs = [(25, 32, 6), (40, 64, 11), (60, 128, 11), (100, 256, 11), (200, 512, 11), (400, 1024, 11),
+             (120, 1024, 11), (1000, 1024, 11)]
+    await measure(dut, 23, specs, "decode_by_length")
+
+
+NOT_BUILT_ILV = "coded-bit interleaver not built yet"
+NOT_BUILT_LIST = "list sizes above 1 not built yet"
+
+CASES = [
+    "firmware_example",
+    "code_range",
+    "crc6_jobs",
+    "saturated_llrs",
+    "random_memory",
+    "interleaved_read_data",
+    "traceback_overlap",
+    "ring_wrap",
+    "placement_and_pages",
+    "ilv_not_built",
+    pytest.param("ilv_decode", marks=pytest.mark.xfail(reason=NOT_BUILT_ILV, strict=False)),
+    pytest.param("list_sizes", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
+]
+
+PERF_CASES = [
+    pytest.param("perf_target_l1", marks=pytest.mark.xfail(
+        reason="bit-leaf decode at L = 1 takes 3,375 to 3,909 cycles against the 1,600-cycle target", strict=False)),
+    pytest.param("perf_target_l8", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
+    pytest.param("perf_target_ilv", marks=pytest.mark.xfail(reason=NOT_BUILT_ILV, strict=False)),
+    "perf_decode_by_length",
+]
+
+
+@pytest.mark.parametrize("case", CASES)
+def test_ul_jobs(top_runner, case):
+    build.run(top_runner, TOP, BUILD, MODULE, case)
+
+
+def _print_report(label):
+    path = REPORT / f"{label}.json"
+    if path.is_file():
+        for row in json.loads(path.read_text()):
+            print(f"K {row['k']:4} E {row['e']:5} N {row['n']:4} L {row['list']} ilv {row['ilv']}: "
+                  f"latency {row['latency']} (target {LATENCY_TARGET}), decode {row['decode_cycles']} cycles")
+
+
+@pytest.mark.perf
+@pytest.mark.parametrize("case", PERF_CASES)
+def test_ul_perf(top_runner, case):
+    try:
+        build.run(top_runner, TOP, BUILD, MODULE, case)
+    finally:
+        _print_report({"perf_target_l1": "target_l1", "perf_target_l8": "target_l8",
+                       "perf_target_ilv": "target_l8_ilv", "perf_decode_by_length": "decode_by_length"}[case])

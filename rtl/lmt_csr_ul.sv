@@ -203,8 +203,8 @@ module lmt_csr_ul
   assign wr_err_clear = wr_do && aw_reg_q == REG_ERR;
   assign wr_irq_clear = wr_do && aw_reg_q == REG_IRQ_STATUS;
 
-  // The restart command acts on any strobe, like every command register.
-  assign csr_mgr_restart = wr_ctrl && (|w_strb_q) && w_data_q[1];
+  // RESTART sits in byte 0 of CTRL and acts only when that byte is written
+  assign csr_mgr_restart = wr_ctrl && w_strb_q[0] && w_data_q[1];
   assign csr_mgr_ring_reset = wr_ring_base || wr_ring_size;
 
   // write response

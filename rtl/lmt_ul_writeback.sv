@@ -83,6 +83,7 @@ module lmt_ul_writeback
   logic [WORD_CNT_W-1:0] word_idx_q;
   logic [1:0] b_left_q;
   logic b_err_q;
+  logic aw_first_q;
   logic aw_second_q;
   logic [1:0] aw_done_q;
   logic status_sent_q;
@@ -135,6 +136,8 @@ module lmt_ul_writeback
   logic w_from_core;
   logic [WORD_CNT_W-1:0] core_beats;
   logic discard_beat;
+  logic aw_first_load;
+  logic aw_second_load;
 
   assign wb_fetch_ready = state_q == WB_IDLE;
   assign pop = fetch_wb_valid && wb_fetch_ready;
@@ -159,6 +162,14 @@ module lmt_ul_writeback
       && (!w_from_core || core_fe_res_valid);
   assign status_load = state_q == WB_STATUS && !status_sent_q && aw_done_q != 2'd0 && w_free;
   assign discard_beat = state_q == WB_DISCARD && core_fe_res_valid;
+
+  // A decoded record's addresses wait for the core's data, so that the write
+  // address channel is never held through a decode. The second burst starts
+  // at word first_len_q, which the core presents once the first burst is out.
+  assign aw_first_load = state_q == WB_RECORD && aw_first_q && aw_free
+      && (!w_from_core || core_fe_res_valid);
+  assign aw_second_load = state_q == WB_RECORD && aw_second_q && !aw_first_q && aw_free
+      && word_idx_q == first_len_q && core_fe_res_valid;
   assign fe_core_res_ready = (w_load && w_from_core && word_idx_q != '0) || discard_beat;
 
   // halt decisions
@@ -179,6 +190,7 @@ module lmt_ul_writeback
       word_idx_q <= '0;
       b_left_q <= '0;
       b_err_q <= 1'b0;
+      aw_first_q <= 1'b0;
       aw_second_q <= 1'b0;
       aw_done_q <= '0;
       status_sent_q <= 1'b0;
@@ -204,6 +216,7 @@ module lmt_ul_writeback
             end else if (fetch_wb_entry.kind != WB_DESC_ERROR) begin
               state_q <= WB_RECORD;
               b_left_q <= (head_first_len == head_words) ? 2'd1 : 2'd2;
+              aw_first_q <= 1'b1;
               aw_second_q <= head_first_len != head_words;
             end
           end
@@ -212,7 +225,10 @@ module lmt_ul_writeback
           if (w_load) begin
             word_idx_q <= word_idx_q + 1'b1;
           end
-          if (aw_second_q && aw_free) begin
+          if (aw_first_load) begin
+            aw_first_q <= 1'b0;
+          end
+          if (aw_second_load) begin
             aw_second_q <= 1'b0;
           end
           if (b_beat) begin
@@ -263,11 +279,11 @@ module lmt_ul_writeback
       aw_addr_q  <= '0;
       aw_len_q   <= '0;
     end else begin
-      if (pop && !flush_q && fetch_wb_entry.kind != WB_DESC_ERROR) begin
+      if (aw_first_load) begin
         aw_valid_q <= 1'b1;
-        aw_addr_q  <= {fetch_wb_entry.res_addr, 3'd0};
-        aw_len_q   <= 8'(head_first_len - 1'b1);
-      end else if (state_q == WB_RECORD && aw_second_q && aw_free) begin
+        aw_addr_q  <= {entry_q.res_addr, 3'd0};
+        aw_len_q   <= 8'(first_len_q - 1'b1);
+      end else if (aw_second_load) begin
         aw_valid_q <= 1'b1;
         aw_addr_q  <= {entry_q.res_addr + WORD_ADDR_W'(first_len_q), 3'd0};
         aw_len_q   <= 8'(second_len);

@@ -570,8 +570,7 @@ CASES = [
     "status_write_error",
     "errors_under_random_memory",
     "status_priority_and_exokay",
-    pytest.param("restart_needs_byte0", marks=pytest.mark.xfail(
-        reason="CTRL.RESTART acts on a write that leaves byte 0 unwritten", strict=False)),
+    "restart_needs_byte0",
     "restart_during_drain",
     "doorbell_during_fetch",
     "reordered_reads",

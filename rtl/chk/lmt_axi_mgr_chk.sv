@@ -110,9 +110,14 @@ module lmt_axi_mgr_chk
     end
   end
 
-  // nothing presented in reset
-  assert property (@(posedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid);
-  assert property (@(posedge clk) !rst_n |-> !m_axi_rready && !m_axi_bready);
+  // Nothing is presented in reset. The outputs are sampled on the falling
+  // edge, after the first rising edge in reset has cleared every flop: a reset
+  // net that starts low gives the flops no edge before it in a two-state
+  // simulation, and a reset that falls just before a rising edge may not have
+  // cleared them yet in silicon either.
+  assert property (@(negedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid);
+  assert property (@(negedge clk) !rst_n |-> !m_axi_wvalid);
+  assert property (@(negedge clk) !rst_n |-> !m_axi_rready && !m_axi_bready);
 
   // valid held with a stable payload until ready
   assert property (@(posedge clk) disable iff (!rst_n)

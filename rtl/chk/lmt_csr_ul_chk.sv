@@ -43,9 +43,11 @@ module lmt_csr_ul_chk (
     end
   end
 
-  // no transfer accepted in reset
-  assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
-  assert property (@(posedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
+  // Nothing is accepted or answered in reset, sampled on the falling edge as
+  // in the AXI4 manager checks.
+  assert property (@(negedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready);
+  assert property (@(negedge clk) !rst_n |-> !s_axil_arready);
+  assert property (@(negedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
 
   // responses held until taken
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -13,12 +13,14 @@ module lmt_ul_writeback_chk (
     input logic core_fe_res_valid,
     input logic fe_core_res_ready,
     input logic core_fe_res_last,
+    input logic w_from_core,
     input logic [4:0] word_idx_q,
     input logic [4:0] words_q,
     input logic wb_csr_done,
     input logic wb_csr_halt
 );
 
+  localparam logic [1:0] STATE_RECORD = 2'd1;
   localparam logic [1:0] STATE_STATUS = 2'd2;
 
   logic [2:0] writes_open_q;
@@ -44,6 +46,13 @@ module lmt_ul_writeback_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
     m_axi_awvalid && state_q == STATE_STATUS |-> writes_open_q == '0 && !record_err_q);
 
+  // a decoded record's write address waits for the core's data
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      m_axi_awvalid
+  ) && state_q == STATE_RECORD && w_from_core |-> $past(
+      core_fe_res_valid
+  ));
+
   // the consumer index advances only after an OKAY status write
   assert property (@(posedge clk) disable iff (!rst_n)
     wb_csr_done |-> m_axi_bvalid && m_axi_bready && !m_axi_bresp_err && state_q == STATE_STATUS);
@@ -52,7 +61,7 @@ module lmt_ul_writeback_chk (
   // the core's last payload beat is the last word of the record
   assert property (@(posedge clk) disable iff (!rst_n)
     core_fe_res_valid && fe_core_res_ready |-> core_fe_res_last == (word_idx_q + 1'b1 == words_q)
-                                               || state_q != 2'd1);
+                                               || state_q != STATE_RECORD);
 
 endmodule
 
@@ -69,6 +78,7 @@ bind lmt_ul_writeback lmt_ul_writeback_chk u_lmt_ul_writeback_chk (
     .core_fe_res_valid(core_fe_res_valid),
     .fe_core_res_ready(fe_core_res_ready),
     .core_fe_res_last(core_fe_res_last),
+    .w_from_core(w_from_core),
     .word_idx_q(word_idx_q),
     .words_q(words_q),
     .wb_csr_done(wb_csr_done),

@@ -120,8 +120,6 @@ module lmt_core
   logic pm_crc_dec_valid;
   logic crc_pm_dec_ready;
   lmt_dec_t pm_crc_dec;
-  logic crc_pm_drop_valid;
-  logic [L_MAX-1:0] crc_pm_drop_mask;
   logic crc_seq_abort;
   logic [L_MAX-1:0] pm_crc_slot_valid;
   logic [L_MAX-1:0][PM_W-1:0] pm_crc_pm;
@@ -347,8 +345,6 @@ module lmt_core
       .pm_crc_dec_valid(pm_crc_dec_valid),
       .crc_pm_dec_ready(crc_pm_dec_ready),
       .pm_crc_dec(pm_crc_dec),
-      .crc_pm_drop_valid(crc_pm_drop_valid),
-      .crc_pm_drop_mask(crc_pm_drop_mask),
       .pm_crc_slot_valid(pm_crc_slot_valid),
       .pm_crc_pm(pm_crc_pm),
       .pm_crc_list_pos(pm_crc_list_pos)
@@ -369,8 +365,6 @@ module lmt_core
       .crc_ctor_col_half(crc_ctor_col_half),
       .crc_ctor_col_addr(crc_ctor_col_addr),
       .ctor_crc_col(ctor_crc_col),
-      .crc_pm_drop_valid(crc_pm_drop_valid),
-      .crc_pm_drop_mask(crc_pm_drop_mask),
       .crc_seq_abort(crc_seq_abort),
       .pm_crc_slot_valid(pm_crc_slot_valid),
       .pm_crc_pm(pm_crc_pm),

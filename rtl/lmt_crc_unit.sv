@@ -2,10 +2,11 @@
 //
 // Every slot keeps the syndrome of the path it holds. A decision first copies each slot's
 // syndrome from the slot its path came from, then XORs the syndrome columns of the decided
-// information bits, eight columns a cycle, read while the decision is held at our input. On
-// the downlink with early_stop we drop the paths whose finished syndrome bits disagree with
-// the mask. At the end of a job we pick the CRC-aided winner and the PM gap in two cycles and
-// queue them, with the job's prep token, for the result writer.
+// information bits, eight columns a cycle, read while the decision is held at our input. A path
+// has failed once a finished syndrome bit disagrees with the mask. It stays in the list, and on
+// the downlink with early_stop we abort the job when every valid path has failed. At the end of
+// a job we pick the CRC-aided winner and the PM gap in two cycles and queue them, with the
+// job's prep token, for the result writer.
 module lmt_crc_unit
   import lmt_pkg::*;
 (
@@ -30,9 +31,7 @@ module lmt_crc_unit
     input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
 
     // early termination
-    output logic             crc_pm_drop_valid,
-    output logic [L_MAX-1:0] crc_pm_drop_mask,
-    output logic             crc_seq_abort,
+    output logic crc_seq_abort,
 
     // path metrics and list order at the end of the job
     input logic [L_MAX-1:0]             pm_crc_slot_valid,
@@ -75,6 +74,7 @@ module lmt_crc_unit
   logic job_init;
   lmt_prep_t job_init_prep;
   logic [L_MAX-1:0][CRC_MAX-1:0] syndrome_q;
+  logic [CRC_MAX-1:0] checked_q;
 
   // issue stage, reading the decision held at the input
   logic [CHUNK_W-1:0] chunk_q;
@@ -89,23 +89,24 @@ module lmt_crc_unit
   // apply stage
   logic ap_valid_q;
   logic ap_first_q;
+  logic ap_last_q;
   logic [LANES-1:0] ap_lane_valid_q;
   logic [L_MAX-1:0][LANES-1:0] ap_lane_bit_q;
   logic [L_MAX-1:0][SLOT_W-1:0] ap_src_q;
   logic [L_MAX-1:0] ap_slot_valid_q;
-  logic [L_MAX-1:0] ap_dropped_q;
+  logic ap_checked_q;
   logic [L_MAX-1:0][CRC_MAX-1:0] syndrome_next;
-  logic [L_MAX-1:0] mismatch;
+  logic [CRC_MAX-1:0] checked_next;
   logic ap_check;
-  logic [L_MAX-1:0] drop_mask;
-  logic [L_MAX-1:0] last_drop_q;
+  logic dec_check;
+  logic [L_MAX-1:0] failed;
+  logic all_failed;
 
   // end of job
   logic [L_MAX-1:0] end_valid_q;
   logic [L_MAX-1:0][PM_W-1:0] end_pm_q;
   logic [L_MAX-1:0][SLOT_W-1:0] end_pos_q;
   logic [CYC_W-1:0] end_cycles_q;
-  logic [L_MAX-1:0] final_valid;
   logic [L_MAX-1:0] match;
   logic [L_MAX-1:0] first_pos;
   logic winner_found;
@@ -195,6 +196,7 @@ module lmt_crc_unit
   always_ff @(posedge clk) begin
     if (dec_take) begin
       ap_first_q <= (chunk_q == '0);
+      ap_last_q <= dec_done;
       ap_lane_valid_q <= lane_valid;
       ap_lane_bit_q <= lane_bit;
       ap_src_q <= pm_crc_dec.src_slot;
@@ -205,8 +207,12 @@ module lmt_crc_unit
   // copy from the parent slot, then add the columns of this chunk
   always_comb begin
     ap_check = 1'b0;
+    checked_next = checked_q;
     for (int lane = 0; lane < LANES; lane++) begin
-      ap_check = ap_check || (ap_lane_valid_q[lane] && ctor_crc_col[lane].check);
+      if (ap_lane_valid_q[lane] && ctor_crc_col[lane].check) begin
+        ap_check = 1'b1;
+        checked_next[ctor_crc_col[lane].check_bit] = 1'b1;
+      end
     end
     for (int slot = 0; slot < L_MAX; slot++) begin
       syndrome_next[slot] = ap_first_q ? syndrome_q[ap_src_q[slot]] : syndrome_q[slot];
@@ -215,20 +221,13 @@ module lmt_crc_unit
           syndrome_next[slot] = syndrome_next[slot] ^ ctor_crc_col[lane].column;
         end
       end
-      mismatch[slot] = 1'b0;
-      for (int lane = 0; lane < LANES; lane++) begin
-        logic [CRC_IDX_W-1:0] index;
-        index = ctor_crc_col[lane].check_bit;
-        if (ap_lane_valid_q[lane] && ctor_crc_col[lane].check
-            && (syndrome_next[slot][index] != job_q.code.crc_mask[index])) begin
-          mismatch[slot] = 1'b1;
-        end
-      end
+      failed[slot] = |((syndrome_next[slot] ^ job_q.code.crc_mask) & checked_next);
     end
-    drop_mask = ap_slot_valid_q & mismatch;
+    dec_check  = ap_check || (!ap_first_q && ap_checked_q);
+    all_failed = (ap_slot_valid_q & ~failed) == '0;
   end
 
-  // syndromes
+  // syndromes and checked bits
   always_ff @(posedge clk) begin
     if (job_init) begin
       for (int slot = 0; slot < L_MAX; slot++) begin
@@ -239,35 +238,34 @@ module lmt_crc_unit
     end
   end
 
-  // drops and abort
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      crc_pm_drop_valid <= 1'b0;
-      crc_pm_drop_mask <= '0;
+      checked_q <= '0;
+      ap_checked_q <= 1'b0;
+    end else if (job_init) begin
+      checked_q <= '0;
+      ap_checked_q <= 1'b0;
+    end else if (ap_valid_q && !aborted_q) begin
+      checked_q <= checked_next;
+      ap_checked_q <= dec_check;
+    end
+  end
+
+  // Failed paths stay in the list. We judge the abort once per decision that
+  // finished a syndrome bit, after its last chunk, so a leaf with several
+  // information bits is checked after all of them.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       crc_seq_abort <= 1'b0;
       aborted_q <= 1'b0;
-      ap_dropped_q <= '0;
-      last_drop_q <= '0;
     end else begin
-      crc_pm_drop_valid <= 1'b0;
       crc_seq_abort <= 1'b0;
       if (job_init) begin
         aborted_q <= 1'b0;
-        ap_dropped_q <= '0;
-        last_drop_q <= '0;
-      end else if (ap_valid_q && !aborted_q && early_stop_on && ap_check) begin
-        logic [L_MAX-1:0] dropped;
-        dropped = drop_mask | (ap_first_q ? '0 : ap_dropped_q);
-        crc_pm_drop_valid <= 1'b1;
-        crc_pm_drop_mask <= drop_mask;
-        ap_dropped_q <= dropped;
-        last_drop_q <= dropped;
-        if ((ap_slot_valid_q & ~dropped) == '0) begin
-          crc_seq_abort <= 1'b1;
-          aborted_q <= 1'b1;
-        end
-      end else if (ap_valid_q && ap_first_q) begin
-        ap_dropped_q <= '0;
+      end else if (ap_valid_q && ap_last_q && !aborted_q && early_stop_on && dec_check
+                   && all_failed) begin
+        crc_seq_abort <= 1'b1;
+        aborted_q <= 1'b1;
       end
     end
   end
@@ -335,13 +333,11 @@ module lmt_crc_unit
   end
 
   // winner: smallest (PM, list position) among the matching paths
-  assign final_valid = end_valid_q & ~last_drop_q;
-
   always_comb begin
     for (int slot = 0; slot < L_MAX; slot++) begin
       end_key[slot] = {end_pm_q[slot], end_pos_q[slot]};
-      match[slot] = final_valid[slot] && (syndrome_q[slot] == job_q.code.crc_mask);
-      first_pos[slot] = final_valid[slot] && (end_pos_q[slot] == '0);
+      match[slot] = end_valid_q[slot] && (syndrome_q[slot] == job_q.code.crc_mask);
+      first_pos[slot] = end_valid_q[slot] && (end_pos_q[slot] == '0);
     end
   end
 
@@ -376,7 +372,7 @@ module lmt_crc_unit
   // gap: best PM among the other valid paths
   always_comb begin
     for (int slot = 0; slot < L_MAX; slot++) begin
-      others[slot] = final_valid[slot] && (SLOT_W'(slot) != winner_q);
+      others[slot] = end_valid_q[slot] && (SLOT_W'(slot) != winner_q);
     end
   end
 

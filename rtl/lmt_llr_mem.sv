@@ -330,7 +330,8 @@ module lmt_llr_mem
   always_comb begin
     for (int r = 0; r < CH_ROWS; r++) begin
       for (int l = 0; l < PE_PER_GROUP; l++) begin
-        ch_row_data[r][l*LLR_W+:LLR_W] = ch_q[ch_half_q][r*PE_PER_GROUP+l];
+        ch_row_data[r][l*LLR_W+:LLR_W] = ch_half_q ? ch_q[1][r*PE_PER_GROUP+l]
+            : ch_q[0][r*PE_PER_GROUP+l];
       end
     end
   end

@@ -43,10 +43,6 @@ module lmt_pm_unit
     input logic crc_pm_dec_ready,
     output lmt_dec_t pm_crc_dec,
 
-    // early termination drops
-    input logic crc_pm_drop_valid,
-    input logic [L_MAX-1:0] crc_pm_drop_mask,
-
     // path metrics and list order
     output logic [L_MAX-1:0] pm_crc_slot_valid,
     output logic [L_MAX-1:0][PM_W-1:0] pm_crc_pm,
@@ -153,14 +149,6 @@ module lmt_pm_unit
           pm_q <= pm_next;
           if (leaf_fork) begin
             info_count_q <= info_count_q + 1'b1;
-          end
-        end
-        if (crc_pm_drop_valid) begin
-          slot_valid_q <= slot_valid_q & ~crc_pm_drop_mask;
-          for (int p = 0; p < L_MAX; p++) begin
-            if (crc_pm_drop_mask[pos_slot_q[p]]) begin
-              pos_valid_q[p] <= 1'b0;
-            end
           end
         end
       end

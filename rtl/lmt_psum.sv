@@ -217,7 +217,7 @@ module lmt_psum
   // A leaf of up to 32 bits never crosses an aligned 32-bit block, so its bits
   // are shifted into block position once and repeated over all blocks, and a
   // block decode masks the write. Larger leaves are R0 and write nothing.
-  localparam int BLOCKS = (N_MAX + LEAF_MAX - 1) / LEAF_MAX;
+  localparam int BLOCKS = N_MAX / LEAF_MAX;
   localparam int BLOCK_LOG = $clog2(LEAF_MAX);
 
   logic [LEAF_MAX-1:0] msg_wr_lane;
@@ -230,11 +230,8 @@ module lmt_psum
 
   always_comb begin
     for (int b = 0; b < BLOCKS; b++) begin
-      for (int i = 0; i < LEAF_MAX; i++) begin
-        if (b * LEAF_MAX + i < N_MAX) begin
-          msg_wr_mask[b*LEAF_MAX+i] = msg_wr_lane[i] && (msg_wr_block == (POS_W - BLOCK_LOG)'(b));
-        end
-      end
+      msg_wr_mask[b*LEAF_MAX+:LEAF_MAX] =
+          (msg_wr_block == (POS_W - BLOCK_LOG)'(b)) ? msg_wr_lane : '0;
     end
     for (int q = 0; q < L_MAX; q++) begin
       msg_wr_data[q] = {BLOCKS{pm_dp_commit.bits[q] << pm_dp_commit.first_bit[BLOCK_LOG-1:0]}};

@@ -13,23 +13,24 @@ module lmt_crc_unit_chk
     input logic     crc_pm_dec_ready,
     input lmt_dec_t pm_crc_dec,
 
-    input logic             crc_pm_drop_valid,
-    input logic [L_MAX-1:0] crc_pm_drop_mask,
-    input logic             crc_seq_abort,
+    input logic crc_seq_abort,
 
     input logic       crc_rw_final_valid,
     input logic       rw_crc_final_ready,
     input lmt_final_t crc_rw_final,
     input lmt_prep_t  crc_rw_prep,
 
-    input logic [        1:0] state_q,
-    input logic               next_pending_q,
-    input logic               aborted_q,
-    input logic               early_stop_on,
-    input logic [CHUNK_W-1:0] chunk_q,
-    input logic [  L_MAX-1:0] ap_slot_valid_q,
-    input logic               out_push,
-    input logic               out_in_ready
+    input logic [        1:0]              state_q,
+    input logic                            next_pending_q,
+    input logic                            aborted_q,
+    input logic                            early_stop_on,
+    input logic [CRC_MAX-1:0]              crc_mask,
+    input logic [  L_MAX-1:0][CRC_MAX-1:0] syndrome_q,
+    input logic [CRC_MAX-1:0]              checked_q,
+    input logic [CHUNK_W-1:0]              chunk_q,
+    input logic [  L_MAX-1:0]              ap_slot_valid_q,
+    input logic                            out_push,
+    input logic                            out_in_ready
 );
 
   localparam logic [1:0] STATE_RUN = 2'd0;
@@ -54,13 +55,20 @@ module lmt_crc_unit_chk
   assert property (@(posedge clk) disable iff (!rst_n) seq_crc_start |-> !next_pending_q);
   assert property (@(posedge clk) disable iff (!rst_n) seq_crc_start |-> !seq_crc_end);
 
-  // drops only under early termination, and only of valid slots
-  assert property (@(posedge clk) disable iff (!rst_n) crc_pm_drop_valid |-> $past(early_stop_on));
-  assert property (@(posedge clk) disable iff (!rst_n)
-    crc_pm_drop_valid |-> (crc_pm_drop_mask & ~$past(
+  // abort only under early termination, once a job, and only when every valid slot has failed
+  logic [L_MAX-1:0] slot_failed;
+
+  always_comb begin
+    for (int slot = 0; slot < L_MAX; slot++) begin
+      slot_failed[slot] = |((syndrome_q[slot] ^ crc_mask) & checked_q);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) crc_seq_abort |-> $past(early_stop_on));
+  assert property (@(posedge clk) disable iff (!rst_n) crc_seq_abort |-> !$past(aborted_q));
+  assert property (@(posedge clk) disable iff (!rst_n) crc_seq_abort |-> ($past(
       ap_slot_valid_q
-  )) == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) crc_seq_abort |-> crc_pm_drop_valid);
+  ) & ~slot_failed) == '0);
 
   // the final queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
@@ -81,8 +89,6 @@ bind lmt_crc_unit lmt_crc_unit_chk u_lmt_crc_unit_chk (
     .pm_crc_dec_valid  (pm_crc_dec_valid),
     .crc_pm_dec_ready  (crc_pm_dec_ready),
     .pm_crc_dec        (pm_crc_dec),
-    .crc_pm_drop_valid (crc_pm_drop_valid),
-    .crc_pm_drop_mask  (crc_pm_drop_mask),
     .crc_seq_abort     (crc_seq_abort),
     .crc_rw_final_valid(crc_rw_final_valid),
     .rw_crc_final_ready(rw_crc_final_ready),
@@ -92,6 +98,9 @@ bind lmt_crc_unit lmt_crc_unit_chk u_lmt_crc_unit_chk (
     .next_pending_q    (next_pending_q),
     .aborted_q         (aborted_q),
     .early_stop_on     (early_stop_on),
+    .crc_mask          (job_q.code.crc_mask),
+    .syndrome_q        (syndrome_q),
+    .checked_q         (checked_q),
     .chunk_q           (chunk_q),
     .ap_slot_valid_q   (ap_slot_valid_q),
     .out_push          (out_push),

@@ -259,7 +259,7 @@ def check_decisions(item):
     """Every leaf of the job committed in order with the model's bit and PM."""
     n_size = item.code.n_size
     errors = []
-    # an early-terminated job stops committing where the CRC unit drops its path
+    # an early-terminated job stops committing where the CRC unit aborts it
     expected = list(range(len(item.commits))) if item.terminated else list(range(n_size))
     if [c["first"] for c in item.commits] != expected:
         errors.append(f"job {item.index}: leaves {len(item.commits)} of {n_size} or out of order")

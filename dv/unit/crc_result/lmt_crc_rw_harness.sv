@@ -21,9 +21,7 @@ module lmt_crc_rw_harness
     output logic         [  K_W-1:0] crc_ctor_col_addr,
     input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
 
-    output logic             crc_pm_drop_valid,
-    output logic [L_MAX-1:0] crc_pm_drop_mask,
-    output logic             crc_seq_abort,
+    output logic crc_seq_abort,
 
     input logic [L_MAX-1:0]             pm_crc_slot_valid,
     input logic [L_MAX-1:0][  PM_W-1:0] pm_crc_pm,
@@ -77,8 +75,6 @@ module lmt_crc_rw_harness
       .crc_ctor_col_half (crc_ctor_col_half),
       .crc_ctor_col_addr (crc_ctor_col_addr),
       .ctor_crc_col      (ctor_crc_col),
-      .crc_pm_drop_valid (crc_pm_drop_valid),
-      .crc_pm_drop_mask  (crc_pm_drop_mask),
       .crc_seq_abort     (crc_seq_abort),
       .pm_crc_slot_valid (pm_crc_slot_valid),
       .pm_crc_pm         (pm_crc_pm),

@@ -45,7 +45,8 @@ def join(values, size):
 class Job:
     """Decisions, tables, log and rows of one job, and the record the model expects."""
 
-    def __init__(self, seq, rng, link, k_size, e_size, list_size, early_stop, flip):
+    def __init__(self, seq, rng, link, k_size, e_size, list_size, early_stop, flip, herd=False,
+                 noise=0.15):
         self.seq = seq
         code = construct.build(link, k_size, e_size)
         self.code = code
@@ -74,8 +75,11 @@ class Job:
         self.decisions = []
         syndromes = [code.init_syndrome] * L_MAX
         valid = 1
-        self.drops = []
+        checked = 0
+        self.abort_at = None
         self.aborted = False
+        self.failed_survivors = 0
+        self.late_abort = False
         self.path_bits = {}
         rows = np.array([[rng.randrange(2) for _ in range(N_MAX)] for _ in range(L_MAX)], dtype=np.uint8)
         first = 0
@@ -100,12 +104,14 @@ class Job:
                     bits[slot] = rng.getrandbits(LEAF_MAX)
                     continue
                 src[slot] = slot if (valid >> slot & 1 and rng.random() < 0.5) else rng.choice(parents)
+                if herd and (syndromes[0] ^ mask) & checked:
+                    src[slot] = 0
                 word = 0
                 for offset, position in enumerate(positions):
                     bit = int(truth[first + offset])
-                    if list_size > 1 and slot != 0 and rng.random() < 0.15:
+                    if list_size > 1 and slot != 0 and rng.random() < noise:
                         bit ^= 1
-                    if list_size == 1 and flip == first + offset:
+                    if slot == 0 and flip == first + offset:
                         bit ^= 1
                     word |= bit << position
                 word |= rng.getrandbits(LEAF_MAX) & ~info_mask
@@ -113,41 +119,36 @@ class Job:
             # slot 0 keeps the transmitted path
             if list_size > 1:
                 src[0] = 0
-            # chunk by chunk, as the unit applies them
-            previous = list(syndromes)
-            current = [previous[src[slot]] for slot in range(L_MAX)]
-            dropped = 0
-            for chunk in range(0, count, LANES):
-                checks = []
-                for lane in range(chunk, min(chunk + LANES, count)):
-                    column, check, check_bit = self.columns[first + lane]
-                    for slot in range(L_MAX):
-                        if bits[slot] >> positions[lane] & 1:
-                            current[slot] ^= column
-                    if check:
-                        checks.append(check_bit)
-                if self.early and checks:
-                    chunk_drop = 0
-                    for slot in range(L_MAX):
-                        if new_valid >> slot & 1 and any(
-                            (current[slot] >> b & 1) != (mask >> b & 1) for b in checks
-                        ):
-                            chunk_drop |= 1 << slot
-                    dropped |= chunk_drop
-                    abort = (new_valid & ~dropped) == 0
-                    self.drops.append((chunk_drop, int(abort)))
-                    if abort:
-                        self.aborted = True
-                        break
+            # Paths copy their syndromes, and a path has failed once a checked bit
+            # disagrees with the mask. The abort is judged only after a decision
+            # that checks a bit, on every valid slot, and failed slots stay valid.
+            current = [syndromes[src[slot]] for slot in range(L_MAX)]
+            dec_check = False
+            for lane in range(count):
+                column, check, check_bit = self.columns[first + lane]
+                for slot in range(L_MAX):
+                    if bits[slot] >> positions[lane] & 1:
+                        current[slot] ^= column
+                if check:
+                    checked |= 1 << check_bit
+                    dec_check = True
             syndromes = current
+            failed = sum(1 << slot for slot in range(L_MAX) if (current[slot] ^ mask) & checked)
+            if self.early and (new_valid & ~failed) == 0 and not dec_check:
+                self.late_abort = True
+            if self.early and dec_check and (new_valid & ~failed) == 0:
+                self.aborted = True
+                self.abort_at = len(self.decisions)
             last = first + count == k_size
             self.decisions.append({
                 "slot_valid": new_valid, "src_slot": join(src, 3), "bits": join(bits, LEAF_MAX),
                 "info_mask": info_mask, "first_info": first,
                 "first_bit": int(code.info_positions[first]), "last": int(last),
             })
-            valid = new_valid & ~dropped
+            valid = new_valid
             first += count
+        if self.early and not self.aborted:
+            self.failed_survivors = bin(valid & failed).count("1")
         if not self.aborted and rng.random() < 0.3:
             # a last R0 leaf without information
             self.decisions[-1]["last"] = 0
@@ -239,7 +240,8 @@ class Bench:
         self.msg = [None, None]
         self.busy = [False, False]
         self.col_req = self.map_req = self.log_req = self.row_req = None
-        self.expect_drops = deque()
+        self.expect_aborts = deque()
+        self.accept_cycle = {}
         self.expect_records = deque()
         self.beats = []
         self.records = 0
@@ -341,7 +343,8 @@ class Bench:
             self.current = job
             self.tables[job.tbl_half] = job
             self.msg[job.msg_half] = job
-            self.expect_drops.extend(job.drops)
+            if job.aborted:
+                self.expect_aborts.append(job)
             self.expect_records.append(job)
             dut.seq_crc_start.value = 1
             dut.seq_crc_prep.value = fields.pack(fields.PREP, job.prep)
@@ -375,17 +378,24 @@ class Bench:
         dut = self.dut
         if self.phase == "decs" and self.dec_hold and int(dut.crc_pm_dec_ready.value):
             self.dec_hold = False
+            self.accept_cycle[(self.current.seq, self.dec_index)] = self.cycle
             self.dec_index += 1
-        if int(dut.crc_pm_drop_valid.value):
-            got = (int(dut.crc_pm_drop_mask.value), int(dut.crc_seq_abort.value))
-            if not self.expect_drops:
-                self.errors.append(f"cycle {self.cycle}: unexpected drop {got}")
+        # the abort comes two cycles after the aborting decision is taken
+        if int(dut.crc_seq_abort.value):
+            job = self.expect_aborts[0] if self.expect_aborts else None
+            if job is None or job is not self.current:
+                self.errors.append(f"cycle {self.cycle}: unexpected abort in job {self.current.seq}")
             else:
-                want = self.expect_drops.popleft()
-                if got != want:
-                    self.errors.append(f"cycle {self.cycle}: drop {got}, expected {want}")
-        elif int(dut.crc_seq_abort.value):
-            self.errors.append(f"cycle {self.cycle}: abort without a drop")
+                self.expect_aborts.popleft()
+                taken = self.accept_cycle.get((job.seq, job.abort_at))
+                if taken is None or self.cycle != taken + 2:
+                    self.errors.append(f"cycle {self.cycle}: abort of job {job.seq}, decision "
+                                       f"{job.abort_at} taken at cycle {taken}")
+        elif self.expect_aborts and self.expect_aborts[0] is self.current:
+            taken = self.accept_cycle.get((self.current.seq, self.current.abort_at))
+            if taken is not None and self.cycle > taken + 2:
+                self.errors.append(f"cycle {self.cycle}: job {self.current.seq} not aborted "
+                                   f"after decision {self.current.abort_at}")
         if int(dut.core_fe_res_valid.value) and self.res_ready:
             self.beats.append((int(dut.core_fe_res_hdr.value), int(dut.core_fe_res_data.value)))
             if int(dut.core_fe_res_last.value):
@@ -426,7 +436,7 @@ class Bench:
             self.releases()
             assert self.cycle < max_cycles, f"{self.records} of {total} records after {self.cycle} cycles"
             assert not self.errors, "\n".join(self.errors[:6])
-        assert not self.expect_drops, f"{len(self.expect_drops)} drops never came"
+        assert not self.expect_aborts, f"{len(self.expect_aborts)} aborts never came"
 
 
 async def start(dut):
@@ -464,21 +474,38 @@ async def list_one_codes(dut):
 
 @cocotb.test()
 async def list_eight_synthetic(dut):
-    """L = 8: multi-chunk decisions, slot copies, ties on PM, drops, traceback through moves."""
+    """L = 8: multi-chunk decisions, slot copies, ties on PM, failed paths, traceback through moves."""
     await start(dut)
     rng = random.Random(12)
     jobs = []
     for seq in range(40):
-        link = rng.choice(["dl", "ul", "ul"])
+        link = rng.choice(["dl", "dl", "ul"])
         if link == "dl":
             k_size, e_size = rng.choice([(64, 432), (140, 864)])
         else:
             k_size, e_size = rng.choice([(40, 200), (120, 1600), (512, 1060)])
-        jobs.append(Job(seq, rng, link, k_size, e_size, 8, rng.random() < 0.5, -1))
+        # Slot 0 carries the transmitted path, unless a flip makes it fail too. In a
+        # quiet herd job the other paths keep the transmitted bits and copy slot 0
+        # once it has failed, so all of them can fail at a decision that checks no bit.
+        flip = rng.randrange(k_size) if rng.random() < 0.5 else -1
+        quiet = rng.random() < 0.3
+        jobs.append(Job(seq, rng, link, k_size, e_size, 8, rng.random() < 0.5, flip,
+                        herd=quiet, noise=0.0 if quiet else 0.15))
+    for seq in range(40, 50):
+        k_size, e_size = rng.choice([(64, 432), (140, 864)])
+        jobs.append(Job(seq, rng, "dl", k_size, e_size, 8, True, rng.randrange(k_size // 2),
+                        herd=True, noise=0.0))
     bench = Bench(dut, rng, jobs, ready_rate=0.5, dec_rate=0.9)
     await bench.run(len(jobs), 400_000)
     statuses = [job.hdr["status"] for job in jobs]
     dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}")
+    kept = [job for job in jobs if job.failed_survivors]
+    late = [job for job in jobs if job.late_abort]
+    dut._log.info(f"early-stop jobs that end with failed valid paths: {len(kept)}, "
+                  f"aborts after a decision without a check: {len(late)}")
+    assert statuses.count(RES_EARLY) >= 2, "too few early terminations at L = 8"
+    assert late, "no abort after a decision without a check"
+    assert [job for job in kept if job.hdr["status"] == RES_OK], "no hit beside failed valid paths"
 
 
 @cocotb.test()

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show. Every fault below was fixed in the plan before the RTL was written. Three further faults found later (the last three rows) were handled the same way. A test name in the last column is planned and is listed in the verification plan. A row says "not yet covered" until that test or run exists and passes.
+The architecture was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show, and each fault was fixed in the plan before the RTL was written. A second reading of the plan found the last three rows, which were fixed in the specification. The last column names the test or run that covers each row, by its pytest node, or says why it is not yet covered.
 
 .. list-table::
    :header-rows: 1
@@ -16,99 +16,99 @@ The architecture was reviewed before any design work by reviewers who had only t
      - A downlink job at N = 128 (K = 64, E = 108) is followed by one at N = 256 whose first leaf is a rate-0 leaf at bit 0. The second job overwrites message row and slot-log entry 0 before the first job's traceback reads them, so a CRC-passing record carries wrong payload bits.
      - serious
      - Message rows and the slot log are double-buffered, and every double-buffered half, tables included, is released only by the result writer.
-     - Not yet covered. Planned: test_dl_back_to_back_traceback, test_ul_back_to_back_traceback, and a checker assertion that no half is written while it is held.
+     - test_dl_search[low_half_then_bit_zero] and test_ul_jobs[traceback_overlap] pass. The checkers of code construction, rate recovery and the partial sums assert that no half with users is written, in every test.
    * - Unordered kept list into the merge
-     - At L = 4 the survivors have metrics 0, 1, 2 and 9, and a rate-0 leaf adds 0, 9, 0 and 0. The kept list 0, 10, 2, 9 is out of order, and the merge keeps 10 instead of 9. A CRC drop in the middle of the list fails the same way.
+     - At L = 4 the survivors have metrics 0, 1, 2 and 9, and a rate-0 leaf adds 0, 9, 0 and 0. The kept list 0, 10, 2, 9 is out of order, and the merge keeps 10 instead of 9. A missing path in the middle of the list fails the same way.
      - serious
      - The PM unit sorts both child lists with an L-input sorting network each, and invalid children order last.
-     - Not yet covered. Planned: test_dl_list_sizes with rate-0 leaves and drops between forks, and the merge proof at L = 4.
+     - Not yet covered, because list sizes above 1 are not built. test_dl_search[list_size_2], [list_size_4] and [list_size_8] are written and listed as known issues.
    * - Bank collisions after paths drop
      - At L = 8 a CRC check drops six paths, and the two survivors, now with four PE groups each, need banks 1 to 4 and 2 to 5 in the same cycle.
      - serious
-     - The number of PE groups per path is never lowered within a codeword, and the groups of dropped paths idle.
-     - Not yet covered. Planned: test_dl_early_termination down to one and two survivors at L = 4 and 8, with a checker assertion of one address per bank per cycle.
+     - The number of PE groups per path is never lowered within a codeword. Since then the CRC checks mark failed paths instead of removing them (see the decoding rules), so the number of valid paths no longer falls within a codeword at all.
+     - The checker of lmt_llr_mem asserts one address per bank and cycle in every test, at L = 1 only so far. Not yet covered at L above 1.
    * - Settings and reuse not tied to their search
      - Firmware sets L = 8, submits search A, sets L = 1 and submits B, and both run with L = 1. A search in the next slot that repeats the previous search's first candidate reuses the old channel LLRs and reports the old DCI.
      - serious
      - The configuration is stored with the descriptor at submit, every job token carries the search tag, configuration and RNTI, and reuse applies only within one search.
-     - Not yet covered. Planned: test_dl_cfg_change, test_dl_same_first_candidate.
+     - test_dl_control[cfg_follows_submit] and [identical_first_candidates] pass. test_dl_control[cfg_list_size_follows_submit] waits for list sizes above 1 and is a known issue.
    * - Stream packets bound by count
      - A submit is refused on a full queue but its packet still arrives, so every later search decodes the previous search's LLRs until reset. An invalid-header search or a reset in mid-packet shifts the binding the same way.
      - serious
      - Each packet carries its search tag on TUSER and binds to the oldest queued search with that tag. Unmatched packets are dropped whole and counted, and an invalid-header search consumes its packet.
-     - Not yet covered. Planned: test_dl_full_queue_orphan, test_dl_invalid_header, test_dl_reset_mid_search.
+     - test_dl_control[submit_to_full_queue], [invalid_header_and_candidates], [reset_mid_packet] and [packet_before_submit] pass.
    * - Uplink triangle layout overflow
      - With bank = (row + column) mod 8 at E = 8,192 the fullest bank needs 1,080 entries, past 1,024, and the last beat puts four LLRs into one bank.
      - serious
      - The lmt_ul banks hold 1,152 entries, and a beat is written over up to four cycles.
-     - Not yet covered. Planned: test_ul_interleaver at E = 8,192, 7,801, small and random E, with a bank-occupancy assertion.
+     - Not yet covered, because the coded-bit interleaver is not built. test_ul_jobs[ilv_decode] is written and listed as a known issue.
    * - Uplink latency target missed
      - For (K = 512, E = 1,060) the plan added a late row gather, combine steps, a read pass per leaf, the traceback and the write, about 1,650 to 1,740 cycles against 1,600.
      - serious
      - Rows are gathered as soon as they are complete, the partial-sum network updates all ancestors in a leaf's last cycle, the PM unit takes leaf sums and minima from the producing PE step, and the budget is written line by line.
-     - Not yet covered. Planned: test_ul_perf in make perf.
+     - Not yet covered, because the target is at L = 8. test_ul_perf[perf_target_l8] is written and listed as a known issue.
    * - PM update and sort in one stage
      - A 10-bit saturating add plus six compare-exchange levels is about 60 gate levels, 9 to 18 ns against a 15.6 ns clock.
      - serious
      - The PM update of a fork step moves to the stage before the sort, so the sort stage holds only the compare-exchange levels.
-     - Not yet covered. Planned: make synth timing of the PM unit and survivor selection at the slow corner.
+     - Not yet covered. The sort stage is not built, and make synth has not been run.
    * - Target job outside the subset
      - (K = 371, E = 1,600) has A = 360 and E ≥ 1,088, which the standard segments, and every standard CRC-6 payload has parity-check bits.
      - minor
      - The target uses K = 370, CRC-6 jobs are codes without parity-check bits, and descriptor validation rejects segmented payloads.
-     - Not yet covered. Planned: test_ul_validation_boundaries.
+     - test_ul_control[descriptor_validation] (A = 359 and 360 around E = 1,088, A = 1,012 and 1,013) and test_ul_jobs[crc6_jobs] pass.
    * - Hit order follows stream timing
      - The same search gives its hits and duplicate flags in a different order when the stream is slower.
      - minor
      - Candidates are dispatched in ascending order of the end of their LLR span, ties by index.
-     - Not yet covered. Planned: test_dl_fast_slow_stream.
+     - test_dl_search[fast_and_slow_streams_match] passes.
    * - Status written before the result
      - The status word of an uplink job could be written while its result write still failed with SLVERR.
      - minor
      - The status word is written only after the result's OKAY response.
-     - Not yet covered. Planned: test_ul_axi_errors.
+     - test_ul_control[result_write_error] passes, and the memory model's ordering monitor checks every job.
    * - Overflow flag against the summary bound
      - A packet longer than 1,024 beats is still arriving when its last candidate finishes, and the summary could go out without the overflow flag.
      - minor
      - The summary waits for the packet's tlast and the last candidate's result.
-     - Not yet covered. Planned: test_dl_long_stream.
+     - test_dl_control[overflow_packet] passes.
    * - Reset with AXI reads outstanding
      - A reset during an uplink fetch leaves read data in flight that would arrive after reset.
      - minor
      - rst_n is also the reset of the AXI peers, and the specification says so.
-     - Not yet covered. Planned: test_ul_reset_mid_job with the memory model reset alongside.
+     - test_ul_control[reset_mid_traffic] passes, with the memory model reset alongside.
    * - Preparation longer than a short decode
      - An aggregation-level-16 rate recovery takes 216 cycles against 154 for an aggregation-level-1 decode, and read-modify-write combining in a single-port memory would take longer.
      - minor
      - The channel memory is built from registers with full-rate combining, and the waits are counted in the budget.
-     - Not yet covered. Planned: test_dl_perf reports decoder idle cycles.
+     - Not yet covered. test_dl_search[perf_search_mix] measures the mix at L = 1 but does not report decoder idle cycles.
    * - Channel memory in macros
      - Reading 1,024 bits a cycle needs 16 macros per copy, mostly empty.
      - minor
      - The channel memory is built from registers.
-     - Not yet covered. Planned: make synth area report.
+     - No test needed. The channel memory is registers in lmt_llr_mem.
    * - Uplink latency against prefetch
      - With prefetch, the latency of a job depends on the job before it, so the target was undefined.
      - minor
      - The target is for a job that finds the core idle, and the back-to-back figure is reported separately.
-     - Not yet covered. Planned: test_ul_perf.
+     - test_ul_perf[perf_decode_by_length] measures jobs on an idle core. The back-to-back figure is not reported yet.
    * - Slot log missing from the memory plan
      - The memory table left out the slot log that traceback reads.
      - minor
-     - Added at 2 × N_MAX × 24 bits.
-     - Not yet covered. Planned: the memory count of make elab.
+     - Added at 2 × N_MAX entries.
+     - No test needed. The slot log is in lmt_psum, 34 bits an entry.
    * - Dropped packet blocks the stream
      - A packet that arrives before its submit, or two packets in swapped order, is dropped, and its search waits for it for good, so every later search behind it stalls.
      - serious
      - When a packet binds to a search behind the head, the older searches still waiting for their packets are closed with a missing-packet error summary. A head search still waiting after the cycle count in a timeout register is closed the same way.
-     - Not yet covered. Planned: test_dl_missing_packet, test_dl_swapped_packets.
+     - test_dl_control[missing_packet_closed_by_next], [missing_packet_timeout], [packet_before_submit] and [swapped_packets] pass.
    * - Shared tables released too early
      - A job that reuses the previous job's tables and channel LLRs can see them released and rewritten by the earlier job's last reader while it still reads them.
      - serious
      - Each double-buffered half keeps a user count instead of an owner flag. Reuse adds a user, the last reader of each job removes one, and only a half with no users may be rewritten.
-     - Not yet covered. Planned: test_dl_shared_llr_reuse, with a checker assertion that no half with users is written.
+     - test_dl_control[table_reuse_under_backpressure] passes (two candidates share a code while the result queue is full), the code construction unit test reuse_chain and the rate recovery shared-half test pass, and the checkers assert that no half with users is written. Shared channel LLRs are not used by the search controller yet, so test_dl_search[shared_llr_reuse] is a known issue.
    * - Puncturing frozen prefix missing
      - For K = 80, E = 216 (N = 256, puncturing) 38.212 section 5.4.1.1 also freezes bits 0 to 83, that is bits below ceil(3N/4 - E/2), or below ceil(9N/16 - E/4) when E < 3N/4. Without them the information set is wrong.
      - serious
      - The prefix is part of code construction and of the model, and punctured codes are checked against an encoder built independently of the construction code.
-     - Not yet covered. Planned: the code construction unit testbench with punctured codes and test_dl_rate_modes.
+     - The code construction unit testbench (K = 80, E = 216 and a sweep of every N and mode) and the model's frozen-set test against a routine written from the 38.212 section 5.3.1.2 text pass, as does test_dl_search[mother_lengths_and_modes]. No encoder from outside the project was available to compare with.

@@ -240,6 +240,33 @@ async def result_backpressure(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def table_reuse_under_backpressure(dut):
+    """c0 and c1 share a code, c2 and c3 have two others, and the reader stalls.
+
+    The tables of c0 are reused by c1 while c2's are built in the other half.
+    With the result queue held full, c1's payload assembly reads the reused half
+    late, after c3 has been prepared, so a half released by c0's result would be
+    overwritten under it.
+    """
+    env = DlEnv(dut, seed=41)
+    await env.start()
+    generator = np.random.default_rng(41)
+    env.pause_reader()
+    first = simple_search(generator, 0, levels=(1,) * 14)
+    reuse = make_search(generator, tag=1, rnti=RNTI, k_size=64,
+                        spans=[(432, 0), (432, 432), (216, 864), (108, 1080)], transmissions=hits(0, 1, 2, 3))
+    entries = [await env.search(first)]
+    await wait_status(env, "results", 15, timeout=200_000)
+    entries.append(await env.search(reuse))
+    for entry in entries:
+        entry.bound_check = False
+    await wait_status(env, "results", 16, timeout=200_000)
+    await env.cycles(6000)
+    env.resume_reader()
+    await env.finish()
+
+
 # descriptor errors
 @cocotb.test()
 async def invalid_header_and_candidates(dut):
@@ -552,6 +579,7 @@ CASES = [
     "command_strobes",
     "irq_driven_reader",
     "result_backpressure",
+    "table_reuse_under_backpressure",
     "invalid_header_and_candidates",
     "submit_to_full_queue",
     "overflow_packet",

@@ -19,7 +19,7 @@ The tests in dv/model/tests check the model against independent references befor
 Unit testbenches
 ----------------
 
-Only the hardest units get a testbench of their own, both against the model:
+Unit testbenches are kept for the units that are hardest to reach from the top level, all against the model or against independent references:
 
 .. list-table::
    :header-rows: 1
@@ -28,14 +28,22 @@ Only the hardest units get a testbench of their own, both against the model:
    * - Testbench
      - What it checks
    * - dv/unit/code_ctor
-     - N, the rate-matching mode, the frozen set, node classes, CRC columns and the payload-bit map for every N, near the puncture and shorten boundary (E just above and below N), K near N, and punctured codes with the frozen prefix.
+     - N, the rate-matching mode, the frozen map, the syndrome columns and check flags, and the payload-bit map for every N in each mode, near the puncture and shorten boundary (E = N - 1, N, N + 1), K near N, the downlink aggregation levels, punctured codes with the frozen prefix, table reuse and a reset in mid-build. The columns are also checked against nrCRCEncode.
    * - dv/unit/rate_recovery
-     - Channel LLRs for puncturing, shortening and repetition, saturation of repeated LLRs, and the uplink coded-bit de-interleaver.
+     - Channel LLRs for puncturing, shortening and repetition up to E = 8,192 at every N, saturation of repeated LLRs, unaligned buffer bases, shared channel halves and a reset in mid-job.
+   * - dv/unit/crc_result
+     - The CRC unit and the result writer together: syndromes, early termination, the final choice and PM gap at L = 1 on real codes and at L = 8 on synthetic decisions, and traceback through random parent maps.
+   * - dv/unit/core
+     - lmt_core with a behavioral LLR buffer: every leaf decision and PM, and every result record, against the model at N_MAX = 512 and 1024, with backpressure and a reset in mid-decode. It also prints the decode cycles per N.
+   * - dv/unit/dl_frontend, dv/unit/ul_frontend
+     - Bring-up of each front end around a stand-in core: registers, error paths and resets.
+   * - dv/unit/ram_wrappers
+     - The behavioral and the SG13G2 macro paths of the RAM wrappers against each other on random traffic, using the project's own models of the macros.
 
 Top-level tests
 ---------------
 
-Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and scoreboards every record against the model.
+Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The four modules are dv/tests/test_dl_search.py, test_dl_control.py, test_ul_jobs.py and test_ul_control.py, each with its cases as pytest parameters.
 
 .. list-table::
    :header-rows: 1
@@ -43,65 +51,56 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
 
    * - Test
      - Case
-   * - test_dl_smoke
+   * - test_dl_search[smoke]
      - One search with one candidate at L = 1, descriptor to summary.
-   * - test_dl_all_n
-     - Candidates at every N from 32 to 512.
-   * - test_dl_rate_modes
-     - Puncturing, shortening and repetition, including the frozen prefix of a punctured code and E just above and below N.
-   * - test_dl_backpressure
-     - Random stall on the stream, the AXI4-Lite channels and result reads.
-   * - test_dl_full_queue_orphan
-     - A submit refused on a full queue, its orphan packet, then normal searches that must decode their own LLRs.
-   * - test_dl_invalid_header
-     - An invalid-header search consumes its packet and returns an error summary, and the next search is unaffected.
-   * - test_dl_long_stream
-     - A packet past 1,024 beats whose candidates finish early. The summary carries the overflow flag.
-   * - test_dl_short_stream
-     - tlast before a candidate's span is loaded. That candidate is skipped with an error count.
-   * - test_dl_cfg_change
-     - Configuration changes between queued submits. Each search runs with the values in force at its submit.
-   * - test_dl_same_first_candidate
-     - Two consecutive searches with identical first candidates and different LLRs.
-   * - test_dl_fast_slow_stream
-     - The same search with a fast and a slow stream gives identical records.
-   * - test_dl_reset_mid_search
-     - Reset in mid-search and in mid-packet, then normal searches.
-   * - test_dl_first_cycle_access
-     - A register access and a stream beat in the first cycle after reset ends.
-   * - test_dl_missing_packet
-     - A packet that arrives before its submit. The search is closed with a missing-packet error after the timeout.
-   * - test_dl_swapped_packets
-     - Two packets in swapped order. The older search is closed with a missing-packet error and the newer one decodes.
-   * - test_dl_back_to_back_traceback
-     - A job whose first leaf is at bit 0 right after a job with information bits in the low half.
-   * - test_ul_smoke
-     - One descriptor at L = 1, fetch to status write.
-   * - test_ul_ring_many
-     - Many descriptors with random parameters around the ring.
-   * - test_ul_axi_errors
-     - SLVERR and DECERR on descriptor fetch, LLR fetch, result write and status write.
-   * - test_ul_validation_boundaries
-     - A = 359 and 360 around E = 1,088, and A = 1,012 and 1,013.
-   * - test_ul_doorbell_during_fetch
-     - Producer index writes while a fetch is in flight.
-   * - test_ul_wrap
-     - Producer and consumer indices wrapping the ring.
-   * - test_ul_back_to_back_traceback
-     - As test_dl_back_to_back_traceback, on the uplink.
-   * - test_ul_reset_mid_job
-     - Reset with AXI reads outstanding, the memory model reset alongside.
-   * - test_ul_first_cycle_access
-     - A register access in the first cycle after reset ends.
+   * - test_dl_search[candidate_sweep], [awgn_mix]
+     - Searches of 1 to 64 candidates, K from 36 to 164, overlapping spans, hits and misses.
+   * - test_dl_search[mother_lengths_and_modes]
+     - Every reachable N (64 to 512) in each rate-matching mode, E just above and below N, K near N.
+   * - test_dl_search[saturated_llrs]
+     - Equal-magnitude saturated LLRs.
+   * - test_dl_search[stream_gaps], [fast_and_slow_streams_match]
+     - Random stream gaps, and identical records for a fast and a slow stream.
+   * - test_dl_search[low_half_then_bit_zero]
+     - A candidate whose first leaf is at bit 0 right after one with information bits in the low half.
+   * - test_dl_search[early_stop_list_size_1]
+     - Early termination at L = 1 on noise candidates.
+   * - test_dl_control[register_map], [command_strobes], [read_and_write_same_cycle], [irq_driven_reader]
+     - Reset values, access types, strobes, SLVERR, interrupts.
+   * - test_dl_control[access_in_first_cycle_after_reset]
+     - A register access and a stream beat in the first cycle after reset.
+   * - test_dl_control[result_backpressure], [table_reuse_under_backpressure]
+     - A full result queue stalls the decoder and no record is lost, also while two candidates share tables.
+   * - test_dl_control[invalid_header_and_candidates], [submit_to_full_queue], [overflow_packet], [span_error]
+     - The downlink error outcomes.
+   * - test_dl_control[cfg_follows_submit], [identical_first_candidates], [new_length_mid_search]
+     - Configuration taken at submit, two searches with the same first candidate and different LLRs, a new N mid-search.
+   * - test_dl_control[reset_mid_search], [reset_mid_packet], [reset_with_full_result_queue]
+     - Resets in mid-traffic, then normal searches.
+   * - test_dl_control[missing_packet_closed_by_next], [missing_packet_timeout], [packet_before_submit], [swapped_packets]
+     - Searches without their packet are closed and the stream keeps going.
+   * - test_dl_control[random_traffic]
+     - Random searches, gaps and reader stalls.
+   * - test_ul_jobs[firmware_example], [code_range], [crc6_jobs], [saturated_llrs]
+     - The firmware example, every reachable N and mode, CRC-6 jobs, saturated LLRs.
+   * - test_ul_jobs[random_memory], [interleaved_read_data], [placement_and_pages]
+     - Random memory latency and backpressure, read data of both IDs interleaved, records across 4 KB pages.
+   * - test_ul_jobs[traceback_overlap], [ring_wrap]
+     - Back-to-back jobs whose traceback overlaps the next decode, and the ring wrapping.
+   * - test_ul_jobs[ilv_not_built]
+     - ilv = 1 returns status 0x12 for now.
+   * - test_ul_control[register_map], [access_in_first_cycle_after_reset], [enable_cleared]
+     - Registers, the first cycle after reset, disabling the engine.
+   * - test_ul_control[descriptor_validation], [reserved_bits_ignored], [status_priority_and_exokay]
+     - Descriptor checks at A = 359 and 360 around E = 1,088 and at A = 1,012 and 1,013, reserved bits, status priority.
+   * - test_ul_control[llr_read_errors], [descriptor_read_error], [result_write_error], [status_write_error], [errors_under_random_memory]
+     - SLVERR and DECERR on every phase, halts and restarts.
+   * - test_ul_control[restart_needs_byte0], [restart_during_drain], [doorbell_during_fetch], [reordered_reads]
+     - Restart rules, a doorbell during a fetch, reordered read data.
+   * - test_ul_control[reset_mid_traffic]
+     - Reset mid-fetch and mid-job with the memory model reset alongside.
 
-These follow once their features are built:
-
-- test_dl_list_sizes and test_ul_list_sizes: L = 2, 4 and 8, with rate-0 leaves and path drops between forks.
-- test_dl_special_leaves: rate-0, rate-1, repetition and single-parity-check leaves, K near N (rate-1 root).
-- test_dl_early_termination: CRC drops down to one and two survivors at L = 4 and 8, and a candidate with no path left.
-- test_dl_shared_llr_reuse: candidates over shared LLRs, including reuse across a table release.
-- test_dl_duplicates: two candidates over shared LLRs that decode to the same DCI, and more than eight hits.
-- test_ul_interleaver: ilv = 1 at E = 8,192, 7,801, small E and random E.
+These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[ilv_decode], [list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv].
 
 Targets
 -------
@@ -113,20 +112,22 @@ Targets
    * - Target
      - Limit
      - Measured by
-   * - lmt_dl, 36-candidate search mix at L = 8, first beat to summary (test_dl_perf)
+   * - lmt_dl, 36-candidate search mix at L = 8, first beat to summary (test_dl_search[perf_search_mix_target])
      - 32,000 cycles
      - make perf
-   * - lmt_ul, N = 1024, L = 8, idle core, last LLR beat to result write response, for (K, E) = (120, 1,600, ilv = 1), (370, 1,600) and (512, 1,060) (test_ul_perf)
+   * - lmt_ul, N = 1024, L = 8, idle core, last LLR beat to result write response, for (K, E) = (120, 1,600, ilv = 1), (370, 1,600) and (512, 1,060) (test_ul_perf[perf_target_l8], [perf_target_ilv])
      - 1,600 cycles each
      - make perf
    * - Fixed-point model against floating-point CA-SCL at L = 8, BLER 1e-2
      - 0.3 dB loss
      - make bler (outside CI)
 
-The perf tests also report the figure with early_stop = 0, the back-to-back uplink figure and the decoder's idle cycles. Coverage, formal proofs and mutants are added once every unit runs at the top level.
+``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1. Coverage, formal proofs and the full mutant set are added once every unit runs at the top level.
 
 Cover points
 ------------
+
+These are planned. No coverage is collected yet.
 
 - Each rate-matching mode, and E just above and below N.
 - Each N from 32 to 1024.
@@ -148,15 +149,15 @@ Invariants
    * - Invariant
      - Checked in
    * - After each selection the survivors are distinct (parent, bit) pairs.
-     - Bound checker assertion in rtl/chk on survivor selection, and the model comparison of every selection.
+     - The model checks it under its debug flag. The RTL assertion belongs to survivor selection, which is not built yet.
    * - The path pointer map is a permutation of the list after every step.
-     - Bound checker assertion in rtl/chk on the path manager.
+     - rtl/chk/lmt_pm_unit_chk.sv and lmt_core_chk.sv assert that valid list positions map to distinct slots. At L = 1 this is trivial.
    * - Renormalization never reorders metrics.
-     - Bound checker assertion in rtl/chk on survivor selection.
+     - The model checks it under its debug flag. The RTL assertion belongs to survivor selection.
    * - Exactly one summary per descriptor (or one result per uplink descriptor), within the stated cycle bound.
-     - Testbench scoreboards, which count records per descriptor and check each cycle count against its bound, and a watchdog on every test.
+     - rtl/chk/lmt_dl_chk.sv counts one summary per queued search, and the testbench scoreboards count records per descriptor and check each cycle count against its bound, with a watchdog on every test.
 
 Running
 -------
 
-``make test`` runs the model, unit and top-level tests in one pytest run. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue. Nothing has been measured yet.
+``make test`` runs the model, unit and top-level tests in one pytest run. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.

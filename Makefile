@@ -37,13 +37,17 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all lint elab test test-model test-unit test-top perf bler clean
+.PHONY: all lint lint-tables elab test test-model test-unit test-top perf bler clean
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab
 
 # lint
-lint: $(LINT_VERILATOR) $(LINT_SLANG)
+lint: lint-tables $(LINT_VERILATOR) $(LINT_SLANG)
+
+# the committed constant tables must be what their generator writes
+lint-tables:
+	$(PYTHON) rtl/gen/gen_tables.py --check
 
 # A top's bound checkers, when it has a list of them, are linted with it as
 # they are simulated with it.

@@ -37,20 +37,17 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Features
 
-These are the features being built. The Status section says which of them work today.
-
-- Run-time K, E, CRC length and list size per job, with N from 32 to 512 (lmt_dl) or 1024 (lmt_ul).
-- Rate recovery for puncturing, shortening and repetition with saturating soft combining, and the uplink coded-bit de-interleaver.
-- 64 min-sum PEs shared across the paths, copy-on-write path LLR and partial-sum pointers, no LLR copies on a fork.
-- Rate-0, rate-1, repetition and single-parity-check leaves.
-- Survivor selection by an odd-even merge of two ordered child lists, deterministic under ties.
-- Per-path CRC with the interleaved CRC-24C, early termination, RNTI mask and a CRC-aided final choice with a PM gap.
-- Blind search (lmt_dl): candidate ordering, shared LLR reuse, early drop and a duplicate check, with one summary per search.
-- Descriptor ring engine (lmt_ul) with LLR prefetch and in-order result and status write-back.
+- Run-time K, E and CRC per job, with N from 32 to 512 (lmt_dl) or 1024 (lmt_ul), every 38.212 rate-matching mode, and the puncturing frozen prefix of 38.212 section 5.4.1.1.
+- Code construction from generated 38.212 tables, double-buffered with a user count per half and reused when consecutive jobs share a code.
+- Rate recovery at eight LLRs a cycle with saturating soft combining, zero fill for punctured and +127 for shortened positions.
+- A decode engine in its final structure: 64 min-sum PEs in eight groups, banked path-LLR RAM with copy-on-write pointers for eight slots, partial sums updated in a leaf's last cycle, double-buffered message rows and slot log, so the traceback of one job overlaps the decode of the next.
+- Per-path CRC-24C with the RNTI mask, CRC-11 and CRC-6, early termination on the interleaved CRC, CRC-aided final choice with a PM gap.
+- lmt_dl: search descriptor through AXI4-Lite, LLR packets on AXI4-Stream bound to their search by tag, candidate dispatch by span end, hit records and exactly one summary per search, missing-packet closing.
+- lmt_ul: descriptor ring walk with prefetch, LLR fetch with up to four bursts in flight, result and status write-back in ring order, halt and restart on AXI errors.
 
 ## Status
 
-The L = 1 main path, from descriptor to result through the real top level, is under construction. List sizes 2, 4 and 8, the special leaves, early termination, shared LLR reuse, the duplicate check and the uplink coded-bit interleaver are not built yet.
+Both tops decode at list size 1 with bit leaves, bit-exactly against the model, from descriptor to result. List sizes 2, 4 and 8, the special leaves (rate-0, rate-1, repetition, single-parity-check), shared LLR reuse, the duplicate check and the uplink coded-bit interleaver are not built yet. The survivor selection in the diagram is part of the plan and not yet in the RTL.
 
 ## Running the checks
 
@@ -58,26 +55,38 @@ The L = 1 main path, from descriptor to result through the real top level, is un
 make lint test elab
 ```
 
-`lint` runs Verilator `-Wall` and slang on both tops, `test` runs the model, unit and top-level tests in one pytest run, and `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `bash .ci/run` installs the Python packages it needs (pinned versions) and then runs the same three targets. Verilator, slang and Yosys must already be on PATH. `make perf` runs the cycle-target measurements and `make bler` the bit-error-rate curves, which take hours and stay out of CI.
+`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `bash .ci/run` installs the Python packages it needs (pinned versions) and then runs the same three targets. Verilator, slang and Yosys must already be on PATH. `make perf` runs the cycle measurements, and `make bler` the bit-error-rate comparison, which takes hours and stays out of CI.
 
 ## Measured results
 
-Nothing has been measured yet.
+All cycle figures are at 64 MHz clock cycles in simulation, measured by `make perf` (also part of `make test`).
 
-| target | limit | measured |
+| what | measured | target |
 |---|---|---|
-| lmt_dl, 36-candidate search mix, L = 8 | 32,000 cycles | not yet |
-| lmt_ul, N = 1024, L = 8, three target jobs | 1,600 cycles each | not yet |
-| fixed-point model against floating-point CA-SCL, L = 8 | 0.3 dB at BLER 1e-2 | not yet |
+| decode cycles per codeword at L = 1, bit leaves, N = 32 / 64 / 128 / 256 / 512 / 1024 | 63 / 129 / 261 / 527 / 1,063 / 2,143 | ceil(M/64) per step plus one bubble: 62 / 128 / 260 / 526 / 1,062 / 2,142 |
+| lmt_dl, 36-candidate search mix, L = 1, first beat to summary | 27,215 | 32,000 at L = 8 (not measurable yet) |
+| lmt_ul, idle core, last LLR beat to result write response, L = 1, (K, E) = (120, 1,600), (370, 1,600), (512, 1,060) | 3,375 / 3,716 / 3,909 | 1,600 at L = 8 (not measurable yet) |
+
+The model's BLER comparison has only been run in reduced form (2,000 and 4,000 frames a point, outside make): at L = 8 with special leaves the fixed-point model lost 0.06 to 0.11 dB against floating-point CA-SCL at the three (K, E) points of the requirements. The 10,000-frame run of `make bler` has not been done.
 
 ## Known issues
 
-- List sizes 2, 4 and 8 are not built yet, because the L = 1 path through the real top level comes first.
-- Rate-0, rate-1, repetition and single-parity-check leaves are not built yet, because they follow list selection in the build order.
-- Early termination on the interleaved CRC is not built yet, because it acts on the list that list selection provides.
-- Shared LLR reuse between candidates of one search is not built yet, because it belongs to the search controller stage that follows list selection.
-- The duplicate check of search hits is not built yet, for the same reason.
-- The uplink coded-bit interleaver (ilv = 1) is not built yet, because it comes last in the build order.
+- List sizes 2, 4 and 8 are not built. The list size in `CFG` and in the uplink descriptor is accepted, and every job decodes at L = 1, so the PM gap is always 1023. Tests of larger lists are expected failures.
+- The special leaves are not built. The RTL decodes with bit leaves and matches the model run with `leaves="bit"`.
+- Shared LLR reuse and the duplicate check of lmt_dl are not built. `DUP` and `DUP_UNCHECKED` read 0.
+- The uplink coded-bit interleaver is not built. An ilv = 1 descriptor returns status 0x12 without a decode.
+- The two cycle targets are for L = 8 and cannot be measured yet. At L = 1 with bit leaves the uplink target jobs take about twice the 1,600-cycle target, because every bit is a leaf and the leaf schedule of N entries is built at one entry a cycle.
+- A job whose N is larger than the previous job's waits 38 to 65 cycles for its leaf schedule when the core is busy.
+- The 10,000-frame BLER comparison has not been run.
+- No synthesis, timing or layout has been run (`make synth` and `make pnr` do not exist yet). The deepest expected paths are the search controller's 64-input minimum tree, the information-set scan in code construction, the channel-memory read mux and the partial-sum combine after a PE.
+- Coverage and formal proofs are not set up yet.
+- `make elab` on lmt_ul takes several minutes, which keeps CI above its ten-minute aim.
+- Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.
+- With random-initialization seeds other than the one the test runner uses, assertions can fire at time 0 on clock edges that the simulator makes up before the testbench drives `clk` and `rst_n`.
+- The result writer keeps a position-to-slot table of N_MAX x 3 flip-flops with a range comparator per position, which is large.
+- lmt_ul writes back one job at a time: a job's result and status writes do not overlap the next job's.
+- The lmt_ul LLR buffer is 1,152 entries deep, as the coded-bit interleaver layout needs, and fills its SRAM macros to 56 %.
+- Nothing but the plan's rule stops a read of a two-port macro address in the cycle it is written; the macro output would then be undefined.
 
 ## Test inputs and py3gpp
 

@@ -116,7 +116,7 @@ module lmt_llr_mem
   logic [N_LOG_W-1:0] n_log2_q;
   logic ch_half_q;
 
-  logic signed [LLR_W-1:0] ch_q[2][N_MAX];
+  logic [1:0][N_MAX-1:0][LLR_W-1:0] ch_q;
   logic signed [LLR_W-1:0] reg_q[L_MAX][REG_LLRS];
   logic [L_MAX-1:0][N_MAX_LOG-1:0][SLOT_W-1:0] ptr_q;
 
@@ -327,14 +327,7 @@ module lmt_llr_mem
   // one 64-bit row by a row index instead of eight LLRs by full addresses.
   logic [CH_ROWS-1:0][PE_PER_GROUP*LLR_W-1:0] ch_row_data;
 
-  always_comb begin
-    for (int r = 0; r < CH_ROWS; r++) begin
-      for (int l = 0; l < PE_PER_GROUP; l++) begin
-        ch_row_data[r][l*LLR_W+:LLR_W] = ch_half_q ? ch_q[1][r*PE_PER_GROUP+l]
-            : ch_q[0][r*PE_PER_GROUP+l];
-      end
-    end
-  end
+  assign ch_row_data = ch_half_q ? ch_q[1] : ch_q[0];
 
   always_comb begin
     mem_pe_llr_a = '0;

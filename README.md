@@ -80,7 +80,6 @@ The model's BLER comparison has only been run in reduced form (2,000 and 4,000 f
 - The 10,000-frame BLER comparison has not been run.
 - No synthesis, timing or layout has been run (`make synth` and `make pnr` do not exist yet). The deepest expected paths are the search controller's 64-input minimum tree, the information-set scan in code construction, the channel-memory read mux and the partial-sum combine after a PE.
 - Coverage and formal proofs are not set up yet.
-- `make elab` on lmt_ul takes several minutes, which keeps CI above its ten-minute aim.
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.
 - With random-initialization seeds other than the one the test runner uses, assertions can fire at time 0 on clock edges that the simulator makes up before the testbench drives `clk` and `rst_n`.
 - The result writer keeps a position-to-slot table of N_MAX x 3 flip-flops with a range comparator per position, which is large.

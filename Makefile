@@ -37,7 +37,7 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all lint lint-tables elab test test-model test-unit test-top perf bler clean
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf bler clean
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab
@@ -60,6 +60,13 @@ $(LINT_VERILATOR): lint-verilator-%:
 # extra warnings as errors, less those in syn/slang_waivers.f.
 $(LINT_SLANG): lint-slang-%:
 	$(SLANG) -q -f rtl/$*.f $(call chk_list,$*) --top $* -Wextra -Werror -f syn/slang_waivers.f --error-limit 0
+
+# Verible with two-space indents for ports and parameters
+VERIBLE_FLAGS := --port_declarations_indentation=indent --formal_parameters_indentation=indent \
+  --named_parameter_indentation=indent --named_port_indentation=indent
+
+format:
+	verible-verilog-format $(VERIBLE_FLAGS) --inplace rtl/*.sv rtl/chk/*.sv
 
 # elab
 # Assertions live in bound checkers that read_slang cannot lower, so they are
@@ -103,6 +110,15 @@ perf:
 	  exit 1; \
 	fi; \
 	exit $$status
+
+# mutants
+# Each row of doc/mutants.rst runs against its own copy of the tree under
+# build/mutants. MUTANT_UNITS limits the run to the units named.
+MUTANT_UNITS ?=
+MUTANT_JOBS ?= 6
+
+mutants:
+	$(PYTHON) syn/mutants/run.py --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
 
 # BLER curves take hours, so they run outside CI.
 bler:

@@ -9,45 +9,45 @@
 module lmt_code_ctor
   import lmt_pkg::*;
 #(
-    parameter int N_MAX = 1024
+  parameter int N_MAX = 1024
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // job tokens
-    input logic fe_ctor_job_valid,
-    output logic ctor_fe_job_ready,
-    input lmt_job_t fe_ctor_job,
+  // job tokens
+  input logic fe_ctor_job_valid,
+  output logic ctor_fe_job_ready,
+  input lmt_job_t fe_ctor_job,
 
-    // prepared code to rate recovery and to the schedule builder
-    output logic ctor_rr_prep_valid,
-    input logic rr_ctor_prep_ready,
-    output lmt_prep_t ctor_rr_prep,
-    output logic ctor_seq_prep_valid,
-    input logic seq_ctor_prep_ready,
-    output lmt_prep_t ctor_seq_prep,
+  // prepared code to rate recovery and to the schedule builder
+  output logic ctor_rr_prep_valid,
+  input logic rr_ctor_prep_ready,
+  output lmt_prep_t ctor_rr_prep,
+  output logic ctor_seq_prep_valid,
+  input logic seq_ctor_prep_ready,
+  output lmt_prep_t ctor_seq_prep,
 
-    // frozen map, 64 positions a word, 1 = frozen
-    input logic seq_ctor_frz_rd_en,
-    input logic seq_ctor_frz_half,
-    input logic [N_LOG_W-1:0] seq_ctor_frz_addr,
-    output logic [63:0] ctor_seq_frz_data,
+  // frozen map, 64 positions a word, 1 = frozen
+  input logic seq_ctor_frz_rd_en,
+  input logic seq_ctor_frz_half,
+  input logic [N_LOG_W-1:0] seq_ctor_frz_addr,
+  output logic [63:0] ctor_seq_frz_data,
 
-    // syndrome columns, eight consecutive information bits a read
-    input logic crc_ctor_col_rd_en,
-    input logic crc_ctor_col_half,
-    input logic [K_W-1:0] crc_ctor_col_addr,
-    output lmt_crc_col_t [LANES-1:0] ctor_crc_col,
+  // syndrome columns, eight consecutive information bits a read
+  input logic crc_ctor_col_rd_en,
+  input logic crc_ctor_col_half,
+  input logic [K_W-1:0] crc_ctor_col_addr,
+  output lmt_crc_col_t [LANES-1:0] ctor_crc_col,
 
-    // payload-bit map, eight consecutive payload bits a read
-    input logic rw_ctor_map_rd_en,
-    input logic rw_ctor_map_half,
-    input logic [K_W-1:0] rw_ctor_map_addr,
-    output logic [LANES-1:0][POS_W-1:0] ctor_rw_map_pos,
+  // payload-bit map, eight consecutive payload bits a read
+  input logic rw_ctor_map_rd_en,
+  input logic rw_ctor_map_half,
+  input logic [K_W-1:0] rw_ctor_map_addr,
+  output logic [LANES-1:0][POS_W-1:0] ctor_rw_map_pos,
 
-    // table half released by the last reader of a job
-    input logic rw_ctor_tbl_release,
-    input logic rw_ctor_tbl_release_half
+  // table half released by the last reader of a job
+  input logic rw_ctor_tbl_release,
+  input logic rw_ctor_tbl_release_half
 );
 
   localparam int FRZ_WORDS = N_MAX / 64;
@@ -115,14 +115,14 @@ module lmt_code_ctor
   logic [CNT_W-1:0] code_prefix;
 
   lmt_code_params #(
-      .N_MAX(N_MAX)
+    .N_MAX(N_MAX)
   ) u_params (
-      .job_k(job_q.k),
-      .job_e(job_q.e),
-      .code_n_log2(code_new.n_log2),
-      .code_mode(code_new.mode),
-      .code_fill(code_new.fill),
-      .code_prefix(code_prefix)
+    .job_k(job_q.k),
+    .job_e(job_q.e),
+    .code_n_log2(code_new.n_log2),
+    .code_mode(code_new.mode),
+    .code_fill(code_new.fill),
+    .code_prefix(code_prefix)
   );
 
   always_comb begin
@@ -302,54 +302,54 @@ module lmt_code_ctor
 
   // information walk and scan
   lmt_info_walk #(
-      .N_MAX(N_MAX)
+    .N_MAX(N_MAX)
   ) u_walk (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ctor_walk_start(build_start),
-      .ctor_walk_n_log2(prep_q.code.n_log2),
-      .ctor_walk_mode(prep_q.code.mode),
-      .ctor_walk_fill(prep_q.code.fill),
-      .ctor_walk_prefix(code_prefix),
-      .ctor_walk_k(job_q.k),
-      .walk_ctor_done(walk_done),
-      .walk_scan_info(info_map)
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctor_walk_start(build_start),
+    .ctor_walk_n_log2(prep_q.code.n_log2),
+    .ctor_walk_mode(prep_q.code.mode),
+    .ctor_walk_fill(prep_q.code.fill),
+    .ctor_walk_prefix(code_prefix),
+    .ctor_walk_k(job_q.k),
+    .walk_ctor_done(walk_done),
+    .walk_scan_info(info_map)
   );
 
   lmt_info_scan #(
-      .N_MAX(N_MAX)
+    .N_MAX(N_MAX)
   ) u_scan (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ctor_scan_start(scan_start),
-      .ctor_scan_n_log2(prep_q.code.n_log2),
-      .scan_ctor_done(scan_done),
-      .walk_scan_info(info_map),
-      .scan_ctor_frz_we(scan_frz_we),
-      .scan_ctor_frz_addr(scan_frz_addr),
-      .scan_ctor_frz_data(scan_frz_data),
-      .ctor_scan_cap(scan_cap),
-      .scan_ctor_slot(scan_slot),
-      .scan_ctor_pos_valid(scan_pos_valid),
-      .scan_ctor_pos(scan_pos)
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctor_scan_start(scan_start),
+    .ctor_scan_n_log2(prep_q.code.n_log2),
+    .scan_ctor_done(scan_done),
+    .walk_scan_info(info_map),
+    .scan_ctor_frz_we(scan_frz_we),
+    .scan_ctor_frz_addr(scan_frz_addr),
+    .scan_ctor_frz_data(scan_frz_data),
+    .ctor_scan_cap(scan_cap),
+    .scan_ctor_slot(scan_slot),
+    .scan_ctor_pos_valid(scan_pos_valid),
+    .scan_ctor_pos(scan_pos)
   );
 
   // CRC columns
   lmt_crc_cols u_cols (
-      .clk(clk),
-      .rst_n(rst_n),
-      .ctor_cols_start(build_start),
-      .ctor_cols_k(job_q.k),
-      .ctor_cols_crc(job_q.crc),
-      .ctor_cols_ilv(job_q.crc_ilv),
-      .cols_ctor_done(cols_done),
-      .cols_ctor_init(cols_init),
-      .cols_ctor_col_valid(col_valid),
-      .cols_ctor_col_slot(col_slot),
-      .cols_ctor_col(col_data),
-      .ctor_cols_pay_slot(scan_slot),
-      .cols_ctor_pay(pay_index),
-      .cols_ctor_pay_count(pay_count)
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctor_cols_start(build_start),
+    .ctor_cols_k(job_q.k),
+    .ctor_cols_crc(job_q.crc),
+    .ctor_cols_ilv(job_q.crc_ilv),
+    .cols_ctor_done(cols_done),
+    .cols_ctor_init(cols_init),
+    .cols_ctor_col_valid(col_valid),
+    .cols_ctor_col_slot(col_slot),
+    .cols_ctor_col(col_data),
+    .ctor_cols_pay_slot(scan_slot),
+    .cols_ctor_pay(pay_index),
+    .cols_ctor_pay_count(pay_count)
   );
 
   // Interleaved payload bits land in banks by payload index, so the scan
@@ -419,16 +419,16 @@ module lmt_code_ctor
     assign rd = seq_ctor_frz_rd_en && (seq_ctor_frz_half == 1'(h));
 
     lmt_ram_1p #(
-        .DEPTH(FRZ_WORDS),
-        .WIDTH(64)
+      .DEPTH(FRZ_WORDS),
+      .WIDTH(64)
     ) u_ram (
-        .clk(clk),
-        .req(we || rd),
-        .we(we),
-        .addr(we ? scan_frz_addr : seq_ctor_frz_addr[FRZ_ADDR_W-1:0]),
-        .wmask('1),
-        .wdata(scan_frz_data),
-        .rdata(frz_rdata[h])
+      .clk(clk),
+      .req(we || rd),
+      .we(we),
+      .addr(we ? scan_frz_addr : seq_ctor_frz_addr[FRZ_ADDR_W-1:0]),
+      .wmask('1),
+      .wdata(scan_frz_data),
+      .rdata(frz_rdata[h])
     );
   end
 
@@ -475,29 +475,29 @@ module lmt_code_ctor
       assign map_rd_slot = rw_ctor_map_addr + K_W'(map_rd_skew);
 
       lmt_ram_1p #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(COL_W)
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(COL_W)
       ) u_col_ram (
-          .clk(clk),
-          .req(col_we || col_rd),
-          .we(col_we),
-          .addr(col_we ? col_bank_addr[b] : BANK_ADDR_W'(col_rd_slot >> 3)),
-          .wmask('1),
-          .wdata(col_bank_data[b]),
-          .rdata(col_rdata[h][b])
+        .clk(clk),
+        .req(col_we || col_rd),
+        .we(col_we),
+        .addr(col_we ? col_bank_addr[b] : BANK_ADDR_W'(col_rd_slot >> 3)),
+        .wmask('1),
+        .wdata(col_bank_data[b]),
+        .rdata(col_rdata[h][b])
       );
 
       lmt_ram_1p #(
-          .DEPTH(BANK_DEPTH),
-          .WIDTH(POS_W)
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(POS_W)
       ) u_map_ram (
-          .clk(clk),
-          .req(map_we || map_rd),
-          .we(map_we),
-          .addr(map_we ? map_bank_addr[b] : BANK_ADDR_W'(map_rd_slot >> 3)),
-          .wmask('1),
-          .wdata(map_bank_data[b]),
-          .rdata(map_rdata[h][b])
+        .clk(clk),
+        .req(map_we || map_rd),
+        .we(map_we),
+        .addr(map_we ? map_bank_addr[b] : BANK_ADDR_W'(map_rd_slot >> 3)),
+        .wmask('1),
+        .wdata(map_bank_data[b]),
+        .rdata(map_rdata[h][b])
       );
     end
   end

@@ -2,14 +2,14 @@
 module lmt_code_params
   import lmt_pkg::*;
 #(
-    parameter int N_MAX = 1024
+  parameter int N_MAX = 1024
 ) (
-    input logic [K_W-1:0] job_k,
-    input logic [E_W-1:0] job_e,
-    output logic [N_LOG_W-1:0] code_n_log2,
-    output lmt_rm_e code_mode,
-    output logic [CNT_W-1:0] code_fill,
-    output logic [CNT_W-1:0] code_prefix
+  input logic [K_W-1:0] job_k,
+  input logic [E_W-1:0] job_e,
+  output logic [N_LOG_W-1:0] code_n_log2,
+  output lmt_rm_e code_mode,
+  output logic [CNT_W-1:0] code_fill,
+  output logic [CNT_W-1:0] code_prefix
 );
 
   localparam int N_LOG2_MAX = $clog2(N_MAX);

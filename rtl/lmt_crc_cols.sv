@@ -11,25 +11,25 @@ module lmt_crc_cols
   import lmt_pkg::*;
   import lmt_tables_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic ctor_cols_start,
-    input logic [K_W-1:0] ctor_cols_k,
-    input lmt_crc_e ctor_cols_crc,
-    input logic ctor_cols_ilv,
-    output logic cols_ctor_done,
-    output logic [CRC_MAX-1:0] cols_ctor_init,
+  input logic ctor_cols_start,
+  input logic [K_W-1:0] ctor_cols_k,
+  input lmt_crc_e ctor_cols_crc,
+  input logic ctor_cols_ilv,
+  output logic cols_ctor_done,
+  output logic [CRC_MAX-1:0] cols_ctor_init,
 
-    // column writes, slots distinct modulo eight
-    output logic [LANES-1:0] cols_ctor_col_valid,
-    output logic [LANES-1:0][K_W-1:0] cols_ctor_col_slot,
-    output lmt_crc_col_t [LANES-1:0] cols_ctor_col,
+  // column writes, slots distinct modulo eight
+  output logic [LANES-1:0] cols_ctor_col_valid,
+  output logic [LANES-1:0][K_W-1:0] cols_ctor_col_slot,
+  output lmt_crc_col_t [LANES-1:0] cols_ctor_col,
 
-    // payload bit of each interleaved slot, lane l for slot ctor_cols_pay_slot + l
-    input logic [K_W-1:0] ctor_cols_pay_slot,
-    output logic [LANES-1:0][K_W-1:0] cols_ctor_pay,
-    output logic [K_W-1:0] cols_ctor_pay_count
+  // payload bit of each interleaved slot, lane l for slot ctor_cols_pay_slot + l
+  input logic [K_W-1:0] ctor_cols_pay_slot,
+  output logic [LANES-1:0][K_W-1:0] cols_ctor_pay,
+  output logic [K_W-1:0] cols_ctor_pay_count
 );
 
   localparam int IL_ADDR_W = $clog2(CRC_IL_WORDS);
@@ -161,14 +161,14 @@ module lmt_crc_cols
   assign il_rd_en = il_active_q && (il_issued_q != (IL_ADDR_W + 1)'(CRC_IL_WORDS));
 
   lmt_rom #(
-      .DEPTH  (CRC_IL_WORDS),
-      .WIDTH  (CRC_IL_WORD_W),
-      .CONTENT(CRC_IL_ROM)
+    .DEPTH  (CRC_IL_WORDS),
+    .WIDTH  (CRC_IL_WORD_W),
+    .CONTENT(CRC_IL_ROM)
   ) u_il_rom (
-      .clk(clk),
-      .rd_en(il_rd_en),
-      .rd_addr(il_issued_q[IL_ADDR_W-1:0]),
-      .rd_data(il_rd_data)
+    .clk(clk),
+    .rd_en(il_rd_en),
+    .rd_addr(il_issued_q[IL_ADDR_W-1:0]),
+    .rd_data(il_rd_data)
   );
 
   always_comb begin

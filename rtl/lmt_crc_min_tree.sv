@@ -1,13 +1,13 @@
 // Index of the smallest valid key, lower index on equal keys
 module lmt_crc_min_tree #(
-    parameter  int ENTRIES = 8,
-    parameter  int KEY_W   = 13,
-    localparam int INDEX_W = $clog2(ENTRIES)
+  parameter  int ENTRIES = 8,
+  parameter  int KEY_W   = 13,
+  localparam int INDEX_W = $clog2(ENTRIES)
 ) (
-    input  logic [ENTRIES-1:0]            entry_valid,
-    input  logic [ENTRIES-1:0][KEY_W-1:0] entry_key,
-    output logic                          min_valid,
-    output logic [INDEX_W-1:0]            min_index
+  input  logic [ENTRIES-1:0]            entry_valid,
+  input  logic [ENTRIES-1:0][KEY_W-1:0] entry_key,
+  output logic                          min_valid,
+  output logic [INDEX_W-1:0]            min_index
 );
 
   localparam int LEVELS = INDEX_W;

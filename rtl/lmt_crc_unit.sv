@@ -10,39 +10,39 @@
 module lmt_crc_unit
   import lmt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // job start and end from the sequencer
-    input logic                  seq_crc_start,
-    input lmt_prep_t             seq_crc_prep,
-    input logic                  seq_crc_end,
-    input logic      [CYC_W-1:0] seq_crc_cycles,
+  // job start and end from the sequencer
+  input logic                  seq_crc_start,
+  input lmt_prep_t             seq_crc_prep,
+  input logic                  seq_crc_end,
+  input logic      [CYC_W-1:0] seq_crc_cycles,
 
-    // decisions of each leaf or fork step
-    input  logic     pm_crc_dec_valid,
-    output logic     crc_pm_dec_ready,
-    input  lmt_dec_t pm_crc_dec,
+  // decisions of each leaf or fork step
+  input  logic     pm_crc_dec_valid,
+  output logic     crc_pm_dec_ready,
+  input  lmt_dec_t pm_crc_dec,
 
-    // syndrome columns
-    output logic                     crc_ctor_col_rd_en,
-    output logic                     crc_ctor_col_half,
-    output logic         [  K_W-1:0] crc_ctor_col_addr,
-    input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
+  // syndrome columns
+  output logic                     crc_ctor_col_rd_en,
+  output logic                     crc_ctor_col_half,
+  output logic         [  K_W-1:0] crc_ctor_col_addr,
+  input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
 
-    // early termination
-    output logic crc_seq_abort,
+  // early termination
+  output logic crc_seq_abort,
 
-    // path metrics and list order at the end of the job
-    input logic [L_MAX-1:0]             pm_crc_slot_valid,
-    input logic [L_MAX-1:0][  PM_W-1:0] pm_crc_pm,
-    input logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos,
+  // path metrics and list order at the end of the job
+  input logic [L_MAX-1:0]             pm_crc_slot_valid,
+  input logic [L_MAX-1:0][  PM_W-1:0] pm_crc_pm,
+  input logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos,
 
-    // final choice to the result writer
-    output logic       crc_rw_final_valid,
-    input  logic       rw_crc_final_ready,
-    output lmt_final_t crc_rw_final,
-    output lmt_prep_t  crc_rw_prep
+  // final choice to the result writer
+  output logic       crc_rw_final_valid,
+  input  logic       rw_crc_final_ready,
+  output lmt_final_t crc_rw_final,
+  output lmt_prep_t  crc_rw_prep
 );
 
   localparam int LANE_W = $clog2(LANES);
@@ -342,23 +342,23 @@ module lmt_crc_unit
   end
 
   lmt_crc_min_tree #(
-      .ENTRIES(L_MAX),
-      .KEY_W  (KEY_W)
+    .ENTRIES(L_MAX),
+    .KEY_W  (KEY_W)
   ) u_winner_tree (
-      .entry_valid(match),
-      .entry_key  (end_key),
-      .min_valid  (winner_found),
-      .min_index  (winner_slot)
+    .entry_valid(match),
+    .entry_key  (end_key),
+    .min_valid  (winner_found),
+    .min_index  (winner_slot)
   );
 
   lmt_crc_min_tree #(
-      .ENTRIES(L_MAX),
-      .KEY_W  (KEY_W)
+    .ENTRIES(L_MAX),
+    .KEY_W  (KEY_W)
   ) u_head_tree (
-      .entry_valid(first_pos),
-      .entry_key  (end_key),
-      .min_valid  (unused_head_found),
-      .min_index  (head_slot)
+    .entry_valid(first_pos),
+    .entry_key  (end_key),
+    .min_valid  (unused_head_found),
+    .min_index  (head_slot)
   );
 
   always_ff @(posedge clk) begin
@@ -377,13 +377,13 @@ module lmt_crc_unit
   end
 
   lmt_crc_min_tree #(
-      .ENTRIES(L_MAX),
-      .KEY_W  (PM_W)
+    .ENTRIES(L_MAX),
+    .KEY_W  (PM_W)
   ) u_gap_tree (
-      .entry_valid(others),
-      .entry_key  (end_pm_q),
-      .min_valid  (other_found),
-      .min_index  (other_slot)
+    .entry_valid(others),
+    .entry_key  (end_pm_q),
+    .min_valid  (other_found),
+    .min_index  (other_slot)
   );
 
   always_comb begin
@@ -416,18 +416,18 @@ module lmt_crc_unit
   assign out_data = '{final_choice: final_choice, prep: job_q};
 
   lmt_fifo #(
-      .WIDTH($bits(crc_out_t)),
-      .DEPTH(OUT_DEPTH)
+    .WIDTH($bits(crc_out_t)),
+    .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (out_push),
-      .in_ready (out_in_ready),
-      .in_data  (out_data),
-      .out_valid(crc_rw_final_valid),
-      .out_ready(rw_crc_final_ready),
-      .out_data (out_head),
-      .count    (out_count)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (out_push),
+    .in_ready (out_in_ready),
+    .in_data  (out_data),
+    .out_valid(crc_rw_final_valid),
+    .out_ready(rw_crc_final_ready),
+    .out_data (out_head),
+    .count    (out_count)
   );
 
   assign crc_rw_final = out_head.final_choice;

@@ -8,46 +8,46 @@
 module lmt_csr_ul
   import lmt_ul_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // AXI4-Lite subordinate
-    input logic [11:0] s_axil_awaddr,
-    input logic s_axil_awvalid,
-    output logic s_axil_awready,
-    input logic [31:0] s_axil_wdata,
-    input logic [3:0] s_axil_wstrb,
-    input logic s_axil_wvalid,
-    output logic s_axil_wready,
-    output logic [1:0] s_axil_bresp,
-    output logic s_axil_bvalid,
-    input logic s_axil_bready,
-    input logic [11:0] s_axil_araddr,
-    input logic s_axil_arvalid,
-    output logic s_axil_arready,
-    output logic [31:0] s_axil_rdata,
-    output logic [1:0] s_axil_rresp,
-    output logic s_axil_rvalid,
-    input logic s_axil_rready,
+  // AXI4-Lite subordinate
+  input logic [11:0] s_axil_awaddr,
+  input logic s_axil_awvalid,
+  output logic s_axil_awready,
+  input logic [31:0] s_axil_wdata,
+  input logic [3:0] s_axil_wstrb,
+  input logic s_axil_wvalid,
+  output logic s_axil_wready,
+  output logic [1:0] s_axil_bresp,
+  output logic s_axil_bvalid,
+  input logic s_axil_bready,
+  input logic [11:0] s_axil_araddr,
+  input logic s_axil_arvalid,
+  output logic s_axil_arready,
+  output logic [31:0] s_axil_rdata,
+  output logic [1:0] s_axil_rresp,
+  output logic s_axil_rvalid,
+  input logic s_axil_rready,
 
-    // engine control
-    output logic csr_mgr_enable,
-    output logic csr_mgr_restart,
-    output logic csr_mgr_ring_reset,
-    output logic [31:5] csr_mgr_ring_base,
-    output logic [IDX_W-1:0] csr_mgr_ring_size,
-    output logic [IDX_W-1:0] csr_mgr_prod_idx,
-    output logic [IDX_W-1:0] csr_mgr_cons_idx,
+  // engine control
+  output logic csr_mgr_enable,
+  output logic csr_mgr_restart,
+  output logic csr_mgr_ring_reset,
+  output logic [31:5] csr_mgr_ring_base,
+  output logic [IDX_W-1:0] csr_mgr_ring_size,
+  output logic [IDX_W-1:0] csr_mgr_prod_idx,
+  output logic [IDX_W-1:0] csr_mgr_cons_idx,
 
-    // engine status
-    input logic mgr_csr_done,
-    input logic mgr_csr_halt,
-    input logic mgr_csr_halted,
-    input logic [CAUSE_W-1:0] mgr_csr_halt_cause,
-    input logic [IDX_W-1:0] mgr_csr_halt_idx,
-    input logic mgr_csr_busy,
+  // engine status
+  input logic mgr_csr_done,
+  input logic mgr_csr_halt,
+  input logic mgr_csr_halted,
+  input logic [CAUSE_W-1:0] mgr_csr_halt_cause,
+  input logic [IDX_W-1:0] mgr_csr_halt_idx,
+  input logic mgr_csr_busy,
 
-    output logic irq
+  output logic irq
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4C4D5455;

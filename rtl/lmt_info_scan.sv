@@ -8,29 +8,29 @@
 module lmt_info_scan
   import lmt_pkg::*;
 #(
-    parameter int N_MAX = 1024,
-    localparam int FRZ_WORDS = (N_MAX + 63) / 64,
-    localparam int FRZ_ADDR_W = (FRZ_WORDS > 1) ? $clog2(FRZ_WORDS) : 1
+  parameter int N_MAX = 1024,
+  localparam int FRZ_WORDS = (N_MAX + 63) / 64,
+  localparam int FRZ_ADDR_W = (FRZ_WORDS > 1) ? $clog2(FRZ_WORDS) : 1
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic ctor_scan_start,
-    input logic [N_LOG_W-1:0] ctor_scan_n_log2,
-    output logic scan_ctor_done,
+  input logic ctor_scan_start,
+  input logic [N_LOG_W-1:0] ctor_scan_n_log2,
+  output logic scan_ctor_done,
 
-    input logic [N_MAX-1:0] walk_scan_info,
+  input logic [N_MAX-1:0] walk_scan_info,
 
-    // frozen map word
-    output logic scan_ctor_frz_we,
-    output logic [FRZ_ADDR_W-1:0] scan_ctor_frz_addr,
-    output logic [63:0] scan_ctor_frz_data,
+  // frozen map word
+  output logic scan_ctor_frz_we,
+  output logic [FRZ_ADDR_W-1:0] scan_ctor_frz_addr,
+  output logic [63:0] scan_ctor_frz_data,
 
-    // information positions, lane l holds slot scan_ctor_slot + l
-    input logic [3:0] ctor_scan_cap,
-    output logic [K_W-1:0] scan_ctor_slot,
-    output logic [LANES-1:0] scan_ctor_pos_valid,
-    output logic [LANES-1:0][POS_W-1:0] scan_ctor_pos
+  // information positions, lane l holds slot scan_ctor_slot + l
+  input logic [3:0] ctor_scan_cap,
+  output logic [K_W-1:0] scan_ctor_slot,
+  output logic [LANES-1:0] scan_ctor_pos_valid,
+  output logic [LANES-1:0][POS_W-1:0] scan_ctor_pos
 );
 
   localparam int WORD_CNT_W = FRZ_ADDR_W + 1;

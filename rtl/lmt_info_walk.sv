@@ -9,20 +9,20 @@ module lmt_info_walk
   import lmt_pkg::*;
   import lmt_tables_pkg::*;
 #(
-    parameter int N_MAX = 1024
+  parameter int N_MAX = 1024
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic ctor_walk_start,
-    input logic [N_LOG_W-1:0] ctor_walk_n_log2,
-    input lmt_rm_e ctor_walk_mode,
-    input logic [CNT_W-1:0] ctor_walk_fill,
-    input logic [CNT_W-1:0] ctor_walk_prefix,
-    input logic [K_W-1:0] ctor_walk_k,
-    output logic walk_ctor_done,
+  input logic ctor_walk_start,
+  input logic [N_LOG_W-1:0] ctor_walk_n_log2,
+  input lmt_rm_e ctor_walk_mode,
+  input logic [CNT_W-1:0] ctor_walk_fill,
+  input logic [CNT_W-1:0] ctor_walk_prefix,
+  input logic [K_W-1:0] ctor_walk_k,
+  output logic walk_ctor_done,
 
-    output logic [N_MAX-1:0] walk_scan_info
+  output logic [N_MAX-1:0] walk_scan_info
 );
 
   localparam int REL_WORDS = (2 * N_MAX - 32) / REL_LANES;
@@ -63,14 +63,14 @@ module lmt_info_walk
 
   // reliability ROM, the section of N at word N/8 - 4
   lmt_rom #(
-      .DEPTH  (REL_WORDS),
-      .WIDTH  (REL_WORD_W),
-      .CONTENT(REL_ROM[REL_WORDS*REL_WORD_W-1:0])
+    .DEPTH  (REL_WORDS),
+    .WIDTH  (REL_WORD_W),
+    .CONTENT(REL_ROM[REL_WORDS*REL_WORD_W-1:0])
   ) u_rel_rom (
-      .clk(clk),
-      .rd_en(rom_rd_en),
-      .rd_addr(rom_rd_addr),
-      .rd_data(rom_rd_data)
+    .clk(clk),
+    .rd_en(rom_rd_en),
+    .rd_addr(rom_rd_addr),
+    .rd_data(rom_rd_data)
   );
 
   // job parameters

@@ -10,47 +10,47 @@
 module lmt_llr_mem
   import lmt_pkg::*;
 #(
-    parameter int N_MAX = 1024,
-    parameter bit IHP_MACRO = 1'b0,
-    localparam int CHUNK_W = POS_W - 4
+  parameter int N_MAX = 1024,
+  parameter bit IHP_MACRO = 1'b0,
+  localparam int CHUNK_W = POS_W - 4
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // channel memory write from rate recovery
-    input logic [LANES-1:0] rr_ch_wr_en,
-    input logic rr_ch_wr_half,
-    input logic rr_ch_wr_acc,
-    input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
-    input logic signed [LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
+  // channel memory write from rate recovery
+  input logic [LANES-1:0] rr_ch_wr_en,
+  input logic rr_ch_wr_half,
+  input logic rr_ch_wr_acc,
+  input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+  input logic signed [LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
 
-    // job start
-    input logic seq_dp_start,
-    input lmt_prep_t seq_dp_prep,
+  // job start
+  input logic seq_dp_start,
+  input lmt_prep_t seq_dp_prep,
 
-    // step issue
-    input logic seq_dp_step_valid_s0,
-    input logic [N_LOG_W-1:0] seq_dp_step_stage_s0,
-    input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s0,
-    input logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s0,
-    input logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s0,
+  // step issue
+  input logic seq_dp_step_valid_s0,
+  input logic [N_LOG_W-1:0] seq_dp_step_stage_s0,
+  input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s0,
+  input logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s0,
+  input logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s0,
 
-    // step execute
-    input logic seq_dp_step_valid_s1,
-    input logic [N_LOG_W-1:0] seq_dp_step_stage_s1,
-    input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
-    input logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s1,
-    input logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s1,
+  // step execute
+  input logic seq_dp_step_valid_s1,
+  input logic [N_LOG_W-1:0] seq_dp_step_stage_s1,
+  input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
+  input logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s1,
+  input logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s1,
 
-    // PE operands and results
-    output logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_a,
-    output logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_b,
-    input  logic signed [PE_NUM-1:0][LLR_W-1:0] pe_dp_llr,
+  // PE operands and results
+  output logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_a,
+  output logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_b,
+  input  logic signed [PE_NUM-1:0][LLR_W-1:0] pe_dp_llr,
 
-    // leaf commit, pointer copy on a fork
-    input logic pm_dp_commit_valid,
-    input logic pm_dp_commit_fork,
-    input lmt_dec_t pm_dp_commit
+  // leaf commit, pointer copy on a fork
+  input logic pm_dp_commit_valid,
+  input logic pm_dp_commit_fork,
+  input lmt_dec_t pm_dp_commit
 );
 
   localparam int N_MAX_LOG = $clog2(N_MAX);
@@ -269,31 +269,31 @@ module lmt_llr_mem
 
   for (genvar b = 0; b < PE_GROUPS; b++) begin : g_bank
     lmt_ram_1p #(
-        .DEPTH(DEPTH_EVEN),
-        .WIDTH(WORD_W),
-        .IHP_MACRO(IHP_MACRO)
+      .DEPTH(DEPTH_EVEN),
+      .WIDTH(WORD_W),
+      .IHP_MACRO(IHP_MACRO)
     ) u_even (
-        .clk(clk),
-        .req(ram_req[0][b]),
-        .we(ram_we[0][b]),
-        .addr(ram_addr_mux[0][b][$clog2(DEPTH_EVEN)-1:0]),
-        .wmask(ram_wmask[0][b]),
-        .wdata(ram_wdata[0][b]),
-        .rdata(ram_rdata[0][b])
+      .clk(clk),
+      .req(ram_req[0][b]),
+      .we(ram_we[0][b]),
+      .addr(ram_addr_mux[0][b][$clog2(DEPTH_EVEN)-1:0]),
+      .wmask(ram_wmask[0][b]),
+      .wdata(ram_wdata[0][b]),
+      .rdata(ram_rdata[0][b])
     );
 
     lmt_ram_1p #(
-        .DEPTH(DEPTH_ODD),
-        .WIDTH(WORD_W),
-        .IHP_MACRO(IHP_MACRO)
+      .DEPTH(DEPTH_ODD),
+      .WIDTH(WORD_W),
+      .IHP_MACRO(IHP_MACRO)
     ) u_odd (
-        .clk(clk),
-        .req(ram_req[1][b]),
-        .we(ram_we[1][b]),
-        .addr(ram_addr_mux[1][b][$clog2(DEPTH_ODD)-1:0]),
-        .wmask(ram_wmask[1][b]),
-        .wdata(ram_wdata[1][b]),
-        .rdata(ram_rdata[1][b])
+      .clk(clk),
+      .req(ram_req[1][b]),
+      .we(ram_we[1][b]),
+      .addr(ram_addr_mux[1][b][$clog2(DEPTH_ODD)-1:0]),
+      .wmask(ram_wmask[1][b]),
+      .wdata(ram_wdata[1][b]),
+      .rdata(ram_rdata[1][b])
     );
   end
 

@@ -2,11 +2,11 @@
 module lmt_pe_array
   import lmt_pkg::*;
 (
-    input logic seq_dp_step_g_s1,
-    input logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_a,
-    input logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_b,
-    input logic [PE_NUM-1:0] psum_pe_beta,
-    output logic signed [PE_NUM-1:0][LLR_W-1:0] pe_dp_llr
+  input logic seq_dp_step_g_s1,
+  input logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_a,
+  input logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_b,
+  input logic [PE_NUM-1:0] psum_pe_beta,
+  output logic signed [PE_NUM-1:0][LLR_W-1:0] pe_dp_llr
 );
 
   logic signed [LLR_W-1:0] llr_a;

@@ -60,9 +60,9 @@ package lmt_pkg;
   } lmt_crc_e;
 
   typedef enum logic [1:0] {
-    RM_REPEAT    = 2'd0,
-    RM_PUNCTURE  = 2'd1,
-    RM_SHORTEN   = 2'd2
+    RM_REPEAT   = 2'd0,
+    RM_PUNCTURE = 2'd1,
+    RM_SHORTEN  = 2'd2
   } lmt_rm_e;
 
   typedef enum logic [2:0] {
@@ -152,10 +152,10 @@ package lmt_pkg;
 
   // CRC-aided final choice of one job
   typedef struct packed {
-    lmt_res_status_e status;
+    lmt_res_status_e   status;
     logic [SLOT_W-1:0] winner;
-    logic [PM_W-1:0] pm_gap;
-    logic [CYC_W-1:0] cycles;
+    logic [PM_W-1:0]   pm_gap;
+    logic [CYC_W-1:0]  cycles;
   } lmt_final_t;
 
   // slot log entry, one per fork step

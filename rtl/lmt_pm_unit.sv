@@ -9,44 +9,44 @@
 module lmt_pm_unit
   import lmt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // job start and abort
-    input logic seq_dp_start,
-    input lmt_prep_t seq_dp_prep,
-    input logic seq_dp_abort,
+  // job start and abort
+  input logic seq_dp_start,
+  input lmt_prep_t seq_dp_prep,
+  input logic seq_dp_abort,
 
-    // leaf LLRs from the producing step
-    input logic seq_dp_step_valid_s1,
-    input logic seq_dp_step_last_s1,
-    input logic seq_dp_step_leaf_s1,
-    input lmt_leaf_t seq_dp_leaf_s1,
-    input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
-    input logic signed [PE_NUM-1:0][LLR_W-1:0] pe_dp_llr,
+  // leaf LLRs from the producing step
+  input logic seq_dp_step_valid_s1,
+  input logic seq_dp_step_last_s1,
+  input logic seq_dp_step_leaf_s1,
+  input lmt_leaf_t seq_dp_leaf_s1,
+  input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
+  input logic signed [PE_NUM-1:0][LLR_W-1:0] pe_dp_llr,
 
-    // list state and flow control to the sequencer
-    output logic pm_seq_hold,
-    output logic pm_seq_dec_idle,
-    output logic [L_MAX-1:0] pm_seq_pos_valid,
-    output logic [L_MAX-1:0][SLOT_W-1:0] pm_seq_pos_slot,
-    output logic [LIST_LOG_W-1:0] pm_seq_path_log2,
+  // list state and flow control to the sequencer
+  output logic pm_seq_hold,
+  output logic pm_seq_dec_idle,
+  output logic [L_MAX-1:0] pm_seq_pos_valid,
+  output logic [L_MAX-1:0][SLOT_W-1:0] pm_seq_pos_slot,
+  output logic [LIST_LOG_W-1:0] pm_seq_path_log2,
 
-    // leaf commit to partial sums and path LLRs
-    output logic pm_dp_commit_valid,
-    output logic pm_dp_commit_fork,
-    output logic [LEAF_LOG_W-1:0] pm_dp_commit_size_log2,
-    output lmt_dec_t pm_dp_commit,
+  // leaf commit to partial sums and path LLRs
+  output logic pm_dp_commit_valid,
+  output logic pm_dp_commit_fork,
+  output logic [LEAF_LOG_W-1:0] pm_dp_commit_size_log2,
+  output lmt_dec_t pm_dp_commit,
 
-    // decisions to the CRC unit
-    output logic pm_crc_dec_valid,
-    input logic crc_pm_dec_ready,
-    output lmt_dec_t pm_crc_dec,
+  // decisions to the CRC unit
+  output logic pm_crc_dec_valid,
+  input logic crc_pm_dec_ready,
+  output lmt_dec_t pm_crc_dec,
 
-    // path metrics and list order
-    output logic [L_MAX-1:0] pm_crc_slot_valid,
-    output logic [L_MAX-1:0][PM_W-1:0] pm_crc_pm,
-    output logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos
+  // path metrics and list order
+  output logic [L_MAX-1:0] pm_crc_slot_valid,
+  output logic [L_MAX-1:0][PM_W-1:0] pm_crc_pm,
+  output logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos
 );
 
   localparam int DEC_W = $bits(lmt_dec_t);
@@ -178,18 +178,18 @@ module lmt_pm_unit
   assign queue_push = leaf_commit && (leaf_fork || seq_dp_leaf_s1.last);
 
   lmt_fifo #(
-      .WIDTH(DEC_W),
-      .DEPTH(QUEUE_DEPTH)
+    .WIDTH(DEC_W),
+    .DEPTH(QUEUE_DEPTH)
   ) u_dec_queue (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(queue_push),
-      .in_ready(queue_in_ready),
-      .in_data(commit),
-      .out_valid(queue_out_valid),
-      .out_ready(discard_q || crc_pm_dec_ready),
-      .out_data(queue_out_data),
-      .count(queue_count)
+    .clk(clk),
+    .rst_n(rst_n),
+    .in_valid(queue_push),
+    .in_ready(queue_in_ready),
+    .in_data(commit),
+    .out_valid(queue_out_valid),
+    .out_ready(discard_q || crc_pm_dec_ready),
+    .out_data(queue_out_data),
+    .count(queue_count)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -9,50 +9,50 @@
 module lmt_psum
   import lmt_pkg::*;
 #(
-    parameter int N_MAX = 1024,
-    parameter bit IHP_MACRO = 1'b0,
-    localparam int CHUNK_W = POS_W - 4
+  parameter int N_MAX = 1024,
+  parameter bit IHP_MACRO = 1'b0,
+  localparam int CHUNK_W = POS_W - 4
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // job start
-    input logic seq_dp_start,
-    input lmt_prep_t seq_dp_prep,
-    output logic [1:0] psum_seq_msg_free,
+  // job start
+  input logic seq_dp_start,
+  input lmt_prep_t seq_dp_prep,
+  output logic [1:0] psum_seq_msg_free,
 
-    // left partial sums for G steps
-    input logic seq_dp_step_valid_s1,
-    input logic seq_dp_step_g_s1,
-    input logic [N_LOG_W-1:0] seq_dp_step_stage_s1,
-    input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
-    input logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s1,
-    input logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s1,
-    output logic [PE_NUM-1:0] psum_pe_beta,
+  // left partial sums for G steps
+  input logic seq_dp_step_valid_s1,
+  input logic seq_dp_step_g_s1,
+  input logic [N_LOG_W-1:0] seq_dp_step_stage_s1,
+  input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
+  input logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s1,
+  input logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s1,
+  output logic [PE_NUM-1:0] psum_pe_beta,
 
-    // leaf commit
-    input logic pm_dp_commit_valid,
-    input logic pm_dp_commit_fork,
-    input logic [LEAF_LOG_W-1:0] pm_dp_commit_size_log2,
-    input lmt_dec_t pm_dp_commit,
+  // leaf commit
+  input logic pm_dp_commit_valid,
+  input logic pm_dp_commit_fork,
+  input logic [LEAF_LOG_W-1:0] pm_dp_commit_size_log2,
+  input lmt_dec_t pm_dp_commit,
 
-    // slot log read
-    input logic rw_psum_log_rd_en,
-    input logic rw_psum_log_half,
-    input logic [CNT_W-1:0] rw_psum_log_addr,
-    output lmt_slot_log_t psum_rw_log,
-    output logic [CNT_W-1:0] psum_rw_log_count,
+  // slot log read
+  input logic rw_psum_log_rd_en,
+  input logic rw_psum_log_half,
+  input logic [CNT_W-1:0] rw_psum_log_addr,
+  output lmt_slot_log_t psum_rw_log,
+  output logic [CNT_W-1:0] psum_rw_log_count,
 
-    // message row read
-    input logic rw_psum_row_rd_en,
-    input logic rw_psum_row_half,
-    input logic [LANES-1:0][SLOT_W-1:0] rw_psum_row_slot,
-    input logic [LANES-1:0][POS_W-1:0] rw_psum_row_pos,
-    output logic [LANES-1:0] psum_rw_row_bits,
+  // message row read
+  input logic rw_psum_row_rd_en,
+  input logic rw_psum_row_half,
+  input logic [LANES-1:0][SLOT_W-1:0] rw_psum_row_slot,
+  input logic [LANES-1:0][POS_W-1:0] rw_psum_row_pos,
+  output logic [LANES-1:0] psum_rw_row_bits,
 
-    // message half release
-    input logic rw_psum_msg_release,
-    input logic rw_psum_msg_release_half
+  // message half release
+  input logic rw_psum_msg_release,
+  input logic rw_psum_msg_release_half
 );
 
   localparam int N_MAX_LOG = $clog2(N_MAX);
@@ -225,7 +225,7 @@ module lmt_psum
   logic [N_MAX-1:0] msg_wr_mask;
   logic [L_MAX-1:0][N_MAX-1:0] msg_wr_data;
 
-  assign msg_wr_lane = pm_dp_commit.info_mask << pm_dp_commit.first_bit[BLOCK_LOG-1:0];
+  assign msg_wr_lane  = pm_dp_commit.info_mask << pm_dp_commit.first_bit[BLOCK_LOG-1:0];
   assign msg_wr_block = pm_dp_commit.first_bit[POS_W-1:BLOCK_LOG];
 
   always_comb begin
@@ -275,17 +275,17 @@ module lmt_psum
     assign log_read  = rw_psum_log_rd_en && (int'(rw_psum_log_half) == h);
 
     lmt_ram_1p #(
-        .DEPTH(N_MAX),
-        .WIDTH(LOG_W),
-        .IHP_MACRO(IHP_MACRO)
+      .DEPTH(N_MAX),
+      .WIDTH(LOG_W),
+      .IHP_MACRO(IHP_MACRO)
     ) u_log (
-        .clk(clk),
-        .req(log_write || log_read),
-        .we(log_write),
-        .addr(log_write ? log_count_q[h][LOG_AW-1:0] : rw_psum_log_addr[LOG_AW-1:0]),
-        .wmask('1),
-        .wdata(log_entry),
-        .rdata(log_rdata[h])
+      .clk(clk),
+      .req(log_write || log_read),
+      .we(log_write),
+      .addr(log_write ? log_count_q[h][LOG_AW-1:0] : rw_psum_log_addr[LOG_AW-1:0]),
+      .wmask('1),
+      .wdata(log_entry),
+      .rdata(log_rdata[h])
     );
   end
 

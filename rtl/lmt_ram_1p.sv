@@ -10,12 +10,12 @@ module lmt_ram_1p #(
   parameter bit IHP_MACRO = 1'b0,
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic clk,
-  input  logic req,
-  input  logic we,
-  input  logic [ADDR_W-1:0] addr,
-  input  logic [WIDTH-1:0] wmask,
-  input  logic [WIDTH-1:0] wdata,
+  input logic clk,
+  input logic req,
+  input logic we,
+  input logic [ADDR_W-1:0] addr,
+  input logic [WIDTH-1:0] wmask,
+  input logic [WIDTH-1:0] wdata,
   output logic [WIDTH-1:0] rdata
 );
 

@@ -10,12 +10,12 @@ module lmt_ram_2p #(
   parameter bit IHP_MACRO = 1'b0,
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic clk,
-  input  logic wr_en,
-  input  logic [ADDR_W-1:0] wr_addr,
-  input  logic [WIDTH-1:0] wr_data,
-  input  logic rd_en,
-  input  logic [ADDR_W-1:0] rd_addr,
+  input logic clk,
+  input logic wr_en,
+  input logic [ADDR_W-1:0] wr_addr,
+  input logic [WIDTH-1:0] wr_data,
+  input logic rd_en,
+  input logic [ADDR_W-1:0] rd_addr,
   output logic [WIDTH-1:0] rd_data
 );
 

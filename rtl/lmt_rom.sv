@@ -5,9 +5,9 @@ module lmt_rom #(
   parameter logic [DEPTH*WIDTH-1:0] CONTENT = '0,
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic clk,
-  input  logic rd_en,
-  input  logic [ADDR_W-1:0] rd_addr,
+  input logic clk,
+  input logic rd_en,
+  input logic [ADDR_W-1:0] rd_addr,
   output logic [WIDTH-1:0] rd_data
 );
 

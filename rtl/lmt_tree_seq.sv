@@ -10,70 +10,70 @@
 module lmt_tree_seq
   import lmt_pkg::*;
 #(
-    parameter int N_MAX = 1024,
-    parameter bit IHP_MACRO = 1'b0,
-    localparam int CHUNK_W = POS_W - 4
+  parameter int N_MAX = 1024,
+  parameter bit IHP_MACRO = 1'b0,
+  localparam int CHUNK_W = POS_W - 4
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // prepared code from code construction
-    input logic ctor_seq_prep_valid,
-    output logic seq_ctor_prep_ready,
-    input lmt_prep_t ctor_seq_prep,
+  // prepared code from code construction
+  input logic ctor_seq_prep_valid,
+  output logic seq_ctor_prep_ready,
+  input lmt_prep_t ctor_seq_prep,
 
-    // frozen map
-    output logic seq_ctor_frz_rd_en,
-    output logic seq_ctor_frz_half,
-    output logic [N_LOG_W-1:0] seq_ctor_frz_addr,
-    input logic [63:0] ctor_seq_frz_data,
+  // frozen map
+  output logic seq_ctor_frz_rd_en,
+  output logic seq_ctor_frz_half,
+  output logic [N_LOG_W-1:0] seq_ctor_frz_addr,
+  input logic [63:0] ctor_seq_frz_data,
 
-    // channel LLRs ready, channel half release
-    input logic rr_seq_prep_valid,
-    output logic seq_rr_prep_ready,
-    input lmt_prep_t rr_seq_prep,
-    output logic seq_rr_ch_release,
-    output logic seq_rr_ch_release_half,
+  // channel LLRs ready, channel half release
+  input logic rr_seq_prep_valid,
+  output logic seq_rr_prep_ready,
+  input lmt_prep_t rr_seq_prep,
+  output logic seq_rr_ch_release,
+  output logic seq_rr_ch_release_half,
 
-    // message half state
-    input logic [1:0] psum_seq_msg_free,
+  // message half state
+  input logic [1:0] psum_seq_msg_free,
 
-    // list state and flow control from the PM unit
-    input logic pm_seq_hold,
-    input logic pm_seq_dec_idle,
-    input logic [L_MAX-1:0] pm_seq_pos_valid,
-    input logic [L_MAX-1:0][SLOT_W-1:0] pm_seq_pos_slot,
-    input logic [LIST_LOG_W-1:0] pm_seq_path_log2,
+  // list state and flow control from the PM unit
+  input logic pm_seq_hold,
+  input logic pm_seq_dec_idle,
+  input logic [L_MAX-1:0] pm_seq_pos_valid,
+  input logic [L_MAX-1:0][SLOT_W-1:0] pm_seq_pos_slot,
+  input logic [LIST_LOG_W-1:0] pm_seq_path_log2,
 
-    // CRC unit
-    output logic seq_crc_start,
-    output lmt_prep_t seq_crc_prep,
-    output logic seq_crc_end,
-    output logic [CYC_W-1:0] seq_crc_cycles,
-    input logic crc_seq_abort,
+  // CRC unit
+  output logic seq_crc_start,
+  output lmt_prep_t seq_crc_prep,
+  output logic seq_crc_end,
+  output logic [CYC_W-1:0] seq_crc_cycles,
+  input logic crc_seq_abort,
 
-    // job start and abort to the datapath
-    output logic seq_dp_start,
-    output lmt_prep_t seq_dp_prep,
-    output logic seq_dp_abort,
+  // job start and abort to the datapath
+  output logic seq_dp_start,
+  output lmt_prep_t seq_dp_prep,
+  output logic seq_dp_abort,
 
-    // step issue
-    output logic seq_dp_step_valid_s0,
-    output logic [N_LOG_W-1:0] seq_dp_step_stage_s0,
-    output logic [PE_GROUPS-1:0] seq_dp_grp_valid_s0,
-    output logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s0,
-    output logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s0,
+  // step issue
+  output logic seq_dp_step_valid_s0,
+  output logic [N_LOG_W-1:0] seq_dp_step_stage_s0,
+  output logic [PE_GROUPS-1:0] seq_dp_grp_valid_s0,
+  output logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s0,
+  output logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s0,
 
-    // step execute
-    output logic seq_dp_step_valid_s1,
-    output logic seq_dp_step_g_s1,
-    output logic [N_LOG_W-1:0] seq_dp_step_stage_s1,
-    output logic seq_dp_step_last_s1,
-    output logic seq_dp_step_leaf_s1,
-    output lmt_leaf_t seq_dp_leaf_s1,
-    output logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
-    output logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s1,
-    output logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s1
+  // step execute
+  output logic seq_dp_step_valid_s1,
+  output logic seq_dp_step_g_s1,
+  output logic [N_LOG_W-1:0] seq_dp_step_stage_s1,
+  output logic seq_dp_step_last_s1,
+  output logic seq_dp_step_leaf_s1,
+  output lmt_leaf_t seq_dp_leaf_s1,
+  output logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
+  output logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s1,
+  output logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s1
 );
 
   localparam int N_MAX_LOG = $clog2(N_MAX);
@@ -201,17 +201,17 @@ module lmt_tree_seq
   lmt_leaf_t sched_rd_leaf;
 
   lmt_ram_2p #(
-      .DEPTH(2 * N_MAX),
-      .WIDTH(LEAF_W),
-      .IHP_MACRO(IHP_MACRO)
+    .DEPTH(2 * N_MAX),
+    .WIDTH(LEAF_W),
+    .IHP_MACRO(IHP_MACRO)
   ) u_sched (
-      .clk(clk),
-      .wr_en(build_write),
-      .wr_addr({build_half_q, build_pos_q[N_MAX_LOG-1:0]}),
-      .wr_data(build_leaf),
-      .rd_en(sched_rd_en),
-      .rd_addr({run_half_q, sched_rd_index_q[N_MAX_LOG-1:0]}),
-      .rd_data(sched_rd_leaf)
+    .clk(clk),
+    .wr_en(build_write),
+    .wr_addr({build_half_q, build_pos_q[N_MAX_LOG-1:0]}),
+    .wr_data(build_leaf),
+    .rd_en(sched_rd_en),
+    .rd_addr({run_half_q, sched_rd_index_q[N_MAX_LOG-1:0]}),
+    .rd_data(sched_rd_leaf)
   );
 
   // job start and end

@@ -10,53 +10,53 @@ module lmt_ul_fetch
   import lmt_pkg::*;
   import lmt_ul_pkg::*;
 #(
-    parameter int AXI_ADDR_W = 32,
-    parameter int AXI_ID_W   = 4
+  parameter int AXI_ADDR_W = 32,
+  parameter int AXI_ID_W   = 4
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // ring control
-    input logic ctl_fetch_allow,
-    input logic ctl_fetch_restart,
-    input logic csr_fetch_ring_reset,
-    input logic [31:5] csr_fetch_ring_base,
-    input logic [IDX_W-1:0] csr_fetch_ring_size,
-    input logic [IDX_W-1:0] csr_fetch_prod_idx,
-    input logic [IDX_W-1:0] csr_fetch_cons_idx,
-    output logic fetch_ctl_busy,
+  // ring control
+  input logic ctl_fetch_allow,
+  input logic ctl_fetch_restart,
+  input logic csr_fetch_ring_reset,
+  input logic [31:5] csr_fetch_ring_base,
+  input logic [IDX_W-1:0] csr_fetch_ring_size,
+  input logic [IDX_W-1:0] csr_fetch_prod_idx,
+  input logic [IDX_W-1:0] csr_fetch_cons_idx,
+  output logic fetch_ctl_busy,
 
-    // AXI4 read address
-    output logic [AXI_ID_W-1:0] m_axi_arid,
-    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
-    output logic [7:0] m_axi_arlen,
-    output logic m_axi_arvalid,
-    input logic m_axi_arready,
+  // AXI4 read address
+  output logic [AXI_ID_W-1:0] m_axi_arid,
+  output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+  output logic [7:0] m_axi_arlen,
+  output logic m_axi_arvalid,
+  input logic m_axi_arready,
 
-    // AXI4 read data
-    input logic [AXI_ID_W-1:0] m_axi_rid,
-    input logic [63:0] m_axi_rdata,
-    input logic [1:0] m_axi_rresp,
-    input logic m_axi_rlast,
-    input logic m_axi_rvalid,
-    output logic m_axi_rready,
+  // AXI4 read data
+  input logic [AXI_ID_W-1:0] m_axi_rid,
+  input logic [63:0] m_axi_rdata,
+  input logic [1:0] m_axi_rresp,
+  input logic m_axi_rlast,
+  input logic m_axi_rvalid,
+  output logic m_axi_rready,
 
-    // LLR buffer write
-    output logic [BUF_BANKS-1:0] fetch_buf_wr_en,
-    output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] fetch_buf_wr_addr,
-    output logic [BUF_BANKS-1:0][LLR_CH_W-1:0] fetch_buf_wr_llr,
+  // LLR buffer write
+  output logic [BUF_BANKS-1:0] fetch_buf_wr_en,
+  output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] fetch_buf_wr_addr,
+  output logic [BUF_BANKS-1:0][LLR_CH_W-1:0] fetch_buf_wr_llr,
 
-    // core
-    output logic fe_core_job_valid,
-    input logic core_fe_job_ready,
-    output lmt_job_t fe_core_job,
-    input logic core_fe_llr_done,
-    input logic [JOB_ID_W-1:0] core_fe_llr_done_id,
+  // core
+  output logic fe_core_job_valid,
+  input logic core_fe_job_ready,
+  output lmt_job_t fe_core_job,
+  input logic core_fe_llr_done,
+  input logic [JOB_ID_W-1:0] core_fe_llr_done_id,
 
-    // writeback queue
-    output logic fetch_wb_valid,
-    input logic wb_fetch_ready,
-    output lmt_wb_entry_t fetch_wb_entry
+  // writeback queue
+  output logic fetch_wb_valid,
+  input logic wb_fetch_ready,
+  output lmt_wb_entry_t fetch_wb_entry
 );
 
   localparam logic [AXI_ID_W-1:0] ID_DESC = AXI_ID_W'(0);

@@ -11,53 +11,53 @@ module lmt_ul_writeback
   import lmt_pkg::*;
   import lmt_ul_pkg::*;
 #(
-    parameter int AXI_ADDR_W = 32
+  parameter int AXI_ADDR_W = 32
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    // writeback queue
-    input logic fetch_wb_valid,
-    output logic wb_fetch_ready,
-    input lmt_wb_entry_t fetch_wb_entry,
+  // writeback queue
+  input logic fetch_wb_valid,
+  output logic wb_fetch_ready,
+  input lmt_wb_entry_t fetch_wb_entry,
 
-    // core results
-    input logic core_fe_res_valid,
-    output logic fe_core_res_ready,
-    input lmt_res_hdr_t core_fe_res_hdr,
-    input logic [RES_DATA_W-1:0] core_fe_res_data,
-    input logic core_fe_res_last,
+  // core results
+  input logic core_fe_res_valid,
+  output logic fe_core_res_ready,
+  input lmt_res_hdr_t core_fe_res_hdr,
+  input logic [RES_DATA_W-1:0] core_fe_res_data,
+  input logic core_fe_res_last,
 
-    // AXI4 write address
-    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
-    output logic [7:0] m_axi_awlen,
-    output logic m_axi_awvalid,
-    input logic m_axi_awready,
+  // AXI4 write address
+  output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+  output logic [7:0] m_axi_awlen,
+  output logic m_axi_awvalid,
+  input logic m_axi_awready,
 
-    // AXI4 write data
-    output logic [63:0] m_axi_wdata,
-    output logic m_axi_wlast,
-    output logic m_axi_wvalid,
-    input logic m_axi_wready,
+  // AXI4 write data
+  output logic [63:0] m_axi_wdata,
+  output logic m_axi_wlast,
+  output logic m_axi_wvalid,
+  input logic m_axi_wready,
 
-    // AXI4 write response
-    input logic [1:0] m_axi_bresp,
-    input logic m_axi_bvalid,
-    output logic m_axi_bready,
+  // AXI4 write response
+  input logic [1:0] m_axi_bresp,
+  input logic m_axi_bvalid,
+  output logic m_axi_bready,
 
-    // engine control
-    input  logic csr_wb_restart,
-    input  logic ctl_wb_drained,
-    output logic wb_ctl_fetch_restart,
-    output logic wb_ctl_flush,
-    output logic wb_ctl_busy,
+  // engine control
+  input  logic csr_wb_restart,
+  input  logic ctl_wb_drained,
+  output logic wb_ctl_fetch_restart,
+  output logic wb_ctl_flush,
+  output logic wb_ctl_busy,
 
-    // status
-    output logic wb_csr_done,
-    output logic wb_csr_halt,
-    output logic wb_csr_halted,
-    output logic [CAUSE_W-1:0] wb_csr_halt_cause,
-    output logic [IDX_W-1:0] wb_csr_halt_idx
+  // status
+  output logic wb_csr_done,
+  output logic wb_csr_halt,
+  output logic wb_csr_halted,
+  output logic [CAUSE_W-1:0] wb_csr_halt_cause,
+  output logic [IDX_W-1:0] wb_csr_halt_idx
 );
 
   localparam int WORD_CNT_W = 5;

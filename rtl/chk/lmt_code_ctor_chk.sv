@@ -2,34 +2,34 @@
 module lmt_code_ctor_chk
   import lmt_pkg::*;
 #(
-    parameter int USER_W = 3
+  parameter int USER_W = 3
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic fe_ctor_job_valid,
-    input logic ctor_fe_job_ready,
-    input lmt_job_t fe_ctor_job,
-    input logic ctor_rr_prep_valid,
-    input logic rr_ctor_prep_ready,
-    input lmt_prep_t ctor_rr_prep,
-    input logic ctor_seq_prep_valid,
-    input logic seq_ctor_prep_ready,
-    input lmt_prep_t ctor_seq_prep,
+  input logic fe_ctor_job_valid,
+  input logic ctor_fe_job_ready,
+  input lmt_job_t fe_ctor_job,
+  input logic ctor_rr_prep_valid,
+  input logic rr_ctor_prep_ready,
+  input lmt_prep_t ctor_rr_prep,
+  input logic ctor_seq_prep_valid,
+  input logic seq_ctor_prep_ready,
+  input lmt_prep_t ctor_seq_prep,
 
-    input logic seq_ctor_frz_rd_en,
-    input logic seq_ctor_frz_half,
-    input logic crc_ctor_col_rd_en,
-    input logic crc_ctor_col_half,
-    input logic rw_ctor_map_rd_en,
-    input logic rw_ctor_map_half,
+  input logic seq_ctor_frz_rd_en,
+  input logic seq_ctor_frz_half,
+  input logic crc_ctor_col_rd_en,
+  input logic crc_ctor_col_half,
+  input logic rw_ctor_map_rd_en,
+  input logic rw_ctor_map_half,
 
-    input logic [1:0][USER_W-1:0] users_q,
-    input logic [1:0] user_add,
-    input logic [1:0] user_remove,
-    input logic building,
-    input logic build_half_q,
-    input logic table_we
+  input logic [1:0][USER_W-1:0] users_q,
+  input logic [1:0] user_add,
+  input logic [1:0] user_remove,
+  input logic building,
+  input logic build_half_q,
+  input logic table_we
 );
 
   localparam logic [USER_W-1:0] USER_MAX = '1;
@@ -77,29 +77,29 @@ module lmt_code_ctor_chk
 endmodule
 
 bind lmt_code_ctor lmt_code_ctor_chk #(
-    .USER_W(USER_W)
+  .USER_W(USER_W)
 ) u_lmt_code_ctor_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .fe_ctor_job_valid(fe_ctor_job_valid),
-    .ctor_fe_job_ready(ctor_fe_job_ready),
-    .fe_ctor_job(fe_ctor_job),
-    .ctor_rr_prep_valid(ctor_rr_prep_valid),
-    .rr_ctor_prep_ready(rr_ctor_prep_ready),
-    .ctor_rr_prep(ctor_rr_prep),
-    .ctor_seq_prep_valid(ctor_seq_prep_valid),
-    .seq_ctor_prep_ready(seq_ctor_prep_ready),
-    .ctor_seq_prep(ctor_seq_prep),
-    .seq_ctor_frz_rd_en(seq_ctor_frz_rd_en),
-    .seq_ctor_frz_half(seq_ctor_frz_half),
-    .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
-    .crc_ctor_col_half(crc_ctor_col_half),
-    .rw_ctor_map_rd_en(rw_ctor_map_rd_en),
-    .rw_ctor_map_half(rw_ctor_map_half),
-    .users_q(users_q),
-    .user_add(user_add),
-    .user_remove(user_remove),
-    .building(state_q == ST_BUILD),
-    .build_half_q(build_half_q),
-    .table_we(scan_frz_we || (|col_bank_we) || (|map_bank_we))
+  .clk(clk),
+  .rst_n(rst_n),
+  .fe_ctor_job_valid(fe_ctor_job_valid),
+  .ctor_fe_job_ready(ctor_fe_job_ready),
+  .fe_ctor_job(fe_ctor_job),
+  .ctor_rr_prep_valid(ctor_rr_prep_valid),
+  .rr_ctor_prep_ready(rr_ctor_prep_ready),
+  .ctor_rr_prep(ctor_rr_prep),
+  .ctor_seq_prep_valid(ctor_seq_prep_valid),
+  .seq_ctor_prep_ready(seq_ctor_prep_ready),
+  .ctor_seq_prep(ctor_seq_prep),
+  .seq_ctor_frz_rd_en(seq_ctor_frz_rd_en),
+  .seq_ctor_frz_half(seq_ctor_frz_half),
+  .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
+  .crc_ctor_col_half(crc_ctor_col_half),
+  .rw_ctor_map_rd_en(rw_ctor_map_rd_en),
+  .rw_ctor_map_half(rw_ctor_map_half),
+  .users_q(users_q),
+  .user_add(user_add),
+  .user_remove(user_remove),
+  .building(state_q == ST_BUILD),
+  .build_half_q(build_half_q),
+  .table_we(scan_frz_we || (|col_bank_we) || (|map_bank_we))
 );

@@ -2,14 +2,14 @@
 module lmt_core_chk
   import lmt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic seq_dp_start,
-    input logic seq_dp_ch_half,
-    input logic seq_rr_ch_release,
-    input logic seq_rr_ch_release_half,
-    input logic [LANES-1:0] rr_ch_wr_en,
-    input logic rr_ch_wr_half
+  input logic clk,
+  input logic rst_n,
+  input logic seq_dp_start,
+  input logic seq_dp_ch_half,
+  input logic seq_rr_ch_release,
+  input logic seq_rr_ch_release_half,
+  input logic [LANES-1:0] rr_ch_wr_en,
+  input logic rr_ch_wr_half
 );
 
   logic [1:0] ch_decoding_q;
@@ -35,12 +35,12 @@ module lmt_core_chk
 endmodule
 
 bind lmt_core lmt_core_chk u_lmt_core_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .seq_dp_start(seq_dp_start),
-    .seq_dp_ch_half(seq_dp_prep.ch_half),
-    .seq_rr_ch_release(seq_rr_ch_release),
-    .seq_rr_ch_release_half(seq_rr_ch_release_half),
-    .rr_ch_wr_en(rr_ch_wr_en),
-    .rr_ch_wr_half(rr_ch_wr_half)
+  .clk(clk),
+  .rst_n(rst_n),
+  .seq_dp_start(seq_dp_start),
+  .seq_dp_ch_half(seq_dp_prep.ch_half),
+  .seq_rr_ch_release(seq_rr_ch_release),
+  .seq_rr_ch_release_half(seq_rr_ch_release_half),
+  .rr_ch_wr_en(rr_ch_wr_en),
+  .rr_ch_wr_half(rr_ch_wr_half)
 );

@@ -2,35 +2,35 @@
 module lmt_crc_unit_chk
   import lmt_pkg::*;
 #(
-    localparam int CHUNK_W = $clog2(LEAF_MAX + 1) - $clog2(LANES)
+  localparam int CHUNK_W = $clog2(LEAF_MAX + 1) - $clog2(LANES)
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic     seq_crc_start,
-    input logic     seq_crc_end,
-    input logic     pm_crc_dec_valid,
-    input logic     crc_pm_dec_ready,
-    input lmt_dec_t pm_crc_dec,
+  input logic     seq_crc_start,
+  input logic     seq_crc_end,
+  input logic     pm_crc_dec_valid,
+  input logic     crc_pm_dec_ready,
+  input lmt_dec_t pm_crc_dec,
 
-    input logic crc_seq_abort,
+  input logic crc_seq_abort,
 
-    input logic       crc_rw_final_valid,
-    input logic       rw_crc_final_ready,
-    input lmt_final_t crc_rw_final,
-    input lmt_prep_t  crc_rw_prep,
+  input logic       crc_rw_final_valid,
+  input logic       rw_crc_final_ready,
+  input lmt_final_t crc_rw_final,
+  input lmt_prep_t  crc_rw_prep,
 
-    input logic [        1:0]              state_q,
-    input logic                            next_pending_q,
-    input logic                            aborted_q,
-    input logic                            early_stop_on,
-    input logic [CRC_MAX-1:0]              crc_mask,
-    input logic [  L_MAX-1:0][CRC_MAX-1:0] syndrome_q,
-    input logic [CRC_MAX-1:0]              checked_q,
-    input logic [CHUNK_W-1:0]              chunk_q,
-    input logic [  L_MAX-1:0]              ap_slot_valid_q,
-    input logic                            out_push,
-    input logic                            out_in_ready
+  input logic [        1:0]              state_q,
+  input logic                            next_pending_q,
+  input logic                            aborted_q,
+  input logic                            early_stop_on,
+  input logic [CRC_MAX-1:0]              crc_mask,
+  input logic [  L_MAX-1:0][CRC_MAX-1:0] syndrome_q,
+  input logic [CRC_MAX-1:0]              checked_q,
+  input logic [CHUNK_W-1:0]              chunk_q,
+  input logic [  L_MAX-1:0]              ap_slot_valid_q,
+  input logic                            out_push,
+  input logic                            out_in_ready
 );
 
   localparam logic [1:0] STATE_RUN = 2'd0;
@@ -82,27 +82,27 @@ module lmt_crc_unit_chk
 endmodule
 
 bind lmt_crc_unit lmt_crc_unit_chk u_lmt_crc_unit_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .seq_crc_start     (seq_crc_start),
-    .seq_crc_end       (seq_crc_end),
-    .pm_crc_dec_valid  (pm_crc_dec_valid),
-    .crc_pm_dec_ready  (crc_pm_dec_ready),
-    .pm_crc_dec        (pm_crc_dec),
-    .crc_seq_abort     (crc_seq_abort),
-    .crc_rw_final_valid(crc_rw_final_valid),
-    .rw_crc_final_ready(rw_crc_final_ready),
-    .crc_rw_final      (crc_rw_final),
-    .crc_rw_prep       (crc_rw_prep),
-    .state_q           (state_q),
-    .next_pending_q    (next_pending_q),
-    .aborted_q         (aborted_q),
-    .early_stop_on     (early_stop_on),
-    .crc_mask          (job_q.code.crc_mask),
-    .syndrome_q        (syndrome_q),
-    .checked_q         (checked_q),
-    .chunk_q           (chunk_q),
-    .ap_slot_valid_q   (ap_slot_valid_q),
-    .out_push          (out_push),
-    .out_in_ready      (out_in_ready)
+  .clk               (clk),
+  .rst_n             (rst_n),
+  .seq_crc_start     (seq_crc_start),
+  .seq_crc_end       (seq_crc_end),
+  .pm_crc_dec_valid  (pm_crc_dec_valid),
+  .crc_pm_dec_ready  (crc_pm_dec_ready),
+  .pm_crc_dec        (pm_crc_dec),
+  .crc_seq_abort     (crc_seq_abort),
+  .crc_rw_final_valid(crc_rw_final_valid),
+  .rw_crc_final_ready(rw_crc_final_ready),
+  .crc_rw_final      (crc_rw_final),
+  .crc_rw_prep       (crc_rw_prep),
+  .state_q           (state_q),
+  .next_pending_q    (next_pending_q),
+  .aborted_q         (aborted_q),
+  .early_stop_on     (early_stop_on),
+  .crc_mask          (job_q.code.crc_mask),
+  .syndrome_q        (syndrome_q),
+  .checked_q         (checked_q),
+  .chunk_q           (chunk_q),
+  .ap_slot_valid_q   (ap_slot_valid_q),
+  .out_push          (out_push),
+  .out_in_ready      (out_in_ready)
 );

@@ -1,24 +1,24 @@
 // AXI4-Lite subordinate checks of the uplink registers
 module lmt_csr_ul_chk (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic s_axil_awvalid,
-    input logic s_axil_awready,
-    input logic s_axil_wvalid,
-    input logic s_axil_wready,
-    input logic [1:0] s_axil_bresp,
-    input logic s_axil_bvalid,
-    input logic s_axil_bready,
-    input logic s_axil_arvalid,
-    input logic s_axil_arready,
-    input logic [31:0] s_axil_rdata,
-    input logic [1:0] s_axil_rresp,
-    input logic s_axil_rvalid,
-    input logic s_axil_rready,
+  input logic s_axil_awvalid,
+  input logic s_axil_awready,
+  input logic s_axil_wvalid,
+  input logic s_axil_wready,
+  input logic [1:0] s_axil_bresp,
+  input logic s_axil_bvalid,
+  input logic s_axil_bready,
+  input logic s_axil_arvalid,
+  input logic s_axil_arready,
+  input logic [31:0] s_axil_rdata,
+  input logic [1:0] s_axil_rresp,
+  input logic s_axil_rvalid,
+  input logic s_axil_rready,
 
-    input logic mgr_csr_done,
-    input logic mgr_csr_busy
+  input logic mgr_csr_done,
+  input logic mgr_csr_busy
 );
 
   logic aw_open_q;
@@ -84,21 +84,21 @@ module lmt_csr_ul_chk (
 endmodule
 
 bind lmt_csr_ul lmt_csr_ul_chk u_lmt_csr_ul_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .s_axil_awvalid(s_axil_awvalid),
-    .s_axil_awready(s_axil_awready),
-    .s_axil_wvalid(s_axil_wvalid),
-    .s_axil_wready(s_axil_wready),
-    .s_axil_bresp(s_axil_bresp),
-    .s_axil_bvalid(s_axil_bvalid),
-    .s_axil_bready(s_axil_bready),
-    .s_axil_arvalid(s_axil_arvalid),
-    .s_axil_arready(s_axil_arready),
-    .s_axil_rdata(s_axil_rdata),
-    .s_axil_rresp(s_axil_rresp),
-    .s_axil_rvalid(s_axil_rvalid),
-    .s_axil_rready(s_axil_rready),
-    .mgr_csr_done(mgr_csr_done),
-    .mgr_csr_busy(mgr_csr_busy)
+  .clk(clk),
+  .rst_n(rst_n),
+  .s_axil_awvalid(s_axil_awvalid),
+  .s_axil_awready(s_axil_awready),
+  .s_axil_wvalid(s_axil_wvalid),
+  .s_axil_wready(s_axil_wready),
+  .s_axil_bresp(s_axil_bresp),
+  .s_axil_bvalid(s_axil_bvalid),
+  .s_axil_bready(s_axil_bready),
+  .s_axil_arvalid(s_axil_arvalid),
+  .s_axil_arready(s_axil_arready),
+  .s_axil_rdata(s_axil_rdata),
+  .s_axil_rresp(s_axil_rresp),
+  .s_axil_rvalid(s_axil_rvalid),
+  .s_axil_rready(s_axil_rready),
+  .mgr_csr_done(mgr_csr_done),
+  .mgr_csr_busy(mgr_csr_busy)
 );

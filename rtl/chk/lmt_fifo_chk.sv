@@ -1,7 +1,7 @@
 // FIFO handshake and occupancy checks
 module lmt_fifo_chk #(
-  parameter int WIDTH = 32,
-  parameter int DEPTH = 4,
+  parameter  int WIDTH = 32,
+  parameter  int DEPTH = 4,
   localparam int CNT_W = $clog2(DEPTH + 1)
 ) (
   input logic clk,
@@ -22,11 +22,15 @@ module lmt_fifo_chk #(
 
   // head entry holds until popped
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_valid && !out_ready |=> out_valid && $stable(out_data));
+    out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
 
   // upstream keeps a refused push
   assert property (@(posedge clk) disable iff (!rst_n)
-    in_valid && !in_ready |=> in_valid && $stable(in_data));
+    in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ));
 
 endmodule
 

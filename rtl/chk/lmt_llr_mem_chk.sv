@@ -2,23 +2,23 @@
 module lmt_llr_mem_chk
   import lmt_pkg::*;
 #(
-    parameter int RAM_ADDR_W = 6
+  parameter int RAM_ADDR_W = 6
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic rd_ram_s0,
-    input logic rd_parity_s0,
-    input logic [PE_GROUPS-1:0] rd_valid_s0,
-    input logic [PE_GROUPS-1:0][SLOT_W-1:0] rd_bank_s0,
-    input logic [PE_GROUPS-1:0][RAM_ADDR_W-1:0] rd_addr_s0,
-    input logic wr_ram_s1,
-    input logic wr_parity_s1,
-    input logic [PE_GROUPS-1:0] wr_valid_s1,
-    input logic [PE_GROUPS-1:0] wr_upper_s1,
-    input logic [PE_GROUPS-1:0][SLOT_W-1:0] wr_bank_s1,
-    input logic [PE_GROUPS-1:0][RAM_ADDR_W-1:0] wr_addr_s1,
-    input logic [LANES-1:0] rr_ch_wr_en,
-    input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr
+  input logic clk,
+  input logic rst_n,
+  input logic rd_ram_s0,
+  input logic rd_parity_s0,
+  input logic [PE_GROUPS-1:0] rd_valid_s0,
+  input logic [PE_GROUPS-1:0][SLOT_W-1:0] rd_bank_s0,
+  input logic [PE_GROUPS-1:0][RAM_ADDR_W-1:0] rd_addr_s0,
+  input logic wr_ram_s1,
+  input logic wr_parity_s1,
+  input logic [PE_GROUPS-1:0] wr_valid_s1,
+  input logic [PE_GROUPS-1:0] wr_upper_s1,
+  input logic [PE_GROUPS-1:0][SLOT_W-1:0] wr_bank_s1,
+  input logic [PE_GROUPS-1:0][RAM_ADDR_W-1:0] wr_addr_s1,
+  input logic [LANES-1:0] rr_ch_wr_en,
+  input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr
 );
 
   // one address per bank: broadcast reads share it, writes fill distinct halves of one word
@@ -53,21 +53,21 @@ module lmt_llr_mem_chk
 endmodule
 
 bind lmt_llr_mem lmt_llr_mem_chk #(
-    .RAM_ADDR_W(RAM_ADDR_W)
+  .RAM_ADDR_W(RAM_ADDR_W)
 ) u_lmt_llr_mem_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .rd_ram_s0(src_s0 == SRC_RAM),
-    .rd_parity_s0(seq_dp_step_stage_s0[0]),
-    .rd_valid_s0(seq_dp_grp_valid_s0),
-    .rd_bank_s0(rd_bank_s0),
-    .rd_addr_s0(rd_addr_s0),
-    .wr_ram_s1(dst_s1 == SRC_RAM),
-    .wr_parity_s1(wr_stage_s1[0]),
-    .wr_valid_s1(seq_dp_grp_valid_s1),
-    .wr_upper_s1(wr_upper_s1),
-    .wr_bank_s1(wr_bank_s1),
-    .wr_addr_s1(wr_addr_s1),
-    .rr_ch_wr_en(rr_ch_wr_en),
-    .rr_ch_wr_addr(rr_ch_wr_addr)
+  .clk(clk),
+  .rst_n(rst_n),
+  .rd_ram_s0(src_s0 == SRC_RAM),
+  .rd_parity_s0(seq_dp_step_stage_s0[0]),
+  .rd_valid_s0(seq_dp_grp_valid_s0),
+  .rd_bank_s0(rd_bank_s0),
+  .rd_addr_s0(rd_addr_s0),
+  .wr_ram_s1(dst_s1 == SRC_RAM),
+  .wr_parity_s1(wr_stage_s1[0]),
+  .wr_valid_s1(seq_dp_grp_valid_s1),
+  .wr_upper_s1(wr_upper_s1),
+  .wr_bank_s1(wr_bank_s1),
+  .wr_addr_s1(wr_addr_s1),
+  .rr_ch_wr_en(rr_ch_wr_en),
+  .rr_ch_wr_addr(rr_ch_wr_addr)
 );

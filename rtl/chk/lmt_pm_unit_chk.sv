@@ -2,19 +2,19 @@
 module lmt_pm_unit_chk
   import lmt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
-    input logic seq_dp_abort,
-    input logic discard_q,
-    input logic pm_crc_dec_valid,
-    input logic crc_pm_dec_ready,
-    input lmt_dec_t pm_crc_dec,
-    input logic queue_push,
-    input logic queue_in_ready,
-    input logic leaf_commit,
-    input logic [L_MAX-1:0] pos_valid_q,
-    input logic [L_MAX-1:0][SLOT_W-1:0] pos_slot_q,
-    input logic [LIST_LOG_W-1:0] path_log2_q
+  input logic clk,
+  input logic rst_n,
+  input logic seq_dp_abort,
+  input logic discard_q,
+  input logic pm_crc_dec_valid,
+  input logic crc_pm_dec_ready,
+  input lmt_dec_t pm_crc_dec,
+  input logic queue_push,
+  input logic queue_in_ready,
+  input logic leaf_commit,
+  input logic [L_MAX-1:0] pos_valid_q,
+  input logic [L_MAX-1:0][SLOT_W-1:0] pos_slot_q,
+  input logic [LIST_LOG_W-1:0] path_log2_q
 );
 
   // decisions held until taken, unless an abort empties the queue
@@ -43,17 +43,17 @@ module lmt_pm_unit_chk
 endmodule
 
 bind lmt_pm_unit lmt_pm_unit_chk u_lmt_pm_unit_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .seq_dp_abort(seq_dp_abort),
-    .discard_q(discard_q),
-    .pm_crc_dec_valid(pm_crc_dec_valid),
-    .crc_pm_dec_ready(crc_pm_dec_ready),
-    .pm_crc_dec(pm_crc_dec),
-    .queue_push(queue_push),
-    .queue_in_ready(queue_in_ready),
-    .leaf_commit(leaf_commit),
-    .pos_valid_q(pos_valid_q),
-    .pos_slot_q(pos_slot_q),
-    .path_log2_q(path_log2_q)
+  .clk(clk),
+  .rst_n(rst_n),
+  .seq_dp_abort(seq_dp_abort),
+  .discard_q(discard_q),
+  .pm_crc_dec_valid(pm_crc_dec_valid),
+  .crc_pm_dec_ready(crc_pm_dec_ready),
+  .pm_crc_dec(pm_crc_dec),
+  .queue_push(queue_push),
+  .queue_in_ready(queue_in_ready),
+  .leaf_commit(leaf_commit),
+  .pos_valid_q(pos_valid_q),
+  .pos_slot_q(pos_slot_q),
+  .path_log2_q(path_log2_q)
 );

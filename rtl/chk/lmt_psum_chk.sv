@@ -2,23 +2,23 @@
 module lmt_psum_chk
   import lmt_pkg::*;
 #(
-    parameter int N_MAX = 1024
+  parameter int N_MAX = 1024
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic seq_dp_start,
-    input logic seq_dp_msg_half,
-    input logic [1:0][1:0] users_q,
-    input logic msg_half_q,
-    input logic pm_dp_commit_valid,
-    input logic pm_dp_commit_fork,
-    input logic [1:0][CNT_W-1:0] log_count_q,
-    input logic rw_psum_msg_release,
-    input logic rw_psum_msg_release_half,
-    input logic rw_psum_log_rd_en,
-    input logic rw_psum_log_half,
-    input logic rw_psum_row_rd_en,
-    input logic rw_psum_row_half
+  input logic clk,
+  input logic rst_n,
+  input logic seq_dp_start,
+  input logic seq_dp_msg_half,
+  input logic [1:0][1:0] users_q,
+  input logic msg_half_q,
+  input logic pm_dp_commit_valid,
+  input logic pm_dp_commit_fork,
+  input logic [1:0][CNT_W-1:0] log_count_q,
+  input logic rw_psum_msg_release,
+  input logic rw_psum_msg_release_half,
+  input logic rw_psum_log_rd_en,
+  input logic rw_psum_log_half,
+  input logic rw_psum_row_rd_en,
+  input logic rw_psum_row_half
 );
 
   // a half is taken only when it has no users, and released only when held
@@ -44,21 +44,21 @@ module lmt_psum_chk
 endmodule
 
 bind lmt_psum lmt_psum_chk #(
-    .N_MAX(N_MAX)
+  .N_MAX(N_MAX)
 ) u_lmt_psum_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .seq_dp_start(seq_dp_start),
-    .seq_dp_msg_half(seq_dp_prep.msg_half),
-    .users_q(users_q),
-    .msg_half_q(msg_half_q),
-    .pm_dp_commit_valid(pm_dp_commit_valid),
-    .pm_dp_commit_fork(pm_dp_commit_fork),
-    .log_count_q(log_count_q),
-    .rw_psum_msg_release(rw_psum_msg_release),
-    .rw_psum_msg_release_half(rw_psum_msg_release_half),
-    .rw_psum_log_rd_en(rw_psum_log_rd_en),
-    .rw_psum_log_half(rw_psum_log_half),
-    .rw_psum_row_rd_en(rw_psum_row_rd_en),
-    .rw_psum_row_half(rw_psum_row_half)
+  .clk(clk),
+  .rst_n(rst_n),
+  .seq_dp_start(seq_dp_start),
+  .seq_dp_msg_half(seq_dp_prep.msg_half),
+  .users_q(users_q),
+  .msg_half_q(msg_half_q),
+  .pm_dp_commit_valid(pm_dp_commit_valid),
+  .pm_dp_commit_fork(pm_dp_commit_fork),
+  .log_count_q(log_count_q),
+  .rw_psum_msg_release(rw_psum_msg_release),
+  .rw_psum_msg_release_half(rw_psum_msg_release_half),
+  .rw_psum_log_rd_en(rw_psum_log_rd_en),
+  .rw_psum_log_half(rw_psum_log_half),
+  .rw_psum_row_rd_en(rw_psum_row_rd_en),
+  .rw_psum_row_half(rw_psum_row_half)
 );

@@ -2,33 +2,33 @@
 module lmt_rate_recovery_chk
   import lmt_pkg::*;
 #(
-    parameter  int N_MAX  = 1024,
-    localparam int USER_W = 3
+  parameter  int N_MAX  = 1024,
+  localparam int USER_W = 3
 ) (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic      ctor_rr_prep_valid,
-    input logic      rr_ctor_prep_ready,
-    input lmt_prep_t ctor_rr_prep,
+  input logic      ctor_rr_prep_valid,
+  input logic      rr_ctor_prep_ready,
+  input lmt_prep_t ctor_rr_prep,
 
-    input logic [LANES-1:0]            rr_ch_wr_en,
-    input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+  input logic [LANES-1:0]            rr_ch_wr_en,
+  input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
 
-    input logic      rr_seq_prep_valid,
-    input logic      seq_rr_prep_ready,
-    input lmt_prep_t rr_seq_prep,
+  input logic      rr_seq_prep_valid,
+  input logic      seq_rr_prep_ready,
+  input lmt_prep_t rr_seq_prep,
 
-    input logic seq_rr_ch_release,
-    input logic seq_rr_ch_release_half,
+  input logic seq_rr_ch_release,
+  input logic seq_rr_ch_release_half,
 
-    input logic                   job_start,
-    input logic                   job_share,
-    input logic                   start_half,
-    input logic [1:0][USER_W-1:0] half_users_q,
-    input logic                   last_half_valid_q,
-    input logic                   prep_push,
-    input logic                   prep_in_ready
+  input logic                   job_start,
+  input logic                   job_share,
+  input logic                   start_half,
+  input logic [1:0][USER_W-1:0] half_users_q,
+  input logic                   last_half_valid_q,
+  input logic                   prep_push,
+  input logic                   prep_in_ready
 );
 
   localparam int N_MAX_LOG = $clog2(N_MAX);
@@ -85,25 +85,25 @@ module lmt_rate_recovery_chk
 endmodule
 
 bind lmt_rate_recovery lmt_rate_recovery_chk #(
-    .N_MAX(N_MAX)
+  .N_MAX(N_MAX)
 ) u_lmt_rate_recovery_chk (
-    .clk                   (clk),
-    .rst_n                 (rst_n),
-    .ctor_rr_prep_valid    (ctor_rr_prep_valid),
-    .rr_ctor_prep_ready    (rr_ctor_prep_ready),
-    .ctor_rr_prep          (ctor_rr_prep),
-    .rr_ch_wr_en           (rr_ch_wr_en),
-    .rr_ch_wr_addr         (rr_ch_wr_addr),
-    .rr_seq_prep_valid     (rr_seq_prep_valid),
-    .seq_rr_prep_ready     (seq_rr_prep_ready),
-    .rr_seq_prep           (rr_seq_prep),
-    .seq_rr_ch_release     (seq_rr_ch_release),
-    .seq_rr_ch_release_half(seq_rr_ch_release_half),
-    .job_start             (job_start),
-    .job_share             (job_q.job.share_llr),
-    .start_half            (start_half),
-    .half_users_q          (half_users_q),
-    .last_half_valid_q     (last_half_valid_q),
-    .prep_push             (prep_push),
-    .prep_in_ready         (prep_in_ready)
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .ctor_rr_prep_valid    (ctor_rr_prep_valid),
+  .rr_ctor_prep_ready    (rr_ctor_prep_ready),
+  .ctor_rr_prep          (ctor_rr_prep),
+  .rr_ch_wr_en           (rr_ch_wr_en),
+  .rr_ch_wr_addr         (rr_ch_wr_addr),
+  .rr_seq_prep_valid     (rr_seq_prep_valid),
+  .seq_rr_prep_ready     (seq_rr_prep_ready),
+  .rr_seq_prep           (rr_seq_prep),
+  .seq_rr_ch_release     (seq_rr_ch_release),
+  .seq_rr_ch_release_half(seq_rr_ch_release_half),
+  .job_start             (job_start),
+  .job_share             (job_q.job.share_llr),
+  .start_half            (start_half),
+  .half_users_q          (half_users_q),
+  .last_half_valid_q     (last_half_valid_q),
+  .prep_push             (prep_push),
+  .prep_in_ready         (prep_in_ready)
 );

@@ -2,30 +2,30 @@
 module lmt_result_writer_chk
   import lmt_pkg::*;
 (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic       crc_rw_final_valid,
-    input logic       rw_crc_final_ready,
-    input lmt_final_t crc_rw_final,
-    input lmt_prep_t  crc_rw_prep,
+  input logic       crc_rw_final_valid,
+  input logic       rw_crc_final_ready,
+  input lmt_final_t crc_rw_final,
+  input lmt_prep_t  crc_rw_prep,
 
-    input logic             rw_psum_log_rd_en,
-    input logic [CNT_W-1:0] rw_psum_log_addr,
-    input logic [CNT_W-1:0] psum_rw_log_count,
+  input logic             rw_psum_log_rd_en,
+  input logic [CNT_W-1:0] rw_psum_log_addr,
+  input logic [CNT_W-1:0] psum_rw_log_count,
 
-    input logic rw_ctor_tbl_release,
-    input logic rw_psum_msg_release,
+  input logic rw_ctor_tbl_release,
+  input logic rw_psum_msg_release,
 
-    input logic                          core_fe_res_valid,
-    input logic                          fe_core_res_ready,
-    input lmt_res_hdr_t                  core_fe_res_hdr,
-    input logic         [RES_DATA_W-1:0] core_fe_res_data,
-    input logic                          core_fe_res_last,
+  input logic                          core_fe_res_valid,
+  input logic                          fe_core_res_ready,
+  input lmt_res_hdr_t                  core_fe_res_hdr,
+  input logic         [RES_DATA_W-1:0] core_fe_res_data,
+  input logic                          core_fe_res_last,
 
-    input logic beat_push,
-    input logic out_in_ready,
-    input logic [1:0] state_q
+  input logic beat_push,
+  input logic out_in_ready,
+  input logic [1:0] state_q
 );
 
   localparam logic [1:0] STATE_IDLE = 2'd0;
@@ -112,23 +112,23 @@ module lmt_result_writer_chk
 endmodule
 
 bind lmt_result_writer lmt_result_writer_chk u_lmt_result_writer_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .crc_rw_final_valid (crc_rw_final_valid),
-    .rw_crc_final_ready (rw_crc_final_ready),
-    .crc_rw_final       (crc_rw_final),
-    .crc_rw_prep        (crc_rw_prep),
-    .rw_psum_log_rd_en  (rw_psum_log_rd_en),
-    .rw_psum_log_addr   (rw_psum_log_addr),
-    .psum_rw_log_count  (psum_rw_log_count),
-    .rw_ctor_tbl_release(rw_ctor_tbl_release),
-    .rw_psum_msg_release(rw_psum_msg_release),
-    .core_fe_res_valid  (core_fe_res_valid),
-    .fe_core_res_ready  (fe_core_res_ready),
-    .core_fe_res_hdr    (core_fe_res_hdr),
-    .core_fe_res_data   (core_fe_res_data),
-    .core_fe_res_last   (core_fe_res_last),
-    .beat_push          (beat_push),
-    .out_in_ready       (out_in_ready),
-    .state_q            (state_q)
+  .clk                (clk),
+  .rst_n              (rst_n),
+  .crc_rw_final_valid (crc_rw_final_valid),
+  .rw_crc_final_ready (rw_crc_final_ready),
+  .crc_rw_final       (crc_rw_final),
+  .crc_rw_prep        (crc_rw_prep),
+  .rw_psum_log_rd_en  (rw_psum_log_rd_en),
+  .rw_psum_log_addr   (rw_psum_log_addr),
+  .psum_rw_log_count  (psum_rw_log_count),
+  .rw_ctor_tbl_release(rw_ctor_tbl_release),
+  .rw_psum_msg_release(rw_psum_msg_release),
+  .core_fe_res_valid  (core_fe_res_valid),
+  .fe_core_res_ready  (fe_core_res_ready),
+  .core_fe_res_hdr    (core_fe_res_hdr),
+  .core_fe_res_data   (core_fe_res_data),
+  .core_fe_res_last   (core_fe_res_last),
+  .beat_push          (beat_push),
+  .out_in_ready       (out_in_ready),
+  .state_q            (state_q)
 );

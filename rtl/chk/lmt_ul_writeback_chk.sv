@@ -1,23 +1,23 @@
 // Uplink writeback ordering checks
 module lmt_ul_writeback_chk (
-    input logic clk,
-    input logic rst_n,
+  input logic clk,
+  input logic rst_n,
 
-    input logic [1:0] state_q,
-    input logic pop,
-    input logic m_axi_awvalid,
-    input logic m_axi_awready,
-    input logic m_axi_bresp_err,
-    input logic m_axi_bvalid,
-    input logic m_axi_bready,
-    input logic core_fe_res_valid,
-    input logic fe_core_res_ready,
-    input logic core_fe_res_last,
-    input logic w_from_core,
-    input logic [4:0] word_idx_q,
-    input logic [4:0] words_q,
-    input logic wb_csr_done,
-    input logic wb_csr_halt
+  input logic [1:0] state_q,
+  input logic pop,
+  input logic m_axi_awvalid,
+  input logic m_axi_awready,
+  input logic m_axi_bresp_err,
+  input logic m_axi_bvalid,
+  input logic m_axi_bready,
+  input logic core_fe_res_valid,
+  input logic fe_core_res_ready,
+  input logic core_fe_res_last,
+  input logic w_from_core,
+  input logic [4:0] word_idx_q,
+  input logic [4:0] words_q,
+  input logic wb_csr_done,
+  input logic wb_csr_halt
 );
 
   localparam logic [1:0] STATE_RECORD = 2'd1;
@@ -66,21 +66,21 @@ module lmt_ul_writeback_chk (
 endmodule
 
 bind lmt_ul_writeback lmt_ul_writeback_chk u_lmt_ul_writeback_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .state_q(state_q),
-    .pop(pop),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_bresp_err(m_axi_bresp[1]),
-    .m_axi_bvalid(m_axi_bvalid),
-    .m_axi_bready(m_axi_bready),
-    .core_fe_res_valid(core_fe_res_valid),
-    .fe_core_res_ready(fe_core_res_ready),
-    .core_fe_res_last(core_fe_res_last),
-    .w_from_core(w_from_core),
-    .word_idx_q(word_idx_q),
-    .words_q(words_q),
-    .wb_csr_done(wb_csr_done),
-    .wb_csr_halt(wb_csr_halt)
+  .clk(clk),
+  .rst_n(rst_n),
+  .state_q(state_q),
+  .pop(pop),
+  .m_axi_awvalid(m_axi_awvalid),
+  .m_axi_awready(m_axi_awready),
+  .m_axi_bresp_err(m_axi_bresp[1]),
+  .m_axi_bvalid(m_axi_bvalid),
+  .m_axi_bready(m_axi_bready),
+  .core_fe_res_valid(core_fe_res_valid),
+  .fe_core_res_ready(fe_core_res_ready),
+  .core_fe_res_last(core_fe_res_last),
+  .w_from_core(w_from_core),
+  .word_idx_q(word_idx_q),
+  .words_q(words_q),
+  .wb_csr_done(wb_csr_done),
+  .wb_csr_halt(wb_csr_halt)
 );

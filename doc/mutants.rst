@@ -1,0 +1,305 @@
+Mutants
+=======
+
+Every row of this table is a deliberate test bug: a one-line fault applied to a copy of the RTL under
+build/mutants/, never to the product, to show that the named test notices it.
+
+The lines were drawn with ``shuf`` by syn/mutants/draw.py, half in control logic (state machines,
+handshakes, counters and enables, and every ``if`` condition) and half in the datapath, from the statement
+lines of every module in rtl/ except the packages, the generated tables and the bound checkers. The script
+feeds ``shuf --random-source`` a byte stream made from SHA-256 of a fixed seed (1), so the same RTL
+and the same GNU coreutils (shuf (GNU coreutils) 9.7) draw the same lines again. Each line gets the first operator of a
+fixed list that applies to it: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` and ``<=``
+swapped (likewise ``>`` and ``>=``), binary ``+`` and ``-`` swapped, the arms of a top-level ternary
+swapped, ``1'b0`` and ``1'b1`` swapped, then an ``if`` condition inverted, a register made to hold its
+value (its right-hand side replaced by its own left-hand side) or a combinational value stuck at zero.
+
+``make mutants`` (syn/mutants/run.py) applies each row to its own copy and runs the named test against it.
+A mutant is killed when the test fails in simulation: a scoreboard mismatch, an assertion or the cycle
+watchdog. A build error and a wall-clock time-out are not kills. The table was written before the first
+run. A row leaves it only if its mutant does not build or its line is gone from the RTL, and later draws
+only add rows. At most two survivors may be waived, each with its reason in the result column.
+
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Line
+     - Unit
+     - Class
+     - Operator
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - M01
+     - rtl/lmt_code_ctor.sv:362
+     - code_ctor
+     - control
+     - invert-condition
+     - ``if (job_q.crc_ilv) begin``
+     - ``if (!(job_q.crc_ilv)) begin``
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
+     - not run
+   * - M02
+     - rtl/lmt_code_ctor.sv:471
+     - code_ctor
+     - datapath
+     - add-to-sub
+     - ``assign col_rd_slot = crc_ctor_col_addr + K_W'(col_rd_skew);``
+     - ``assign col_rd_slot = crc_ctor_col_addr - K_W'(col_rd_skew);``
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
+     - not run
+   * - M03
+     - rtl/lmt_crc_cols.sv:180
+     - code_ctor
+     - datapath
+     - stuck-at-zero
+     - ``il_column[l] = entry[CRC_MAX-1:0];``
+     - ``il_column[l] = '0;``
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
+     - not run
+   * - M04
+     - rtl/lmt_crc_cols.sv:198
+     - code_ctor
+     - control
+     - hold
+     - ``il_issued_q <= '0;``
+     - ``il_issued_q <= il_issued_q;``
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
+     - not run
+   * - M05
+     - rtl/lmt_csr_dl.sv:230
+     - dl_frontend
+     - datapath
+     - stuck-at-0
+     - ``aw_held_q <= 1'b1;``
+     - ``aw_held_q <= 1'b0;``
+     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
+     - not run
+   * - M06
+     - rtl/lmt_csr_dl.sv:326
+     - dl_frontend
+     - control
+     - hold
+     - ``irq_status_q <= '0;``
+     - ``irq_status_q <= irq_status_q;``
+     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
+     - not run
+   * - M07
+     - rtl/lmt_llr_ingest.sv:238
+     - dl_frontend
+     - control
+     - stuck-at-0
+     - ``bound[bind_entry] = 1'b1;``
+     - ``bound[bind_entry] = 1'b0;``
+     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
+     - not run
+   * - M08
+     - rtl/lmt_llr_ingest.sv:290
+     - dl_frontend
+     - datapath
+     - and-to-or
+     - ``assign ing_csr_orphan = decide && !bind_any;``
+     - ``assign ing_csr_orphan = decide || !bind_any;``
+     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
+     - not run
+   * - M09
+     - rtl/lmt_psum.sv:109
+     - core
+     - control
+     - hold
+     - ``log_count_q[seq_dp_prep.msg_half] <= '0;``
+     - ``log_count_q[seq_dp_prep.msg_half] <= log_count_q[seq_dp_prep.msg_half];``
+     - ``dv/unit/core/test_core.py::test_core_random``
+     - not run
+   * - M10
+     - rtl/lmt_psum.sv:177
+     - core
+     - datapath
+     - and-to-or
+     - ``assign chain = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];``
+     - ``assign chain = g_chain[t-1].chain || pm_dp_commit.first_bit[t-1];``
+     - ``dv/unit/core/test_core.py::test_core_random``
+     - not run
+   * - M11
+     - rtl/lmt_ram_2p.sv:82
+     - ram_wrappers
+     - control
+     - and-to-or
+     - ``if (IHP_MACRO && (DEPTH * WIDTH > MACRO_MIN_BITS)) begin``
+     - ``if (IHP_MACRO || (DEPTH * WIDTH > MACRO_MIN_BITS)) begin``
+     - ``dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[2p]``
+     - not run
+   * - M12
+     - rtl/lmt_ram_2p.sv:106
+     - ram_wrappers
+     - datapath
+     - stuck-at-zero
+     - ``best = plan;``
+     - ``best = '0;``
+     - ``dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[2p]``
+     - not run
+   * - M13
+     - rtl/lmt_rate_recovery.sv:175
+     - rate_recovery
+     - datapath
+     - sub-to-add
+     - ``sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) - 1'b1);``
+     - ``sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) + 1'b1);``
+     - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery``
+     - not run
+   * - M14
+     - rtl/lmt_rate_recovery.sv:265
+     - rate_recovery
+     - control
+     - eq-to-ne
+     - ``end else if (state_q == RR_RUN) begin``
+     - ``end else if (state_q != RR_RUN) begin``
+     - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery``
+     - not run
+   * - M15
+     - rtl/lmt_result_writer.sv:133
+     - crc_result
+     - datapath
+     - hold
+     - ``hdr_q.tag <= crc_rw_prep.job.tag;``
+     - ``hdr_q.tag <= hdr_q.tag;``
+     - ``dv/unit/crc_result/test_crc_result.py::test_crc_result``
+     - not run
+   * - M16
+     - rtl/lmt_result_writer.sv:352
+     - crc_result
+     - datapath
+     - stuck-at-zero
+     - ``assign out_in = '{data: beat_next, last: beat_last};``
+     - ``assign out_in = '0;``
+     - ``dv/unit/crc_result/test_crc_result.py::test_crc_result``
+     - not run
+   * - M17
+     - rtl/lmt_search_ctrl.sv:199
+     - dl_frontend
+     - datapath
+     - hold
+     - ``group_q <= '0;``
+     - ``group_q <= group_q;``
+     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
+     - not run
+   * - M18
+     - rtl/lmt_search_ctrl.sv:224
+     - dl_frontend
+     - control
+     - swap-ternary
+     - ``elig_q <= head_ok ? cand_ok : '0;``
+     - ``elig_q <= head_ok ? '0 : cand_ok;``
+     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
+     - not run
+   * - M19
+     - rtl/lmt_search_ctrl.sv:245
+     - dl_frontend
+     - control
+     - invert-condition
+     - ``if (release_go) begin``
+     - ``if (!(release_go)) begin``
+     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
+     - not run
+   * - M20
+     - rtl/lmt_tree_seq.sv:192
+     - core
+     - control
+     - invert-condition
+     - ``if (sched_release) begin``
+     - ``if (!(sched_release)) begin``
+     - ``dv/unit/core/test_core.py::test_core_random``
+     - not run
+   * - M21
+     - rtl/lmt_tree_seq.sv:253
+     - core
+     - control
+     - stuck-at-1
+     - ``start_q <= 1'b0;``
+     - ``start_q <= 1'b1;``
+     - ``dv/unit/core/test_core.py::test_core_random``
+     - not run
+   * - M22
+     - rtl/lmt_tree_seq.sv:297
+     - core
+     - control
+     - stuck-at-0
+     - ``counting_q <= 1'b1;``
+     - ``counting_q <= 1'b0;``
+     - ``dv/unit/core/test_core.py::test_core_random``
+     - not run
+   * - M23
+     - rtl/lmt_tree_seq.sv:343
+     - core
+     - datapath
+     - hold
+     - ``queue_rd_q <= '0;``
+     - ``queue_rd_q <= queue_rd_q;``
+     - ``dv/unit/core/test_core.py::test_core_random``
+     - not run
+   * - M24
+     - rtl/lmt_tree_seq.sv:352
+     - core
+     - control
+     - hold
+     - ``queue_count_q <= '0;``
+     - ``queue_count_q <= queue_count_q;``
+     - ``dv/unit/core/test_core.py::test_core_random``
+     - not run
+   * - M25
+     - rtl/lmt_tree_seq.sv:373
+     - core
+     - datapath
+     - hold
+     - ``queue_q[queue_wr_q] <= sched_rd_leaf;``
+     - ``queue_q[queue_wr_q] <= queue_q[queue_wr_q];``
+     - ``dv/unit/core/test_core.py::test_core_random``
+     - not run
+   * - M26
+     - rtl/lmt_tree_seq.sv:466
+     - core
+     - datapath
+     - hold
+     - ``cur_block_q <= '0;``
+     - ``cur_block_q <= cur_block_q;``
+     - ``dv/unit/core/test_core.py::test_core_random``
+     - not run
+   * - M27
+     - rtl/lmt_ul_fetch.sv:106
+     - ul_frontend
+     - datapath
+     - eq-to-ne
+     - ``assign desc_beat = m_axi_rvalid && m_axi_rready && m_axi_rid == ID_DESC;``
+     - ``assign desc_beat = m_axi_rvalid && m_axi_rready && m_axi_rid != ID_DESC;``
+     - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
+     - not run
+   * - M28
+     - rtl/lmt_ul_fetch.sv:230
+     - ul_frontend
+     - control
+     - invert-condition
+     - ``end else if (desc_segmented) begin``
+     - ``end else if (!(desc_segmented)) begin``
+     - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
+     - not run
+   * - M29
+     - rtl/lmt_ul_fetch.sv:470
+     - ul_frontend
+     - datapath
+     - lt-to-le
+     - ``beat_mask[i] = 3'(i) < last_bytes_q;``
+     - ``beat_mask[i] = 3'(i) <= last_bytes_q;``
+     - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
+     - not run
+   * - M30
+     - rtl/lmt_ul_writeback.sv:143
+     - ul_frontend
+     - control
+     - and-to-or
+     - ``assign pop = fetch_wb_valid && wb_fetch_ready;``
+     - ``assign pop = fetch_wb_valid || wb_fetch_ready;``
+     - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
+     - not run

@@ -400,7 +400,9 @@ step. A failed path is not removed from the list. It keeps competing in
 survivor selection and it can never win the final choice, because its syndrome
 cannot match. With early_stop = 0 only the final check applies, and the list
 and the final choice are the same as with early_stop = 1 up to the point where
-the job would have stopped.
+the job would have stopped. Every syndrome bit of the downlink CRC is checked
+once it is final, so with early_stop = 1 a downlink job that fails its CRC
+always ends as early-terminated, and exactly those jobs do.
 
 We first removed failed paths at each check, as the plan had it. The model then
 returned a hit for 35 of the 36 candidates of the search mix at L = 8 with

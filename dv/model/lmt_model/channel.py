@@ -43,6 +43,12 @@ def awgn_llr(generator, bits, snr_db, modulation="qpsk"):
     return 2.0 * received / variance
 
 
+def noise_llr(generator, shape, snr_db=0.0, modulation="qpsk"):
+    """Float LLRs of noise alone, as received where nothing was sent."""
+    variance = noise_variance(snr_db, modulation)
+    return 2.0 * generator.normal(0.0, np.sqrt(variance), size=shape) / variance
+
+
 def quantize(llr, scale=DEFAULT_SCALE):
     return np.clip(np.round(scale * llr), -LLR_MAX, LLR_MAX).astype(np.int16)
 

@@ -25,8 +25,10 @@ class DecodeResult:
     pm_gap: np.ndarray
     pm: np.ndarray
     valid: np.ndarray
+    failed: np.ndarray
     winner: np.ndarray
     syndrome: np.ndarray
+    stop_bit: np.ndarray
     trace: list = field(default_factory=list)
 
 
@@ -123,7 +125,9 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
     info_rank = np.cumsum(~code.frozen) - 1
     state = _State(frames, list_size, n_log)
     syndrome = np.full((frames, list_size), code.init_syndrome, dtype=np.int64)
+    failed = np.zeros((frames, list_size), dtype=bool)
     terminated = np.zeros(frames, dtype=bool)
+    stop_bit = np.full(frames, -1, dtype=np.int32)
     leaf_words = []
     leaf_parents = []
     steps = []
@@ -165,7 +169,8 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
             record({"leaf": leaf_index, "class": cls, "first": first, "size": size, "fork": fork_step,
                     "parent": parent.copy(), "kind": kind.copy(),
                     "bit": word[..., -1].copy() if cls == construct.BIT else None,
-                    "pm": state.pm.copy(), "valid": state.valid.copy()})
+                    "pm": state.pm.copy(), "valid": state.valid.copy(),
+                    "failed": np.take_along_axis(failed, parent_total, 1) & state.valid})
             return word
 
         # leaf decisions
@@ -224,18 +229,22 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
         leaf_parents.append(parent_total)
         if parent_total is not None:
             syndrome = np.take_along_axis(syndrome, parent_total, 1)
+            failed = np.take_along_axis(failed, parent_total, 1) & state.valid
         info = np.nonzero(~code.frozen[first : first + size])[0]
         if len(info):
             ranks = info_rank[first + info]
             contribution = np.where(u_word[..., info].astype(bool), code.columns[ranks], 0)
             syndrome ^= np.bitwise_xor.reduce(contribution, axis=-1)
             final = int(np.bitwise_or.reduce(code.final_mask[ranks]))
+            # failed paths stay in the list, so early_stop changes nothing but the status
             if early_stop and final:
-                failed = ((syndrome ^ target) & final) != 0
-                state.valid &= ~failed
-                terminated |= ~state.valid.any(axis=1)
+                failed |= state.valid & (((syndrome ^ target) & final) != 0)
+                stopping = ~terminated & ~(state.valid & ~failed).any(axis=1)
+                stop_bit[stopping] = first + size - 1
+                terminated |= stopping
         record({"leaf": leaf_index, "class": cls, "first": first, "size": size, "fork": None,
-                "pm": state.pm.copy(), "valid": state.valid.copy(), "syndrome": syndrome.copy()})
+                "pm": state.pm.copy(), "valid": state.valid.copy(), "failed": failed.copy(),
+                "syndrome": syndrome.copy()})
 
         # partial sums up the tree
         t = stage
@@ -245,10 +254,11 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
         if t < n_log:
             state.beta_left[t] = beta
 
-    return _finish(code, state, syndrome, target, terminated, leaf_words, leaf_parents, schedule, steps)
+    return _finish(code, state, syndrome, failed, target, terminated, stop_bit, leaf_words, leaf_parents, schedule,
+                   steps)
 
 
-def _finish(code, state, syndrome, target, terminated, leaf_words, leaf_parents, schedule, steps):
+def _finish(code, state, syndrome, failed, target, terminated, stop_bit, leaf_words, leaf_parents, schedule, steps):
     frames, list_size = state.pm.shape
     match = state.valid & (syndrome == target)
     position = np.arange(list_size)
@@ -274,8 +284,8 @@ def _finish(code, state, syndrome, target, terminated, leaf_words, leaf_parents,
         u[:, first : first + size] = word[rows, pointer]
         if parent is not None:
             pointer = parent[rows, pointer]
-    payload = u[:, code.payload_map]
+    payload = np.where(terminated[:, None], 0, u[:, code.payload_map]).astype(np.uint8)
 
     return DecodeResult(status=status, payload=payload, u=u, pm_gap=gap.astype(np.int32),
-                        pm=state.pm, valid=state.valid, winner=winner,
-                        syndrome=syndrome[rows, winner], trace=steps)
+                        pm=state.pm, valid=state.valid, failed=failed, winner=winner,
+                        syndrome=syndrome[rows, winner], stop_bit=stop_bit, trace=steps)

@@ -18,12 +18,13 @@ CRC_LENGTH = 24
 class Features:
     """Switches for behaviour that the current release documents as not built."""
     cfg_applied: bool = True
+    early_stop_applied: bool = True
     dup_check: bool = True
 
     @classmethod
     def current(cls):
-        """List size 1 without early termination, and no duplicate check."""
-        return cls(cfg_applied=False, dup_check=False)
+        """List size 1 whatever the configuration, early termination as configured, no duplicate check."""
+        return cls(cfg_applied=False, early_stop_applied=True, dup_check=False)
 
 
 @dataclass
@@ -152,7 +153,7 @@ def run(descriptor, packet, features=None, leaves="bit", trace=False, debug=Fals
 
     config = descriptor.config
     list_size = config.list_size if features.cfg_applied else 1
-    early_stop = config.early_stop if features.cfg_applied else False
+    early_stop = config.early_stop if features.cfg_applied or features.early_stop_applied else False
     mask = descriptor.rnti & 0xFFFF
 
     records = []

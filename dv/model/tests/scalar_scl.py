@@ -38,9 +38,9 @@ def lowest_two(magnitudes):
 def decode(code, llr, list_size, leaves, early_stop, mask):
     n_log = code.n_log
     ranks = {int(p): r for r, p in enumerate(code.info_positions)}
-    paths = [{"pm": 0, "valid": True, "alpha": {n_log: [int(v) for v in llr]}, "left": {},
+    paths = [{"pm": 0, "failed": False, "alpha": {n_log: [int(v) for v in llr]}, "left": {},
               "u": [0] * code.n_size, "syndrome": code.init_syndrome}]
-    terminated = False
+    stop_bit = None
 
     def select(children):
         children.sort(key=lambda child: (child[0], child[1], child[2]))
@@ -81,20 +81,18 @@ def decode(code, llr, list_size, leaves, early_stop, mask):
         elif cls == "BIT":
             children = []
             for i, path in enumerate(paths):
-                if path["valid"]:
-                    a = leaf(path)[0]
-                    hard = int(a < 0)
-                    children += [(path["pm"], 0, i, [hard]), (min(PM_MAX, path["pm"] + abs(a)), 1, i, [1 - hard])]
+                a = leaf(path)[0]
+                hard = int(a < 0)
+                children += [(path["pm"], 0, i, [hard]), (min(PM_MAX, path["pm"] + abs(a)), 1, i, [1 - hard])]
             paths = select(children)
         elif cls == "REP":
             children = []
             for i, path in enumerate(paths):
-                if path["valid"]:
-                    cost0 = sum(-a for a in leaf(path) if a < 0)
-                    cost1 = sum(a for a in leaf(path) if a >= 0)
-                    value = 0 if cost0 <= cost1 else 1
-                    children += [(min(PM_MAX, path["pm"] + min(cost0, cost1)), 0, i, [value] * size),
-                                 (min(PM_MAX, path["pm"] + max(cost0, cost1)), 1, i, [1 - value] * size)]
+                cost0 = sum(-a for a in leaf(path) if a < 0)
+                cost1 = sum(a for a in leaf(path) if a >= 0)
+                value = 0 if cost0 <= cost1 else 1
+                children += [(min(PM_MAX, path["pm"] + min(cost0, cost1)), 0, i, [value] * size),
+                             (min(PM_MAX, path["pm"] + max(cost0, cost1)), 1, i, [1 - value] * size)]
             paths = select(children)
         elif cls == "SPC":
             for path in paths:
@@ -104,24 +102,23 @@ def decode(code, llr, list_size, leaves, early_stop, mask):
             for step in range(SPC_FORKS):
                 children = []
                 for i, path in enumerate(paths):
-                    if path["valid"]:
-                        magnitudes = [abs(a) for a in leaf(path)]
-                        word = path["word"]
-                        i1, flip = path["order"][0], path["order"][step + 1]
-                        pm = path["pm"]
-                        if step == 0:
-                            odd = sum(word) % 2 == 1
-                            word[i1] ^= int(odd)
-                            kept_pm = pm + (magnitudes[i1] if odd else 0)
-                            alt_pm = pm + magnitudes[flip] + (0 if odd else magnitudes[i1])
-                        else:
-                            flipped = word[i1] != int(leaf(path)[i1] < 0)
-                            kept_pm = pm
-                            alt_pm = pm + magnitudes[flip] + (-magnitudes[i1] if flipped else magnitudes[i1])
-                        alt = list(word)
-                        alt[i1] ^= 1
-                        alt[flip] ^= 1
-                        children += [(min(PM_MAX, kept_pm), 0, i, list(word)), (min(PM_MAX, alt_pm), 1, i, alt)]
+                    magnitudes = [abs(a) for a in leaf(path)]
+                    word = path["word"]
+                    i1, flip = path["order"][0], path["order"][step + 1]
+                    pm = path["pm"]
+                    if step == 0:
+                        odd = sum(word) % 2 == 1
+                        word[i1] ^= int(odd)
+                        kept_pm = pm + (magnitudes[i1] if odd else 0)
+                        alt_pm = pm + magnitudes[flip] + (0 if odd else magnitudes[i1])
+                    else:
+                        flipped = word[i1] != int(leaf(path)[i1] < 0)
+                        kept_pm = pm
+                        alt_pm = pm + magnitudes[flip] + (-magnitudes[i1] if flipped else magnitudes[i1])
+                    alt = list(word)
+                    alt[i1] ^= 1
+                    alt[flip] ^= 1
+                    children += [(min(PM_MAX, kept_pm), 0, i, list(word)), (min(PM_MAX, alt_pm), 1, i, alt)]
                 paths = select(children)
         elif cls == "R1":
             for path in paths:
@@ -129,13 +126,12 @@ def decode(code, llr, list_size, leaves, early_stop, mask):
             for step in range(2):
                 children = []
                 for i, path in enumerate(paths):
-                    if path["valid"]:
-                        magnitudes = [abs(a) for a in leaf(path)]
-                        flip = lowest_two(magnitudes)[step]
-                        alt = list(path["word"])
-                        alt[flip] ^= 1
-                        children += [(path["pm"], 0, i, list(path["word"])),
-                                     (min(PM_MAX, path["pm"] + magnitudes[flip]), 1, i, alt)]
+                    magnitudes = [abs(a) for a in leaf(path)]
+                    flip = lowest_two(magnitudes)[step]
+                    alt = list(path["word"])
+                    alt[flip] ^= 1
+                    children += [(path["pm"], 0, i, list(path["word"])),
+                                 (min(PM_MAX, path["pm"] + magnitudes[flip]), 1, i, alt)]
                 paths = select(children)
 
         final = 0
@@ -151,9 +147,9 @@ def decode(code, llr, list_size, leaves, early_stop, mask):
         if early_stop and final:
             for path in paths:
                 if (path["syndrome"] ^ mask) & final:
-                    path["valid"] = False
-            if not any(path["valid"] for path in paths):
-                terminated = True
+                    path["failed"] = True
+            if all(path["failed"] for path in paths):
+                stop_bit = first + size - 1
                 break
 
         for path in paths:
@@ -166,13 +162,15 @@ def decode(code, llr, list_size, leaves, early_stop, mask):
             if t < n_log:
                 path["left"][t] = beta
 
-    if terminated:
-        return {"status": 2}
-    valid = [(path["pm"], index) for index, path in enumerate(paths) if path["valid"]]
-    matching = [(pm, index) for pm, index in valid if paths[index]["syndrome"] == mask]
+    failed = [path["failed"] for path in paths]
+    if stop_bit is not None:
+        return {"status": 2, "stop_bit": stop_bit, "failed": failed}
+    metrics = [path["pm"] for path in paths]
+    matching = [(pm, index) for index, pm in enumerate(metrics) if paths[index]["syndrome"] == mask]
     if not matching:
-        return {"status": 1, "pm": [pm for pm, _ in valid]}
+        return {"status": 1, "pm": metrics, "failed": failed}
     pm, winner = min(matching)
-    others = [other for other, index in valid if index != winner]
+    assert not paths[winner]["failed"], "a failed path matched"
+    others = [other for index, other in enumerate(metrics) if index != winner]
     gap = max(0, min(PM_MAX, min(others) - pm)) if others else PM_MAX
-    return {"status": 0, "u": paths[winner]["u"], "pm_gap": gap, "pm": [pm for pm, _ in valid]}
+    return {"status": 0, "u": paths[winner]["u"], "pm_gap": gap, "pm": metrics, "failed": failed}

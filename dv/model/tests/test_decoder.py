@@ -80,7 +80,7 @@ def test_high_snr_decode(link, k_size, e_size, crc_length, snr_db):
 @pytest.mark.parametrize("leaves", ["bit", "special"])
 @pytest.mark.parametrize("early_stop", [False, True])
 def test_list_invariants_under_noise(leaves, early_stop):
-    # low SNR keeps the list contested, so selections, ties and drops all occur
+    # low SNR keeps the list contested, so selections, ties and failed checks all occur
     for link, k_size, e_size, crc_length, snr_db in (("dl", 64, 216, 24, -1.0), ("ul", 40, 70, 11, 0.0)):
         code, payload, u, llr = transmit(link, k_size, e_size, crc_length, 24, 3, snr_db=snr_db)
         d = ratemat.recover(code, llr)
@@ -132,6 +132,48 @@ def test_wrong_rnti():
     assert (stopped.status == decoder.EARLY_TERMINATED).all()
     checked = decoder.decode(code, d, 8, "special", early_stop=False, mask=RNTI ^ 0x0100)
     assert (checked.status == decoder.CRC_FAIL).all() and (checked.pm_gap == 0).all()
+
+
+@pytest.mark.parametrize("k_size,e_size,snr_db", [(40, 108, -1.0), (64, 216, -2.0), (140, 240, 4.0), (64, 864, -6.0)])
+def test_early_stop_changes_only_failed_jobs(k_size, e_size, snr_db):
+    code, payload, u, llr = transmit("dl", k_size, e_size, 24, 8, k_size + e_size, snr_db=snr_db)
+    generator = np.random.default_rng(e_size)
+    noise = channel.quantize(channel.noise_llr(generator, (2, e_size)))
+    bits, _ = encode.dci_encode(payload[:2], RNTI ^ 0x8001, e_size)
+    llr = np.concatenate([llr, channel.quantize(channel.awgn_llr(generator, bits, snr_db + 4.0)), noise])
+    d = ratemat.recover(code, llr)
+    statuses = Counter()
+    for list_size in (1, 2, 4, 8):
+        for leaves in ("bit", "special"):
+            stopped = decoder.decode(code, d, list_size, leaves, early_stop=True, mask=RNTI, trace=True, debug=True)
+            checked = decoder.decode(code, d, list_size, leaves, early_stop=False, mask=RNTI, trace=True)
+            context = (list_size, leaves)
+            terminated = stopped.status == decoder.EARLY_TERMINATED
+            statuses.update(checked.status.tolist())
+            statuses.update(stopped.status[terminated].tolist())
+
+            # every CRC failure is caught by some check, so the two sets coincide
+            assert (terminated == (checked.status == decoder.CRC_FAIL)).all(), context
+            assert not stopped.payload[terminated].any() and not stopped.pm_gap[terminated].any(), context
+            assert ((stopped.stop_bit >= 0) == terminated).all(), context
+            live = ~terminated
+            for name in ("status", "payload", "pm_gap", "u"):
+                assert np.array_equal(getattr(stopped, name)[live], getattr(checked, name)[live]), (name,) + context
+
+            # same list up to the stop, and a list that never shrinks
+            assert len(stopped.trace) == len(checked.trace)
+            last_step = np.where(terminated, stopped.stop_bit, code.n_size)
+            count = np.ones(len(d), dtype=int)
+            for entry, reference in zip(stopped.trace, checked.trace):
+                before = entry["first"] <= last_step
+                for name in ("pm", "valid", "parent", "kind"):
+                    if name in entry:
+                        assert np.array_equal(entry[name][before], reference[name][before]), (name,) + context
+                valid_count = entry["valid"].sum(axis=1)
+                assert (valid_count >= count).all(), context
+                count = valid_count
+                assert not (entry["failed"] & ~entry["valid"]).any(), context
+    assert statuses[decoder.CRC_OK] and statuses[decoder.CRC_FAIL] and statuses[decoder.EARLY_TERMINATED], statuses
 
 
 def test_float_reference_agrees_at_high_snr():

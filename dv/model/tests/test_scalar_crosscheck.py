@@ -18,7 +18,11 @@ def test_vectorized_decoder_matches_scalar_reference(link, k_size, e_size, crc_l
         bits, _ = encode.dci_encode(payload, mask, e_size)
     else:
         bits, _ = encode.uci_encode(payload, e_size, crc_length)
-    d = ratemat.recover(code, channel.quantize(channel.awgn_llr(generator, bits, snr_db)))
+    llr = channel.quantize(channel.awgn_llr(generator, bits, snr_db))
+
+    # add a noise-only frame, where paths fail at several checks before the last one
+    noise = channel.quantize(channel.noise_llr(generator, (1, e_size)))
+    d = ratemat.recover(code, np.concatenate([llr, noise]))
     for list_size in (1, 2, 4, 8):
         for leaves in ("bit", "special"):
             for early_stop in ((False, True) if link == "dl" else (False,)):
@@ -28,9 +32,12 @@ def test_vectorized_decoder_matches_scalar_reference(link, k_size, e_size, crc_l
                     context = (list_size, leaves, early_stop, frame)
                     assert result.status[frame] == expected["status"], context
                     if expected["status"] == decoder.EARLY_TERMINATED:
+                        assert result.stop_bit[frame] == expected["stop_bit"], context
                         continue
-                    valid_pm = result.pm[frame][result.valid[frame]].tolist()
-                    assert valid_pm == expected["pm"], context
+                    assert result.stop_bit[frame] == -1, context
+                    valid = result.valid[frame]
+                    assert result.pm[frame][valid].tolist() == expected["pm"], context
+                    assert result.failed[frame][valid].tolist() == expected["failed"], context
                     if expected["status"] == decoder.CRC_OK:
                         assert result.u[frame].tolist() == expected["u"], context
                         assert result.pm_gap[frame] == expected["pm_gap"], context

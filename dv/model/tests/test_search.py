@@ -1,6 +1,6 @@
 import numpy as np
 
-from lmt_model import channel, construct, encode, search
+from lmt_model import channel, construct, decoder, encode, job, ratemat, search
 
 RNTI = 0x4A21
 K_SIZE = 64
@@ -99,6 +99,39 @@ def test_early_termination_and_gap_filter():
     assert summary.early_terminated == 1 and summary.decoded == 2
     gap = search.run(descriptor, llr, features=search.Features(), leaves="bit")
     assert all(hit.pm_gap >= 1023 for hit in gap[:-1])
+
+
+def mix_candidates():
+    """The 36-candidate search mix, each aggregation level placed from 0 as in one CORESET."""
+    candidates = []
+    for level, count in ((1, 8), (2, 10), (4, 10), (8, 6), (16, 2)):
+        candidates += [search.Candidate(108 * level, slot * 108 * level) for slot in range(count)]
+    return candidates
+
+
+def test_noise_only_search_mix_has_no_hit():
+    # The false-alarm rate of CA-SCL is about L x 2^-24 a candidate, so this seed should give no hit
+    # (one in about 58,000 searches would).
+    cands = mix_candidates()
+    generator = np.random.default_rng(36)
+    length = max(cand.llr_offset + cand.e_size for cand in cands)
+    llr = channel.quantize(channel.noise_llr(generator, length))
+    config = search.Config(list_size=8, early_stop=True, pm_gap_min=0)
+    descriptor = search.SearchDescriptor(tag=8, rnti=RNTI, k_size=K_SIZE, candidates=cands, config=config)
+    summary = search.run(descriptor, llr, features=search.Features())[-1]
+    assert (summary.decoded, summary.hits, summary.early_terminated) == (36, 0, 36)
+
+    # every candidate stops well before its last information bit on average
+    info_fraction = []
+    for e_size in sorted({cand.e_size for cand in cands}):
+        code = job.code_for("dl", K_SIZE, e_size, search.CRC_LENGTH)
+        spans = [llr[cand.llr_offset : cand.llr_offset + e_size] for cand in cands if cand.e_size == e_size]
+        result = decoder.decode(code, ratemat.recover(code, np.array(spans)), 8, "bit", early_stop=True,
+                                mask=RNTI)
+        assert (result.status == decoder.EARLY_TERMINATED).all()
+        decided = np.cumsum(~code.frozen)
+        info_fraction += (decided[result.stop_bit] / K_SIZE).tolist()
+    assert np.mean(info_fraction) < 0.8, np.mean(info_fraction)
 
 
 def test_header_overflow_and_missing():

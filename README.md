@@ -59,12 +59,12 @@ make lint test elab
 
 ## Measured results
 
-All cycle figures are at 64 MHz clock cycles in simulation, measured by `make perf` (also part of `make test`).
+All figures are clock cycles in simulation, measured by `make perf` (whose tests are also part of `make test`).
 
 | what | measured | target |
 |---|---|---|
 | decode cycles per codeword at L = 1, bit leaves, N = 32 / 64 / 128 / 256 / 512 / 1024 | 63 / 129 / 261 / 527 / 1,063 / 2,143 | ceil(M/64) per step plus one bubble: 62 / 128 / 260 / 526 / 1,062 / 2,142 |
-| lmt_dl, 36-candidate search mix, L = 1, first beat to summary | 27,215 | 32,000 at L = 8 (not measurable yet) |
+| lmt_dl, 36-candidate search mix, decoded at L = 1, first beat to summary, early_stop = 0 / 1 | 27,215 / 24,766 | 32,000 at L = 8 (not measurable yet) |
 | lmt_ul, idle core, last LLR beat to result write response, L = 1, (K, E) = (120, 1,600), (370, 1,600), (512, 1,060) | 3,375 / 3,716 / 3,909 | 1,600 at L = 8 (not measurable yet) |
 
 The model's BLER comparison has only been run in reduced form (2,000 and 4,000 frames a point, outside make): at L = 8 with special leaves the fixed-point model lost 0.06 to 0.11 dB against floating-point CA-SCL at the three (K, E) points of the requirements. The 10,000-frame run of `make bler` has not been done.

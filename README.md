@@ -78,6 +78,7 @@ The model's BLER comparison has only been run in reduced form (2,000 and 4,000 f
 - The two cycle targets are for L = 8 and cannot be measured yet. At L = 1 with bit leaves the uplink target jobs take about twice the 1,600-cycle target, because every bit is a leaf and the leaf schedule of N entries is built at one entry a cycle.
 - A job whose N is larger than the previous job's waits 38 to 65 cycles for its leaf schedule when the core is busy.
 - The 10,000-frame BLER comparison has not been run.
+- The search-mix run does not yet report the decoder's idle cycles, and the uplink back-to-back latency is not reported, although the review table asks for both.
 - No synthesis, timing or layout has been run (`make synth` and `make pnr` do not exist yet). The deepest expected paths are the search controller's 64-input minimum tree, the information-set scan in code construction, the channel-memory read mux and the partial-sum combine after a PE.
 - Coverage and formal proofs are not set up yet.
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.

@@ -37,7 +37,7 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf bler clean
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf bler mutants clean
 .PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 all: lint test elab

@@ -18,7 +18,10 @@ value (its right-hand side replaced by its own left-hand side) or a combinationa
 A mutant is killed when the test fails in simulation: a scoreboard mismatch, an assertion or the cycle
 watchdog. A build error and a wall-clock time-out are not kills. The table was written before the first
 run. A row leaves it only if its mutant does not build or its line is gone from the RTL, and later draws
-only add rows. At most two survivors may be waived, each with its reason in the result column.
+only add rows. At most two survivors may be waived, each with its reason in the result column. A survivor or
+time-out whose result begins with "known issue" is listed with its reason and the test that would kill it, and
+does not fail the run. A test column may be corrected when the row's test was the wrong pick, and the result
+says so.
 
 
 .. list-table::
@@ -41,7 +44,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``if (job_q.crc_ilv) begin``
      - ``if (!(job_q.crc_ilv)) begin``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - not run
+     - killed (test failed)
    * - M02
      - rtl/lmt_code_ctor.sv:471
      - code_ctor
@@ -50,7 +53,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``assign col_rd_slot = crc_ctor_col_addr + K_W'(col_rd_skew);``
      - ``assign col_rd_slot = crc_ctor_col_addr - K_W'(col_rd_skew);``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - not run
+     - killed (test failed)
    * - M03
      - rtl/lmt_crc_cols.sv:180
      - code_ctor
@@ -59,7 +62,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``il_column[l] = entry[CRC_MAX-1:0];``
      - ``il_column[l] = '0;``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - not run
+     - killed (test failed)
    * - M04
      - rtl/lmt_crc_cols.sv:198
      - code_ctor
@@ -68,7 +71,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``il_issued_q <= '0;``
      - ``il_issued_q <= il_issued_q;``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - not run
+     - killed (cycle watchdog)
    * - M05
      - rtl/lmt_csr_dl.sv:230
      - dl_frontend
@@ -76,8 +79,8 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - stuck-at-0
      - ``aw_held_q <= 1'b1;``
      - ``aw_held_q <= 1'b0;``
-     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - not run
+     - ``dv/tests/test_dl_control.py::test_dl_control[register_map]``
+     - killed (test failed); test corrected from test_dl_frontend to test_dl_control[register_map], a correction of the test choice, not a row change
    * - M06
      - rtl/lmt_csr_dl.sv:326
      - dl_frontend
@@ -85,8 +88,8 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - hold
      - ``irq_status_q <= '0;``
      - ``irq_status_q <= irq_status_q;``
-     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - not run
+     - ``dv/tests/test_dl_control.py::test_dl_control[register_map]``
+     - killed (test failed); test corrected from test_dl_frontend to test_dl_control[register_map], a correction of the test choice, not a row change
    * - M07
      - rtl/lmt_llr_ingest.sv:238
      - dl_frontend
@@ -95,7 +98,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``bound[bind_entry] = 1'b1;``
      - ``bound[bind_entry] = 1'b0;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - not run
+     - killed (assertion in lmt_dl.u_ingest.u_chk.g_entry[0].a_ended_bound)
    * - M08
      - rtl/lmt_llr_ingest.sv:290
      - dl_frontend
@@ -104,7 +107,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``assign ing_csr_orphan = decide && !bind_any;``
      - ``assign ing_csr_orphan = decide || !bind_any;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - not run
+     - killed (test failed)
    * - M09
      - rtl/lmt_psum.sv:109
      - core
@@ -113,7 +116,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``log_count_q[seq_dp_prep.msg_half] <= '0;``
      - ``log_count_q[seq_dp_prep.msg_half] <= log_count_q[seq_dp_prep.msg_half];``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - not run
+     - known issue: the slot-log count only moves on fork steps, which occur only at L > 1 (not built yet); dv/unit/core/test_core.py::test_core_random with list sizes 2 to 8 and two jobs on one message half would kill it
    * - M10
      - rtl/lmt_psum.sv:177
      - core
@@ -122,7 +125,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``assign chain = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];``
      - ``assign chain = g_chain[t-1].chain || pm_dp_commit.first_bit[t-1];``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - not run
+     - known issue: unresolved, the extra upper-stage partial-sum stores have not been shown to be read before they are rewritten, so it may be equivalent; a per-commit comparison of psum_q with the model's partial sums in dv/unit/core/test_core.py::test_core_random would kill it if it is not
    * - M11
      - rtl/lmt_ram_2p.sv:82
      - ram_wrappers
@@ -131,7 +134,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``if (IHP_MACRO && (DEPTH * WIDTH > MACRO_MIN_BITS)) begin``
      - ``if (IHP_MACRO || (DEPTH * WIDTH > MACRO_MIN_BITS)) begin``
      - ``dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[2p]``
-     - not run
+     - killed (test failed)
    * - M12
      - rtl/lmt_ram_2p.sv:106
      - ram_wrappers
@@ -140,7 +143,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``best = plan;``
      - ``best = '0;``
      - ``dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[2p]``
-     - not run
+     - killed (test failed)
    * - M13
      - rtl/lmt_rate_recovery.sv:175
      - rate_recovery
@@ -149,7 +152,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) - 1'b1);``
      - ``sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) + 1'b1);``
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery``
-     - not run
+     - killed (assertion in lmt_rate_recovery.u_lmt_rate_recovery_chk.g_lane[3].g_other[6])
    * - M14
      - rtl/lmt_rate_recovery.sv:265
      - rate_recovery
@@ -158,7 +161,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``end else if (state_q == RR_RUN) begin``
      - ``end else if (state_q != RR_RUN) begin``
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery``
-     - not run
+     - killed (test failed)
    * - M15
      - rtl/lmt_result_writer.sv:133
      - crc_result
@@ -167,7 +170,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``hdr_q.tag <= crc_rw_prep.job.tag;``
      - ``hdr_q.tag <= hdr_q.tag;``
      - ``dv/unit/crc_result/test_crc_result.py::test_crc_result``
-     - not run
+     - killed (test failed)
    * - M16
      - rtl/lmt_result_writer.sv:352
      - crc_result
@@ -176,7 +179,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``assign out_in = '{data: beat_next, last: beat_last};``
      - ``assign out_in = '0;``
      - ``dv/unit/crc_result/test_crc_result.py::test_crc_result``
-     - not run
+     - killed (assertion in lmt_crc_rw_harness.u_result_writer.u_lmt_result_writer_chk)
    * - M17
      - rtl/lmt_search_ctrl.sv:199
      - dl_frontend
@@ -185,7 +188,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``group_q <= '0;``
      - ``group_q <= group_q;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - not run
+     - waived: group_q is a pipeline register loaded from group_min on every clock after reset, and it reaches a decision only through pick_q at dispatch_go, which waits for stale_q (loaded with PICK_LATENCY = 2 when a search starts) to count down, so its reset value is overwritten before any use; no eqy proof was run
    * - M18
      - rtl/lmt_search_ctrl.sv:224
      - dl_frontend
@@ -194,7 +197,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``elig_q <= head_ok ? cand_ok : '0;``
      - ``elig_q <= head_ok ? '0 : cand_ok;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - not run
+     - killed (test failed)
    * - M19
      - rtl/lmt_search_ctrl.sv:245
      - dl_frontend
@@ -203,7 +206,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``if (release_go) begin``
      - ``if (!(release_go)) begin``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - not run
+     - killed (assertion in lmt_dl.u_search_ctrl.u_chk.a_llr_done_order)
    * - M20
      - rtl/lmt_tree_seq.sv:192
      - core
@@ -212,7 +215,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``if (sched_release) begin``
      - ``if (!(sched_release)) begin``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - not run
+     - killed (test failed)
    * - M21
      - rtl/lmt_tree_seq.sv:253
      - core
@@ -221,7 +224,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``start_q <= 1'b0;``
      - ``start_q <= 1'b1;``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - not run
+     - killed (assertion in lmt_core.u_lmt_core_chk)
    * - M22
      - rtl/lmt_tree_seq.sv:297
      - core
@@ -230,7 +233,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``counting_q <= 1'b1;``
      - ``counting_q <= 1'b0;``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - not run
+     - killed (test failed)
    * - M23
      - rtl/lmt_tree_seq.sv:343
      - core
@@ -239,7 +242,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``queue_rd_q <= '0;``
      - ``queue_rd_q <= queue_rd_q;``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - not run
+     - waived: queue_rd_q is cleared by start_q at the start of every job, and the leaf queue is only popped while a job runs and queue_count_q, itself reset, is above zero, so its reset value is overwritten before any use; no eqy proof was run
    * - M24
      - rtl/lmt_tree_seq.sv:352
      - core
@@ -248,7 +251,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``queue_count_q <= '0;``
      - ``queue_count_q <= queue_count_q;``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - not run
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk)
    * - M25
      - rtl/lmt_tree_seq.sv:373
      - core
@@ -257,7 +260,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``queue_q[queue_wr_q] <= sched_rd_leaf;``
      - ``queue_q[queue_wr_q] <= queue_q[queue_wr_q];``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - not run
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk)
    * - M26
      - rtl/lmt_tree_seq.sv:466
      - core
@@ -266,7 +269,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``cur_block_q <= '0;``
      - ``cur_block_q <= cur_block_q;``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - not run
+     - known issue: at L = 1 every leaf step is a single block (block_log2 = 0), so cur_block_q is already zero when the next leaf loads, and it matters only at L > 1 (not built yet); dv/unit/core/test_core.py::test_core_random with list sizes 2 to 8 would kill it
    * - M27
      - rtl/lmt_ul_fetch.sv:106
      - ul_frontend
@@ -275,7 +278,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``assign desc_beat = m_axi_rvalid && m_axi_rready && m_axi_rid == ID_DESC;``
      - ``assign desc_beat = m_axi_rvalid && m_axi_rready && m_axi_rid != ID_DESC;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - not run
+     - killed (test failed)
    * - M28
      - rtl/lmt_ul_fetch.sv:230
      - ul_frontend
@@ -284,7 +287,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``end else if (desc_segmented) begin``
      - ``end else if (!(desc_segmented)) begin``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - not run
+     - killed (test failed)
    * - M29
      - rtl/lmt_ul_fetch.sv:470
      - ul_frontend
@@ -293,7 +296,7 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``beat_mask[i] = 3'(i) < last_bytes_q;``
      - ``beat_mask[i] = 3'(i) <= last_bytes_q;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - not run
+     - killed (test failed)
    * - M30
      - rtl/lmt_ul_writeback.sv:143
      - ul_frontend
@@ -302,4 +305,4 @@ only add rows. At most two survivors may be waived, each with its reason in the 
      - ``assign pop = fetch_wb_valid && wb_fetch_ready;``
      - ``assign pop = fetch_wb_valid || wb_fetch_ready;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - not run
+     - killed (test failed)

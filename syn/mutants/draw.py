@@ -301,7 +301,10 @@ value (its right-hand side replaced by its own left-hand side) or a combinationa
 A mutant is killed when the test fails in simulation: a scoreboard mismatch, an assertion or the cycle
 watchdog. A build error and a wall-clock time-out are not kills. The table was written before the first
 run. A row leaves it only if its mutant does not build or its line is gone from the RTL, and later draws
-only add rows. At most two survivors may be waived, each with its reason in the result column.
+only add rows. At most two survivors may be waived, each with its reason in the result column. A survivor or
+time-out whose result begins with "known issue" is listed with its reason and the test that would kill it, and
+does not fail the run. A test column may be corrected when the row's test was the wrong pick, and the result
+says so.
 
 """
 

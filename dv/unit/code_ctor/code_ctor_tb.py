@@ -15,13 +15,17 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
 
 from py3gpp import helper  # noqa: E402
 from py3gpp.nrCRCEncode import nrCRCEncode  # noqa: E402
 from lmt_model import construct  # noqa: E402
+from watchdog import Watchdog  # noqa: E402
 
 N_MAX = int(os.environ.get("N_MAX", "1024"))
 N_MAX_LOG = N_MAX.bit_length() - 1
+CLOCK_PS = 10_000
+WATCHDOG_CYCLES = 100_000
 LANES = 8
 POS_W = 10
 COL_W = 30
@@ -166,7 +170,8 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        self.watchdog = Watchdog(CLOCK_PS, WATCHDOG_CYCLES)
         for name in ("fe_ctor_job_valid", "rr_ctor_prep_ready", "seq_ctor_prep_ready",
                      "seq_ctor_frz_rd_en", "crc_ctor_col_rd_en", "rw_ctor_map_rd_en",
                      "rw_ctor_tbl_release", "seq_ctor_frz_half", "crc_ctor_col_half",

@@ -347,6 +347,8 @@ def check_records(dut, items, records):
         assert header["cycles"] == item.cycles, (item.index, header, item.cycles)
         if item.terminated:
             continue
+        ideal = ideal_cycles(item.code.n_size)
+        assert header["cycles"] >= ideal, f"{item.index}: {header['cycles']} cycles, below the ideal {ideal}"
         assert header["pm_gap"] == model.pm_gap, (item.index, header, model.pm_gap)
         words = (len(model.payload) + RES_DATA_W - 1) // RES_DATA_W
         assert beats[:words] == job.pack_bits(model.payload, RES_DATA_W, words), item.index

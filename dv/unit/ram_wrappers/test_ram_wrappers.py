@@ -56,6 +56,12 @@ def case_id(case):
 def test_random_traffic(ports):
     from cocotb_tools.runner import get_results, get_runner
 
+    # the array side is the reference only if it holds no macro
+    for case in CASES:
+        if case[0] == ports:
+            found = instantiated_macros_of(case, 0)
+            assert not found, f"{case_id(case)} with IHP_MACRO = 0 instantiates {dict(found)}"
+
     two_port = ports == "2p"
     build_dir = BUILD / ports
     runner = get_runner("verilator")
@@ -125,13 +131,17 @@ def instantiated_macros(node, found):
             instantiated_macros(value, found)
 
 
-@pytest.mark.parametrize("case", CASES, ids=case_id)
-def test_macro_choice(case):
+def instantiated_macros_of(case, macro):
     BUILD.mkdir(parents=True, exist_ok=True)
-    ast = BUILD / f"ast_{case_id(case)}.json"
-    result = subprocess.run(slang_command(case, 1, ["--ast-json", str(ast)]), capture_output=True, text=True,
-                            cwd=ROOT)
+    ast = BUILD / f"ast_{case_id(case)}_{macro}.json"
+    result = subprocess.run(slang_command(case, macro, ["--ast-json", str(ast)]), capture_output=True,
+                            text=True, cwd=ROOT)
     assert result.returncode == 0, result.stdout + result.stderr
     found = collections.Counter()
     instantiated_macros(json.loads(ast.read_text()), found)
-    assert dict(found) == MACROS[case]
+    return found
+
+
+@pytest.mark.parametrize("case", CASES, ids=case_id)
+def test_macro_choice(case):
+    assert dict(instantiated_macros_of(case, 1)) == MACROS[case]

@@ -2,6 +2,7 @@
 
 import os
 import random
+import sys
 from collections import deque
 from pathlib import Path
 
@@ -11,6 +12,12 @@ from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+
+from watchdog import Watchdog  # noqa: E402
+
+CLOCK_PS = 10_000
+WATCHDOG_CYCLES = 300_000
 
 REG = dict(ID=0x000, VERSION=0x004, CAPS=0x008, STATUS=0x00C, ERR=0x010, IRQ_STATUS=0x014,
            IRQ_ENABLE=0x018, CTRL=0x01C, RING_BASE=0x020, RING_SIZE=0x024, PROD_IDX=0x028,
@@ -148,6 +155,7 @@ class Core:
         self.rng = rng
         self.results = deque()
         self.jobs = []
+        self.tails = []
 
     @staticmethod
     def outcome(job, llrs):
@@ -189,6 +197,7 @@ class Core:
                 else:
                     dut.core_buf_rd_en.value = 0
                 await FallingEdge(dut.clk)
+            self.tails.append(llrs[job["e"]:])
             llrs = llrs[: job["e"]]
             dut.core_fe_llr_done.value = 1
             dut.core_fe_llr_done_id.value = job["id"]
@@ -231,7 +240,8 @@ class Bench:
 
     async def start(self):
         dut = self.dut
-        cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+        cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
+        self.watchdog = Watchdog(CLOCK_PS, WATCHDOG_CYCLES)
         for name in ["s_axil_awvalid", "s_axil_wvalid", "s_axil_bready", "s_axil_arvalid",
                      "s_axil_rready", "m_axi_arready", "m_axi_rvalid", "m_axi_awready",
                      "m_axi_wready", "m_axi_bvalid", "s_axil_awprot", "s_axil_arprot"]:
@@ -569,6 +579,32 @@ async def reset_in_traffic(dut):
     results = bench.core_results(jobs)
     for job in jobs:
         bench.check_job(job, results)
+
+
+@cocotb.test()
+async def last_beat_mask(dut):
+    """Buffer entries past E in a job's last beat keep the previous job's LLRs."""
+    bench = Bench(dut, 5)
+    await bench.start()
+    await setup_ring(bench, 8)
+    jobs = []
+    for index, e in enumerate([1000, 997, 893, 450, 131, 47, 33]):
+        llr_addr = 0x40000 + 0x4000 * index
+        jobs.append(bench.descriptor(index, k=31, e=e, llr_addr=llr_addr))
+
+        # the bytes after E in memory differ from what the buffer holds there
+        if index:
+            previous = jobs[-2]["llrs"]
+            for position in range(e, 8 * ((e + 7) // 8)):
+                bench.mem.put_bytes(llr_addr + position, [1 if previous[position] != 1 else 2])
+    assert await bench.write(REG["PROD_IDX"], len(jobs)) == OKAY
+    await bench.wait_cons(len(jobs))
+    results = bench.core_results(jobs)
+    for job in jobs:
+        bench.check_job(job, results)
+    for previous, job, tail in zip(jobs, jobs[1:], bench.core.tails[1:]):
+        expected = previous["llrs"][job["e"]:job["e"] + len(tail)]
+        assert tail == expected, f"job {job['index']}: entries past E = {job['e']} were written, {tail} != {expected}"
 
 
 def test_ul_frontend():

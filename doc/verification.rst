@@ -122,7 +122,12 @@ Targets
      - 0.3 dB loss
      - make bler (outside CI)
 
-``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1. Coverage, formal proofs and the full mutant set are added once every unit runs at the top level.
+``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1. Coverage and formal proofs are added once every unit runs at the top level.
+
+Mutants
+-------
+
+doc/mutants.rst lists 30 deliberate one-line faults, drawn once by syn/mutants/draw.py across the RTL units, half in control logic. ``make mutants`` applies each to its own copy of the tree and runs the test named in its row, and CI runs it. In the landing that added them, 25 are killed, two are waived with their reasons (M17 and M23, register reset values that are rewritten before any use, argued from the RTL without an equivalence proof) and three survive as known issues: M09 and M26 change behaviour only at list sizes above 1, which are not built, and M10 is not yet explained.
 
 Cover points
 ------------

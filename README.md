@@ -55,7 +55,7 @@ Both tops decode at list size 1 with bit leaves, bit-exactly against the model, 
 make lint test elab
 ```
 
-`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `bash .ci/run` installs the Python packages it needs (pinned versions) and then runs the same three targets. Verilator, slang and Yosys must already be on PATH. `make perf` runs the cycle measurements, and `make bler` the bit-error-rate comparison, which takes hours and stays out of CI.
+`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `bash .ci/run` installs the Python packages it needs (pinned versions) and then runs the same three targets and `make mutants`. Verilator, slang and Yosys must already be on PATH. `make perf` runs the cycle measurements, and `make bler` the bit-error-rate comparison, which takes hours and stays out of CI.
 
 ## Measured results
 
@@ -81,6 +81,8 @@ The model's BLER comparison has only been run in reduced form (2,000 and 4,000 f
 - The search-mix run does not yet report the decoder's idle cycles, and the uplink back-to-back latency is not reported, although the review table asks for both.
 - No synthesis, timing or layout has been run (`make synth` and `make pnr` do not exist yet). The deepest expected paths are the search controller's 64-input minimum tree, the information-set scan in code construction, the channel-memory read mux and the partial-sum combine after a PE.
 - Coverage and formal proofs are not set up yet.
+- Three mutants of doc/mutants.rst survive: M09 and M26 act only at list sizes above 1, and M10 (the partial-sum store chain) is unexplained. Two more are waived on reasoning alone, without an equivalence proof.
+- CI takes about 17 minutes, past its ten-minute aim, because the 30 mutants each build and run their own copy.
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.
 - With random-initialization seeds other than the one the test runner uses, assertions can fire at time 0 on clock edges that the simulator makes up before the testbench drives `clk` and `rst_n`.
 - The result writer keeps a position-to-slot table of N_MAX x 3 flip-flops with a range comparator per position, which is large.

@@ -11,6 +11,10 @@ package lmt_pkg;
   localparam int LANES = 8;
   localparam int LEAF_MAX = 32;
   localparam int LEAF_LOG_W = 3;
+  localparam int LEAF_POS_W = 5;
+  localparam int LEAF_SUM_W = 12;
+  localparam int MAG_W = 7;
+  localparam int MINS = 3;
 
   // code sizes, always wide enough for N = 1024
   localparam int N_LIMIT = 1024;
@@ -139,6 +143,25 @@ package lmt_pkg;
     logic [SLOT_W-1:0] parent;
   } lmt_child_t;
 
+  // leaf LLRs of one path reduced in the step that produces them
+  typedef struct packed {
+    logic [LEAF_MAX-1:0] hard;
+    logic [LEAF_SUM_W-1:0] sum_neg;
+    logic [LEAF_SUM_W-1:0] sum_pos;
+    logic [MINS-1:0][MAG_W-1:0] mag;
+    logic [MINS-1:0][LEAF_POS_W-1:0] pos;
+  } lmt_leaf_red_t;
+
+  // children of one path in one step of a leaf, words in the code domain
+  typedef struct packed {
+    logic forks;
+    logic last;
+    logic [LEAF_MAX-1:0] kept_word;
+    logic [LEAF_MAX-1:0] alt_word;
+    logic [LEAF_SUM_W-1:0] kept_add;
+    logic [LEAF_SUM_W-1:0] alt_add;
+  } lmt_leaf_step_t;
+
   // decisions of one leaf or fork step, per slot after the step
   typedef struct packed {
     logic [L_MAX-1:0] slot_valid;
@@ -188,6 +211,29 @@ package lmt_pkg;
 
   function automatic logic [PM_W-1:0] sat_pm(input logic [PM_W:0] value);
     return value[PM_W] ? PM_MAX : value[PM_W-1:0];
+  endfunction
+
+  // PM plus a leaf amount, saturated once
+  function automatic logic [PM_W-1:0] add_pm(input logic [PM_W-1:0] pm,
+                                             input logic [LEAF_SUM_W-1:0] amount);
+    logic [LEAF_SUM_W:0] sum;
+    sum = (LEAF_SUM_W + 1)'(pm) + (LEAF_SUM_W + 1)'(amount);
+    return (sum > (LEAF_SUM_W + 1)'(PM_MAX)) ? PM_MAX : sum[PM_W-1:0];
+  endfunction
+
+  // polar transform of a leaf word, zero-padded above the leaf size; it is its
+  // own inverse, so it maps code bits to message bits and back
+  function automatic logic [LEAF_MAX-1:0] leaf_polar(input logic [LEAF_MAX-1:0] bits);
+    logic [LEAF_MAX-1:0] word;
+    word = bits;
+    for (int level = 0; level < LEAF_POS_W; level++) begin
+      for (int i = 0; i < LEAF_MAX; i++) begin
+        if (((i >> level) & 1) == 0) begin
+          word[i] = word[i] ^ word[i+(1<<level)];
+        end
+      end
+    end
+    return word;
   endfunction
 
 endpackage

@@ -8,3 +8,8 @@ lint_off -rule SYNCASYNCNET -file "*/lmt_reset_sync.sv"
 // lmt_pkg holds the limits of both variants, and each variant reads only
 // its own.
 lint_off -rule UNUSEDPARAM -file "*/lmt_pkg.sv"
+
+// Checkers start with their reset-seen flag clear, so that assertions stay off
+// while the state before the first reset is random. The flag is testbench state
+// and is set only by the clock process.
+lint_off -rule PROCASSINIT -file "*_chk.sv"

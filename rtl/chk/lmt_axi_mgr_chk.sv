@@ -44,6 +44,15 @@ module lmt_axi_mgr_chk
   input logic [BUF_BANKS-1:0] fe_buf_wr_en
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int LEN_QUEUE = 4;
 
   logic ar_fire;
@@ -120,7 +129,7 @@ module lmt_axi_mgr_chk
   assert property (@(negedge clk) !rst_n |-> !m_axi_rready && !m_axi_bready);
 
   // valid held with a stable payload until ready
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       m_axi_arid
   ) && $stable(
@@ -128,60 +137,60 @@ module lmt_axi_mgr_chk
   ) && $stable(
       m_axi_arlen
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       m_axi_awaddr
   ) && $stable(
       m_axi_awlen
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
       m_axi_wlast
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fe_core_job_valid && !core_fe_job_ready |=> fe_core_job_valid && $stable(
       fe_core_job
   ));
 
   // burst shape
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_arvalid |-> m_axi_arlen <= 8'd15 && m_axi_arsize == 3'd3 && m_axi_arburst == 2'b01
                       && m_axi_arcache == 4'b0011 && m_axi_arprot == 3'd0
                       && m_axi_araddr[2:0] == 3'd0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_awvalid |-> m_axi_awlen <= 8'd15 && m_axi_awsize == 3'd3 && m_axi_awburst == 2'b01
                       && m_axi_awcache == 4'b0011 && m_axi_awprot == 3'd0
                       && m_axi_awid == '0 && m_axi_awaddr[2:0] == 3'd0);
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb == 8'hFF);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) m_axi_wvalid |-> m_axi_wstrb == 8'hFF);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_arvalid |-> m_axi_arid == AXI_ID_W'(1)
                       || (m_axi_arid == '0 && m_axi_arlen == 8'd3 && m_axi_araddr[4:0] == 5'd0));
 
   // no burst crosses a 4 KB boundary
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_arvalid |-> {1'b0, m_axi_araddr[11:0]} + {2'b0, m_axi_arlen + 1'b1, 3'd0}
                       <= 14'd4096);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_awvalid |-> {1'b0, m_axi_awaddr[11:0]} + {2'b0, m_axi_awlen + 1'b1, 3'd0}
                       <= 14'd4096);
 
   // read limits
-  assert property (@(posedge clk) disable iff (!rst_n) llr_bursts_q <= 4'd4);
-  assert property (@(posedge clk) disable iff (!rst_n) desc_bursts_q <= 4'd1);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) llr_bursts_q <= 4'd4);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) desc_bursts_q <= 4'd1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_rvalid |-> m_axi_rid == '0 || m_axi_rid == AXI_ID_W'(1));
 
   // write data only after its address, wlast exactly on the last beat
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> len_count_q != '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) w_fire |-> len_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     w_fire && len_count_q != '0 |-> m_axi_wlast == (w_beat_q == len_queue_q[len_rd_q]));
-  assert property (@(posedge clk) disable iff (!rst_n) len_count_q <= 3'(LEN_QUEUE));
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open_q <= 4'd3);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) len_count_q <= 3'(LEN_QUEUE));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) writes_open_q <= 4'd3);
 
   // buffer writes come only from LLR beats
-  assert property (@(posedge clk) disable iff (!rst_n) fe_buf_wr_en != '0 |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fe_buf_wr_en != '0 |-> $past(
       r_fire && m_axi_rid == AXI_ID_W'(1)
   ));
 

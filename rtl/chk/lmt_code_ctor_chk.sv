@@ -32,46 +32,55 @@ module lmt_code_ctor_chk
   input logic table_we
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam logic [USER_W-1:0] USER_MAX = '1;
 
   // job tokens held until taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fe_ctor_job_valid && !ctor_fe_job_ready |=> fe_ctor_job_valid && $stable(
       fe_ctor_job
   ));
 
   // the interleaved CRC is CRC-24C with at most 164 bits
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fe_ctor_job_valid && fe_ctor_job.crc_ilv |-> fe_ctor_job.crc == CRC_24 && fe_ctor_job.k <= K_W'(164));
 
   // prepared tokens held until taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_rr_prep_valid && !rr_ctor_prep_ready |=> ctor_rr_prep_valid && $stable(
       ctor_rr_prep
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_seq_prep_valid && !seq_ctor_prep_ready |=> ctor_seq_prep_valid && $stable(
       ctor_seq_prep
   ));
 
   // user counts stay within range
   for (genvar h = 0; h < 2; h++) begin : g_half
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       user_remove[h] && !user_add[h] |-> users_q[h] != '0);
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       user_add[h] && !user_remove[h] |-> users_q[h] != USER_MAX);
 
     // readers only touch halves that they hold
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_ctor_frz_rd_en && seq_ctor_frz_half == 1'(h) |-> users_q[h] != '0);
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       crc_ctor_col_rd_en && crc_ctor_col_half == 1'(h) |-> users_q[h] != '0);
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rw_ctor_map_rd_en && rw_ctor_map_half == 1'(h) |-> users_q[h] != '0);
   end
 
   // tables are written only while building a half without users
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     table_we |-> building && users_q[build_half_q] == '0);
 
 endmodule

@@ -12,6 +12,15 @@ module lmt_core_chk
   input logic rr_ch_wr_half
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic [1:0] ch_decoding_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -29,7 +38,7 @@ module lmt_core_chk
   end
 
   // rate recovery never writes the channel half that a decode still reads
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (rr_ch_wr_en != '0) |-> !ch_decoding_q[rr_ch_wr_half]);
 
 endmodule

@@ -33,15 +33,24 @@ module lmt_crc_unit_chk
   input logic                            out_in_ready
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam logic [1:0] STATE_RUN = 2'd0;
 
   // handshakes
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pm_crc_dec_valid && !crc_pm_dec_ready && !aborted_q
     |=> pm_crc_dec_valid && $stable(
       pm_crc_dec
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     crc_rw_final_valid && !rw_crc_final_ready
     |=> crc_rw_final_valid && $stable(
       crc_rw_final
@@ -50,10 +59,10 @@ module lmt_crc_unit_chk
   ));
 
   // job framing: one end per start, the last decision fully read before the end
-  assert property (@(posedge clk) disable iff (!rst_n) seq_crc_end |-> state_q == STATE_RUN);
-  assert property (@(posedge clk) disable iff (!rst_n) seq_crc_end |-> chunk_q == '0);
-  assert property (@(posedge clk) disable iff (!rst_n) seq_crc_start |-> !next_pending_q);
-  assert property (@(posedge clk) disable iff (!rst_n) seq_crc_start |-> !seq_crc_end);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_crc_end |-> state_q == STATE_RUN);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_crc_end |-> chunk_q == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_crc_start |-> !next_pending_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_crc_start |-> !seq_crc_end);
 
   // abort only under early termination, once a job, and only when every valid slot has failed
   logic [L_MAX-1:0] slot_failed;
@@ -64,19 +73,19 @@ module lmt_crc_unit_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) crc_seq_abort |-> $past(early_stop_on));
-  assert property (@(posedge clk) disable iff (!rst_n) crc_seq_abort |-> !$past(aborted_q));
-  assert property (@(posedge clk) disable iff (!rst_n) crc_seq_abort |-> ($past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_abort |-> $past(early_stop_on));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_abort |-> !$past(aborted_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_abort |-> ($past(
       ap_slot_valid_q
   ) & ~slot_failed) == '0);
 
   // the final queue never overflows
-  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_push |-> out_in_ready);
 
   // result fields
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     crc_rw_final_valid && crc_rw_final.status != RES_CRC_OK |-> crc_rw_final.pm_gap == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     crc_rw_final_valid |-> crc_rw_final.status != 2'd3);
 
 endmodule

@@ -25,18 +25,27 @@ module lmt_csr_dl_chk
   input logic ctrl_csr_rec_valid
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // no ready while in reset
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready);
 
   // responses held until taken
   a_b_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
   a_r_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -45,29 +54,29 @@ module lmt_csr_dl_chk
 
   // one write and one read at a time
   a_no_aw_while_b :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> !s_axil_awready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_axil_bvalid |-> !s_axil_awready);
   a_no_ar_while_r :
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_rvalid |-> !s_axil_arready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_axil_rvalid |-> !s_axil_arready);
 
   // job queue
   a_jobq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) jobq_count_q <= JOBQ_CNT_W'(JOBQ_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) jobq_count_q <= JOBQ_CNT_W'(JOBQ_DEPTH));
   a_jobq_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     csr_fe_jobq_push |-> jobq_count_q != JOBQ_CNT_W'(JOBQ_DEPTH));
   a_jobq_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_fe_jobq_pop |-> jobq_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) csr_fe_jobq_pop |-> jobq_count_q != '0);
 
   // result queue
   a_resq_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) resq_count_q <= RESQ_CNT_W'(RESQ_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) resq_count_q <= RESQ_CNT_W'(RESQ_DEPTH));
   a_resq_no_write_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rec_write |-> resq_count_q != RESQ_CNT_W'(RESQ_DEPTH));
   a_resq_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) res_pop |-> resq_count_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) res_pop |-> resq_count_q != '0);
   a_resq_record_whole :
-  assert property (@(posedge clk) disable iff (!rst_n) resq_word_q != '0 |-> ctrl_csr_rec_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) resq_word_q != '0 |-> ctrl_csr_rec_valid);
 
 endmodule
 

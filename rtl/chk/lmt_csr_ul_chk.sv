@@ -21,6 +21,15 @@ module lmt_csr_ul_chk (
   input logic mgr_csr_busy
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic aw_open_q;
   logic w_open_q;
 
@@ -50,11 +59,11 @@ module lmt_csr_ul_chk (
   assert property (@(negedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
 
   // responses held until taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -62,24 +71,24 @@ module lmt_csr_ul_chk (
   ));
 
   // one write and one read at a time
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready |-> !aw_open_q);
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_wready |-> !w_open_q);
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_arready |-> !s_axil_rvalid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_axil_awready |-> !aw_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_axil_wready |-> !w_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_axil_arready |-> !s_axil_rvalid);
 
   // a response only for an accepted request
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_bvalid |-> aw_open_q && w_open_q);
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) s_axil_bvalid |-> aw_open_q && w_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
       s_axil_rvalid
   ) |-> $past(
       s_axil_arvalid && s_axil_arready
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_bvalid |-> s_axil_bresp == 2'b00 || s_axil_bresp == 2'b10);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     s_axil_rvalid |-> s_axil_rresp == 2'b00 || s_axil_rresp == 2'b10);
 
   // the consumer index moves only while a job is in flight
-  assert property (@(posedge clk) disable iff (!rst_n) mgr_csr_done |-> mgr_csr_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) mgr_csr_done |-> mgr_csr_busy);
 
 endmodule
 

@@ -14,6 +14,15 @@ module lmt_dl_chk
   input logic [31:0] rec_word0
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_sync_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int EVENT_W = 32;
 
   logic [EVENT_W-1:0] submits_q;
@@ -34,13 +43,13 @@ module lmt_dl_chk
 
   // a search leaves the queue exactly when its own summary is queued
   a_summary_pops :
-  assert property (@(posedge clk) disable iff (!rst_sync_n) summary_fire == csr_fe_jobq_pop);
+  assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen) summary_fire == csr_fe_jobq_pop);
   a_summary_of_head :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen)
     summary_fire |-> csr_fe_jobq_valid[0] &&
       rec_word0[23:16] == head_tag);
   a_one_summary_each :
-  assert property (@(posedge clk) disable iff (!rst_sync_n)
+  assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen)
     submits_q - summaries_q == EVENT_W'(csr_fe_jobq_valid[0]) + EVENT_W'(csr_fe_jobq_valid[1]));
 
 endmodule

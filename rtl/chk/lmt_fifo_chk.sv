@@ -15,19 +15,28 @@ module lmt_fifo_chk #(
   input logic [CNT_W-1:0] count
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // occupancy bounds
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH));
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != '0));
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (count != CNT_W'(DEPTH)));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) count <= CNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_valid == (count != '0));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_ready == (count != CNT_W'(DEPTH)));
 
   // head entry holds until popped
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ));
 
   // upstream keeps a refused push
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     in_valid && !in_ready |=> in_valid && $stable(
       in_data
   ));

@@ -20,35 +20,44 @@ module lmt_llr_ingest_chk
   input logic pkt_entry_q
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // no ready while in reset
   a_no_ready_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
 
   // the buffer is written only by its owner, inside one packet's space
   a_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_buf_wr_en != '0 |-> buf_busy_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ing_buf_wr_en != '0 |-> buf_busy_q);
   for (genvar bank = 0; bank < BUF_BANKS; bank++) begin : g_bank
     a_write_in_range :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       ing_buf_wr_en[bank] |-> ing_buf_wr_addr[bank] < BUF_BANK_ADDR_W'(BUF_DEPTH_DL));
   end
   a_release_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_ing_buf_release |-> buf_busy_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ctrl_ing_buf_release |-> buf_busy_q);
 
   // the search of a packet in progress stays in the queue
   a_packet_entry_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ing_csr_pkt_active && pkt_bound_q && csr_fe_jobq_pop |-> pkt_entry_q);
 
   // entry state belongs to queued searches only
   for (genvar entry = 0; entry < JOBQ_DEPTH; entry++) begin : g_entry
     a_state_queued :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       !csr_fe_jobq_valid[entry] |-> !bound_q[entry] && !missing_q[entry] && !ended_q[entry]);
     a_bound_or_missing :
-    assert property (@(posedge clk) disable iff (!rst_n) !(bound_q[entry] && missing_q[entry]));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(bound_q[entry] && missing_q[entry]));
     a_ended_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) ended_q[entry] |-> bound_q[entry]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ended_q[entry] |-> bound_q[entry]);
   end
 
 endmodule

@@ -21,13 +21,22 @@ module lmt_llr_mem_chk
   input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // one address per bank: broadcast reads share it, writes fill distinct halves of one word
   for (genvar g = 0; g < PE_GROUPS; g++) begin : g_first
     for (genvar h = g + 1; h < PE_GROUPS; h++) begin : g_second
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rd_ram_s0 && rd_valid_s0[g] && rd_valid_s0[h] && (rd_bank_s0[g] == rd_bank_s0[h])
         |-> rd_addr_s0[g] == rd_addr_s0[h]);
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         wr_ram_s1 && wr_valid_s1[g] && wr_valid_s1[h] && (wr_bank_s1[g] == wr_bank_s1[h])
         |-> (wr_addr_s1[g] == wr_addr_s1[h]) && (wr_upper_s1[g] != wr_upper_s1[h]));
     end
@@ -36,7 +45,7 @@ module lmt_llr_mem_chk
   // the single-port macros never see a read and a write in one cycle
   for (genvar g = 0; g < PE_GROUPS; g++) begin : g_port
     for (genvar h = 0; h < PE_GROUPS; h++) begin : g_other
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rd_ram_s0 && wr_ram_s1 && rd_valid_s0[g] && wr_valid_s1[h] && (rd_parity_s0 == wr_parity_s1)
         |-> rd_bank_s0[g] != wr_bank_s1[h]);
     end
@@ -45,7 +54,7 @@ module lmt_llr_mem_chk
   // channel write lanes carry distinct addresses
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     for (genvar m = l + 1; m < LANES; m++) begin : g_other_lane
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rr_ch_wr_en[l] && rr_ch_wr_en[m] |-> rr_ch_wr_addr[l] != rr_ch_wr_addr[m]);
     end
   end

@@ -17,26 +17,35 @@ module lmt_pm_unit_chk
   input logic [LIST_LOG_W-1:0] path_log2_q
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // decisions held until taken, unless an abort empties the queue
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pm_crc_dec_valid && !crc_pm_dec_ready && !seq_dp_abort
     |=> (pm_crc_dec_valid && $stable(
       pm_crc_dec
   )) || discard_q);
 
   // the sequencer hold leaves room for every leaf in flight
-  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> queue_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_push |-> queue_in_ready);
 
   // no leaf commits while an aborted job empties its queue
-  assert property (@(posedge clk) disable iff (!rst_n) leaf_commit |-> !discard_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) leaf_commit |-> !discard_q);
 
   // list position to slot map is a permutation of the valid slots
   for (genvar p = 0; p < L_MAX; p++) begin : g_pos
     for (genvar r = p + 1; r < L_MAX; r++) begin : g_other
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         pos_valid_q[p] && pos_valid_q[r] |-> pos_slot_q[p] != pos_slot_q[r]);
     end
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       pos_valid_q[p] |-> (p >> path_log2_q) == 0);
   end
 

@@ -21,24 +21,33 @@ module lmt_psum_chk
   input logic rw_psum_row_half
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // a half is taken only when it has no users, and released only when held
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     seq_dp_start |-> users_q[seq_dp_msg_half] == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rw_psum_msg_release |-> users_q[rw_psum_msg_release_half] != '0);
 
   // decode writes only the half it holds
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pm_dp_commit_valid |-> users_q[msg_half_q] != '0);
 
   // traceback reads never meet the half being written
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pm_dp_commit_valid && pm_dp_commit_fork && rw_psum_log_rd_en |-> rw_psum_log_half != msg_half_q);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pm_dp_commit_valid && rw_psum_row_rd_en |-> rw_psum_row_half != msg_half_q);
 
   // the slot log holds at most one entry per bit
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pm_dp_commit_valid && pm_dp_commit_fork |-> log_count_q[msg_half_q] < CNT_W'(N_MAX));
 
 endmodule

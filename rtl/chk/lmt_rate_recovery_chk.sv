@@ -31,53 +31,62 @@ module lmt_rate_recovery_chk
   input logic                   prep_in_ready
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam int N_MAX_LOG = $clog2(N_MAX);
 
   logic [POS_W:0] prep_n;
   assign prep_n = (POS_W + 1)'(1) << ctor_rr_prep.code.n_log2;
 
   // prep token handshake
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_rr_prep_valid && !rr_ctor_prep_ready |=> ctor_rr_prep_valid && $stable(
       ctor_rr_prep
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rr_seq_prep_valid && !seq_rr_prep_ready |=> rr_seq_prep_valid && $stable(
       rr_seq_prep
   ));
 
   // accepted job shapes
   // Coded-bit de-interleaving is not built yet, so an ilv job must never arrive.
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_rr_prep_valid |-> !ctor_rr_prep.job.bit_ilv);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_rr_prep_valid |-> ctor_rr_prep.code.n_log2 >= N_LOG_W'(5)
                            && ctor_rr_prep.code.n_log2 <= N_LOG_W'(N_MAX_LOG));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_rr_prep_valid |-> ctor_rr_prep.job.e != '0 && ctor_rr_prep.job.e <= E_W'(E_LIMIT));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_rr_prep_valid |-> (ctor_rr_prep.code.mode == RM_REPEAT)
                            == (ctor_rr_prep.job.e >= E_W'(prep_n)));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_rr_prep_valid |-> ctor_rr_prep.code.mode != 2'd3);
 
   // halves
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_start && job_share |-> last_half_valid_q);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_start && !job_share |-> half_users_q[start_half] == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     job_start |-> half_users_q[start_half] != '1);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     seq_rr_ch_release |-> half_users_q[seq_rr_ch_release_half] != '0);
 
   // output queue never overflows
-  assert property (@(posedge clk) disable iff (!rst_n) prep_push |-> prep_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) prep_push |-> prep_in_ready);
 
   // lanes of one write hit distinct positions
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     for (genvar other = lane + 1; other < LANES; other++) begin : g_other
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rr_ch_wr_en[lane] && rr_ch_wr_en[other] |-> rr_ch_wr_addr[lane] != rr_ch_wr_addr[other]);
     end
   end

@@ -28,6 +28,15 @@ module lmt_result_writer_chk
   input logic [1:0] state_q
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam logic [1:0] STATE_IDLE = 2'd0;
   localparam int BEAT_BITS_W = $clog2(RES_DATA_W);
 
@@ -66,14 +75,14 @@ module lmt_result_writer_chk
   end
 
   // handshakes
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     crc_rw_final_valid && !rw_crc_final_ready
     |=> crc_rw_final_valid && $stable(
       crc_rw_final
   ) && $stable(
       crc_rw_prep
   ));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     core_fe_res_valid && !fe_core_res_ready
     |=> core_fe_res_valid && $stable(
       core_fe_res_hdr
@@ -84,29 +93,29 @@ module lmt_result_writer_chk
   ));
 
   // header constant over a record
-  assert property (@(posedge clk) disable iff (!rst_n) in_record_q |-> $stable(core_fe_res_hdr));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_record_q |-> $stable(core_fe_res_hdr));
 
   // beat queue never overflows
-  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> out_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_push |-> out_in_ready);
 
   // log reads stay inside the log
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rw_psum_log_rd_en |-> rw_psum_log_addr < psum_rw_log_count);
 
   // each half released once a job, and both before the next job is taken
-  assert property (@(posedge clk) disable iff (!rst_n) rw_ctor_tbl_release |-> !tbl_released_q);
-  assert property (@(posedge clk) disable iff (!rst_n) rw_psum_msg_release |-> !msg_released_q);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rw_ctor_tbl_release |-> !tbl_released_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rw_psum_msg_release |-> !msg_released_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     final_take |-> tbl_released_q && msg_released_q);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     state_q == STATE_IDLE |-> tbl_released_q && msg_released_q);
 
   // payload of an early-terminated job and bits past a_len are zero
   assign tail_mask = (core_fe_res_hdr.a_len[BEAT_BITS_W-1:0] == '0) ? '0
                      : ('1 << core_fe_res_hdr.a_len[BEAT_BITS_W-1:0]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     core_fe_res_valid && core_fe_res_hdr.status == RES_EARLY_TERM |-> core_fe_res_data == '0);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     core_fe_res_valid && core_fe_res_last |-> (core_fe_res_data & tail_mask) == '0);
 
 endmodule

@@ -24,6 +24,15 @@ module lmt_search_ctrl_chk
   input logic [COUNT_W-1:0] res_cnt_q
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic [JOB_ID_W-1:0] llr_id_q;
   logic [JOB_ID_W-1:0] res_id_q;
 
@@ -43,34 +52,34 @@ module lmt_search_ctrl_chk
 
   // handshakes held until taken
   a_job_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     fe_core_job_valid && !core_fe_job_ready |=> fe_core_job_valid && $stable(
       fe_core_job
   ));
   a_rec_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctrl_csr_rec_valid && !csr_ctrl_rec_ready |=> ctrl_csr_rec_valid && $stable(
       ctrl_csr_rec
   ));
 
   // the core answers in dispatch order and only for the running search
   a_llr_done_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     core_fe_llr_done |-> core_fe_llr_done_id == llr_id_q && run_q);
   a_res_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     core_fe_res_valid |-> core_fe_res_id == res_id_q && run_q);
   a_res_beats :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     core_fe_res_valid && beat_q == 2'd2 |-> core_fe_res_last);
 
   // counts of the running search
   a_llr_count :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_cnt_q <= disp_cnt_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) llr_cnt_q <= disp_cnt_q);
   a_res_count :
-  assert property (@(posedge clk) disable iff (!rst_n) res_cnt_q <= disp_cnt_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) res_cnt_q <= disp_cnt_q);
   a_disp_count :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_cnt_q <= COUNT_W'(CAND_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) disp_cnt_q <= COUNT_W'(CAND_MAX));
 
 endmodule
 

@@ -26,6 +26,15 @@ module lmt_tree_seq_chk
   input logic [POS_W-1:0] leaf_first_bit_s1
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   logic job_open_q;
   logic [POS_W-1:0] next_bit_q;
 
@@ -47,26 +56,26 @@ module lmt_tree_seq_chk
   end
 
   // the builder never writes a half that holds a schedule
-  assert property (@(posedge clk) disable iff (!rst_n) build_write |-> !sched_full_q[build_half_q]);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) build_write |-> !sched_full_q[build_half_q]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     build_write && running |-> build_half_q != run_half_q);
 
   // no block issues into a macro conflict
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !ram_conflict);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) issue |-> !ram_conflict);
 
   // leaves are contiguous, aligned and below the root
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     load_leaf |-> (N_LOG_W'(head_size_log2) < job_n_log2));
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     seq_dp_step_valid_s1 && seq_dp_step_leaf_s1 && seq_dp_step_last_s1
     |-> leaf_first_bit_s1 == next_bit_q);
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_count_q <= 3'd4);
 
   // one end per start, one channel release per job
-  assert property (@(posedge clk) disable iff (!rst_n) seq_dp_start |-> !job_open_q);
-  assert property (@(posedge clk) disable iff (!rst_n) seq_crc_end |-> job_open_q);
-  assert property (@(posedge clk) disable iff (!rst_n) seq_crc_end |-> !seq_dp_start);
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_dp_start |-> !job_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_crc_end |-> job_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_crc_end |-> !seq_dp_start);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     seq_rr_ch_release |=> !ch_held_q && !seq_rr_ch_release);
 
 endmodule

@@ -20,6 +20,15 @@ module lmt_ul_writeback_chk (
   input logic wb_csr_halt
 );
 
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   localparam logic [1:0] STATE_RECORD = 2'd1;
   localparam logic [1:0] STATE_STATUS = 2'd2;
 
@@ -43,23 +52,23 @@ module lmt_ul_writeback_chk (
   end
 
   // the status word goes out only after every record burst was answered OKAY
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_awvalid && state_q == STATE_STATUS |-> writes_open_q == '0 && !record_err_q);
 
   // a decoded record's write address waits for the core's data
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $rose(
       m_axi_awvalid
   ) && state_q == STATE_RECORD && w_from_core |-> $past(
       core_fe_res_valid
   ));
 
   // the consumer index advances only after an OKAY status write
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     wb_csr_done |-> m_axi_bvalid && m_axi_bready && !m_axi_bresp_err && state_q == STATE_STATUS);
-  assert property (@(posedge clk) disable iff (!rst_n) !(wb_csr_done && wb_csr_halt));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(wb_csr_done && wb_csr_halt));
 
   // the core's last payload beat is the last word of the record
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     core_fe_res_valid && fe_core_res_ready |-> core_fe_res_last == (word_idx_q + 1'b1 == words_q)
                                                || state_q != STATE_RECORD);
 

@@ -85,6 +85,7 @@ module lmt_axi_mgr
   output lmt_job_t fe_core_job,
   input logic core_fe_llr_done,
   input logic [JOB_ID_W-1:0] core_fe_llr_done_id,
+  output logic [E_W-1:0] fe_core_llr_loaded,
   input logic core_fe_res_valid,
   output logic fe_core_res_ready,
   input lmt_res_hdr_t core_fe_res_hdr,
@@ -157,6 +158,7 @@ module lmt_axi_mgr
     .fe_core_job(fe_core_job),
     .core_fe_llr_done(core_fe_llr_done),
     .core_fe_llr_done_id(core_fe_llr_done_id),
+    .fe_core_llr_loaded(fe_core_llr_loaded),
     .fetch_wb_valid(fetch_queue_valid),
     .wb_fetch_ready(queue_fetch_ready),
     .fetch_wb_entry(fetch_queue_entry)

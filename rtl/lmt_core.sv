@@ -19,6 +19,9 @@ module lmt_core
   output logic core_fe_job_ready,
   input lmt_job_t fe_core_job,
 
+  // LLRs of the current job in the buffer
+  input logic [E_W-1:0] fe_core_llr_loaded,
+
   // LLR buffer read, one address per bank
   output logic [BUF_BANKS-1:0] core_buf_rd_en,
   output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_addr,
@@ -182,6 +185,7 @@ module lmt_core
     .ctor_rr_prep_valid(ctor_rr_prep_valid),
     .rr_ctor_prep_ready(rr_ctor_prep_ready),
     .ctor_rr_prep(ctor_rr_prep),
+    .fe_rr_llr_loaded(fe_core_llr_loaded),
     .rr_buf_rd_en(core_buf_rd_en),
     .rr_buf_rd_addr(core_buf_rd_addr),
     .buf_rr_rd_llr(buf_core_rd_llr),

@@ -19,6 +19,9 @@ module lmt_rate_recovery
   output logic      rr_ctor_prep_ready,
   input  lmt_prep_t ctor_rr_prep,
 
+  // LLRs of the current job in the buffer, all ones when every span is loaded
+  input logic [E_W-1:0] fe_rr_llr_loaded,
+
   // LLR buffer read, one address per bank, one-cycle latency
   output logic [BUF_BANKS-1:0]                      rr_buf_rd_en,
   output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] rr_buf_rd_addr,
@@ -107,6 +110,9 @@ module lmt_rate_recovery
   logic [LANES-1:0] lane_write;
   logic [LANE_W-1:0] walk_rot;
   logic walk_read_end;
+  logic signed [TX_W-1:0] walk_need;
+  logic walk_hold;
+  logic walk_go;
 
   // read stage
   logic s1_valid_q;
@@ -180,6 +186,12 @@ module lmt_rate_recovery
     end
   end
 
+  // wait for the fetch when a lane reads past the loaded count
+  assign walk_need = walk_tx_q + TX_W'(LANES);
+  assign walk_hold = (state_q == RR_RUN) && (|lane_read)
+      && (fe_rr_llr_loaded < job_q.job.e) && (walk_need > $signed(TX_W'(fe_rr_llr_loaded)));
+  assign walk_go = (state_q == RR_RUN) && !walk_hold;
+
   // bank addresses of an unaligned window of eight positions
   always_comb begin
     for (int bank = 0; bank < BUF_BANKS; bank++) begin
@@ -187,15 +199,15 @@ module lmt_rate_recovery
       logic [BUF_ADDR_W-LANE_W-1:0] row;
       lane = LANE_W'(bank) - walk_rot;
       row = walk_pos_q[BUF_ADDR_W-1:LANE_W] + (BUF_ADDR_W - LANE_W)'(LANE_W'(bank) < walk_rot);
-      rr_buf_rd_en[bank] = (state_q == RR_RUN) && lane_read[lane];
+      rr_buf_rd_en[bank] = walk_go && lane_read[lane];
       rr_buf_rd_addr[bank] = BUF_BANK_ADDR_W'(row);
     end
   end
 
-  assign job_last = (state_q == RR_RUN) &&
+  assign job_last = walk_go &&
       (walk_share_q || (job_repeat ? (walk_tx_q + TX_W'(LANES) >= job_e)
                                    : (walk_circ_q == (job_n_mask & ~POS_W'(LANES - 1)))));
-  assign walk_read_end = (state_q == RR_RUN) && !llr_done_sent_q &&
+  assign walk_read_end = walk_go && !llr_done_sent_q &&
       (walk_share_q || (walk_tx_q + TX_W'(LANES) >= job_e));
 
   // issue stage
@@ -228,7 +240,7 @@ module lmt_rate_recovery
           if (job_last) begin
             state_q <= RR_IDLE;
           end
-          if (job_repeat && (walk_circ_q == (job_n_mask & ~POS_W'(LANES - 1)))) begin
+          if (walk_go && job_repeat && (walk_circ_q == (job_n_mask & ~POS_W'(LANES - 1)))) begin
             walk_acc_q <= 1'b1;
           end
           if (walk_read_end) begin
@@ -262,7 +274,7 @@ module lmt_rate_recovery
         walk_pos_q <= job_q.job.llr_base;
         walk_tx_q  <= '0;
       end
-    end else if (state_q == RR_RUN) begin
+    end else if (walk_go) begin
       walk_pos_q  <= walk_pos_q + BUF_ADDR_W'(LANES);
       walk_tx_q   <= walk_tx_q + TX_W'(LANES);
       walk_circ_q <= (walk_circ_q + POS_W'(LANES)) & job_n_mask;
@@ -309,13 +321,13 @@ module lmt_rate_recovery
       s1_valid_q <= 1'b0;
       s1_last_q  <= 1'b0;
     end else begin
-      s1_valid_q <= (state_q == RR_RUN);
+      s1_valid_q <= walk_go;
       s1_last_q  <= job_last;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == RR_RUN) begin
+    if (walk_go) begin
       s1_half_q <= job_q.ch_half;
       s1_acc_q <= walk_acc_q;
       s1_rot_q <= walk_rot;

@@ -104,6 +104,7 @@ module lmt_ul
   lmt_job_t fe_core_job;
   logic core_fe_llr_done;
   logic [JOB_ID_W-1:0] core_fe_llr_done_id;
+  logic [E_W-1:0] fe_core_llr_loaded;
   logic core_fe_res_valid;
   logic fe_core_res_ready;
   lmt_res_hdr_t core_fe_res_hdr;
@@ -213,6 +214,7 @@ module lmt_ul
     .fe_core_job(fe_core_job),
     .core_fe_llr_done(core_fe_llr_done),
     .core_fe_llr_done_id(core_fe_llr_done_id),
+    .fe_core_llr_loaded(fe_core_llr_loaded),
     .core_fe_res_valid(core_fe_res_valid),
     .fe_core_res_ready(fe_core_res_ready),
     .core_fe_res_hdr(core_fe_res_hdr),
@@ -242,6 +244,7 @@ module lmt_ul
     .fe_core_job_valid(fe_core_job_valid),
     .core_fe_job_ready(core_fe_job_ready),
     .fe_core_job(fe_core_job),
+    .fe_core_llr_loaded(fe_core_llr_loaded),
     .core_buf_rd_en(core_buf_rd_en),
     .core_buf_rd_addr(core_buf_rd_addr),
     .buf_core_rd_llr(buf_core_rd_llr),

@@ -1,11 +1,11 @@
 // Uplink fetch: descriptors in ring order, validation and LLR loading
 //
 // One descriptor read (ID 0, four beats) is in flight at a time. A fetched
-// descriptor waits in the descriptor stage until the load stage is free; the
-// load stage then streams the job's E LLRs into the LLR buffer with up to four
-// bursts outstanding (ID 1), hands the job token to the core and queues the
-// job for writeback. A rejected or failed job goes to the writeback queue
-// without a token, and the queue order is the ring order.
+// descriptor waits in the descriptor stage until the load stage is free. A
+// valid job hands its token to the core at once, so code construction runs
+// while the load stage streams the job's E LLRs into the LLR buffer with up to
+// four bursts outstanding (ID 1), and the core follows the loaded count. Every
+// job then enters the writeback queue, whose order is the ring order.
 module lmt_ul_fetch
   import lmt_pkg::*;
   import lmt_ul_pkg::*;
@@ -52,6 +52,7 @@ module lmt_ul_fetch
   output lmt_job_t fe_core_job,
   input logic core_fe_llr_done,
   input logic [JOB_ID_W-1:0] core_fe_llr_done_id,
+  output logic [E_W-1:0] fe_core_llr_loaded,
 
   // writeback queue
   output logic fetch_wb_valid,
@@ -82,6 +83,7 @@ module lmt_ul_fetch
   load_state_e load_state_q;
 
   logic live_q;
+  logic tok_valid_q;
   logic ar_valid_q;
   logic [AXI_ID_W-1:0] ar_id_q;
   logic [AXI_ADDR_W-1:0] ar_addr_q;
@@ -201,6 +203,7 @@ module lmt_ul_fetch
   logic desc_valid;
   logic desc_segmented;
   logic [CODE_W-1:0] desc_code;
+  logic desc_decode;
 
   // K is 11 bits wide so that A = 1013 with CRC-11 can be named and rejected
   assign desc_k_field = desc_word0_q[10:0];
@@ -236,16 +239,20 @@ module lmt_ul_fetch
     end
   end
 
-  assign desc_take = desc_state_q == DESC_FULL && load_state_q == LOAD_EMPTY;
+  // the previous token must be taken before the next job enters
+  assign desc_take = desc_state_q == DESC_FULL && load_state_q == LOAD_EMPTY && !tok_valid_q;
+  assign desc_decode = !desc_err_q && desc_code == ST_CRC_OK;
 
   // ---------------------------------------------------------------------
   // load stage
 
   lmt_wb_entry_t load_entry_q;
-  lmt_job_t load_job_q;
   logic buf_busy_q;
   logic [JOB_ID_W-1:0] buf_job_id_q;
   logic [JOB_ID_W-1:0] job_id_q;
+  logic [JOB_ID_W-1:0] load_id_q;
+  logic [E_W-1:0] llr_loaded_q;
+  logic beat_written;
   logic [AXI_ADDR_W-1:0] req_addr_q;
   logic [BEAT_CNT_W-1:0] req_left_q;
   logic [BEAT_CNT_W-1:0] rx_beat_q;
@@ -253,7 +260,6 @@ module lmt_ul_fetch
   logic [2:0] last_bytes_q;
   logic [OUTST_W-1:0] outst_q;
   logic load_err_q;
-  logic tok_valid_q;
   lmt_job_t tok_job_q;
 
   // The LLR address has to outlive the descriptor stage, which refills while
@@ -289,8 +295,7 @@ module lmt_ul_fetch
       && outst_q != OUTST_W'(LLR_BURSTS_MAX) && ar_free && !desc_issue;
   assign load_finish = load_state_q == LOAD_RUN && outst_q == '0
       && (req_left_q == '0 || load_err_q);
-  assign load_push = load_state_q == LOAD_DONE && wb_fetch_ready
-      && (load_entry_q.kind != WB_DECODED || !tok_valid_q);
+  assign load_push = load_state_q == LOAD_DONE && wb_fetch_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,7 +308,7 @@ module lmt_ul_fetch
       case (load_state_q)
         LOAD_EMPTY: begin
           if (desc_take) begin
-            load_state_q <= (!desc_err_q && desc_code == ST_CRC_OK) ? LOAD_WAIT : LOAD_DONE;
+            load_state_q <= desc_decode ? LOAD_WAIT : LOAD_DONE;
           end
         end
         LOAD_WAIT: begin
@@ -352,8 +357,7 @@ module lmt_ul_fetch
   // job record of the load stage
   always_ff @(posedge clk) begin
     if (desc_take) begin
-      load_entry_q.kind <= desc_err_q ? WB_DESC_ERROR
-          : (desc_code == ST_CRC_OK ? WB_DECODED : WB_REJECTED);
+      load_entry_q.kind <= desc_err_q ? WB_DESC_ERROR : (desc_decode ? WB_DECODED : WB_REJECTED);
       load_entry_q.code <= desc_code;
       load_entry_q.ring_idx <= desc_idx_q;
       load_entry_q.user_tag <= desc_user_tag;
@@ -363,13 +367,6 @@ module lmt_ul_fetch
       last_beat_q <= desc_beats - 1'b1;
       last_bytes_q <= desc_e[2:0];
       load_llr_addr_q <= desc_llr_addr_q;
-
-      load_job_q <= '0;
-      load_job_q.k <= desc_k;
-      load_job_q.e <= desc_e;
-      load_job_q.crc <= desc_crc6 ? CRC_6 : CRC_11;
-      load_job_q.list_log2 <= desc_list_log2;
-      load_job_q.bit_ilv <= desc_ilv;
     end
     if (load_start) begin
       req_addr_q <= load_llr_addr_q;
@@ -377,47 +374,68 @@ module lmt_ul_fetch
       req_addr_q <= req_addr_q + AXI_ADDR_W'({req_len, 3'd0});
     end
     if (load_finish && load_err_q) begin
-      load_entry_q.kind <= WB_REJECTED;
+      load_entry_q.kind <= WB_LLR_ERROR;
       load_entry_q.code <= ST_LLR_ERROR;
     end
   end
 
-  // buffer ownership and job tokens
+  // The token has gone to the core before the LLRs, so a job with a read
+  // error is still decoded. We release it to the core as fully loaded and the
+  // writeback discards its result. The buffer stays owned until the core has
+  // read the span, as for any other job.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_busy_q <= 1'b0;
       buf_job_id_q <= '0;
       job_id_q <= '0;
+      load_id_q <= '0;
       tok_valid_q <= 1'b0;
+      llr_loaded_q <= '0;
     end else begin
       if (load_start) begin
         buf_busy_q   <= 1'b1;
-        buf_job_id_q <= job_id_q;
-      end else if (buf_release || (load_finish && load_err_q)) begin
+        buf_job_id_q <= load_id_q;
+      end else if (buf_release) begin
         buf_busy_q <= 1'b0;
       end
 
-      if (load_push && load_entry_q.kind == WB_DECODED) begin
+      if (desc_take && desc_decode) begin
         tok_valid_q <= 1'b1;
         job_id_q <= job_id_q + 1'b1;
+        load_id_q <= job_id_q;
       end else if (tok_valid_q && core_fe_job_ready) begin
         tok_valid_q <= 1'b0;
+      end
+
+      // loaded count of the job that owns the buffer
+      if (load_start || buf_release) begin
+        llr_loaded_q <= '0;
+      end else if (load_finish && load_err_q) begin
+        llr_loaded_q <= '1;
+      end else if (beat_written) begin
+        llr_loaded_q <= llr_loaded_q + E_W'(BUF_BANKS);
       end
     end
   end
 
+  assign fe_core_llr_loaded = llr_loaded_q;
+
   always_ff @(posedge clk) begin
-    if (load_push && load_entry_q.kind == WB_DECODED) begin
-      tok_job_q <= load_job_q;
+    if (desc_take) begin
+      tok_job_q <= '0;
       tok_job_q.id <= job_id_q;
+      tok_job_q.k <= desc_k;
+      tok_job_q.e <= desc_e;
+      tok_job_q.crc <= desc_crc6 ? CRC_6 : CRC_11;
+      tok_job_q.list_log2 <= desc_list_log2;
+      tok_job_q.bit_ilv <= desc_ilv;
     end
   end
 
   assign fe_core_job_valid = tok_valid_q;
   assign fe_core_job = tok_job_q;
 
-  assign fetch_wb_valid = load_state_q == LOAD_DONE
-      && (load_entry_q.kind != WB_DECODED || !tok_valid_q);
+  assign fetch_wb_valid = load_state_q == LOAD_DONE;
   assign fetch_wb_entry = load_entry_q;
 
   // ---------------------------------------------------------------------
@@ -491,6 +509,7 @@ module lmt_ul_fetch
   end
 
   assign fetch_buf_wr_en = wr_valid_q ? wr_mask_q : '0;
+  assign beat_written = wr_valid_q;
   always_comb begin
     for (int i = 0; i < BUF_BANKS; i++) begin
       fetch_buf_wr_addr[i] = wr_addr_q;

@@ -32,7 +32,8 @@ package lmt_ul_pkg;
   typedef enum logic [1:0] {
     WB_DECODED = 2'd0,
     WB_REJECTED = 2'd1,
-    WB_DESC_ERROR = 2'd2
+    WB_DESC_ERROR = 2'd2,
+    WB_LLR_ERROR = 2'd3
   } lmt_wb_kind_e;
 
   // one job in ring order, from the fetch side to the writeback

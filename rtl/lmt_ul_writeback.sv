@@ -88,6 +88,8 @@ module lmt_ul_writeback
   logic [1:0] aw_done_q;
   logic status_sent_q;
   logic [CODE_W-1:0] code_q;
+  logic [WORD_CNT_W-1:0] discard_beats_q;
+  logic record_after_q;
 
   logic aw_valid_q;
   logic [AXI_ADDR_W-1:0] aw_addr_q;
@@ -110,9 +112,14 @@ module lmt_ul_writeback
   logic [WORD_CNT_W-1:0] head_words;
   logic [9:0] head_to_4k;
   logic [WORD_CNT_W-1:0] head_first_len;
+  logic [WORD_CNT_W-1:0] head_core_beats;
+  logic head_from_core;
 
   assign head_words = (fetch_wb_entry.kind == WB_DECODED)
       ? WORD_CNT_W'((({1'b0, fetch_wb_entry.a_len} + 11'd63) >> 6) + 1'b1) : WORD_CNT_W'(1);
+  // a job with an LLR read error was decoded all the same, and its result is dropped
+  assign head_from_core = fetch_wb_entry.kind == WB_DECODED || fetch_wb_entry.kind == WB_LLR_ERROR;
+  assign head_core_beats = WORD_CNT_W'(({1'b0, fetch_wb_entry.a_len} + 11'd63) >> 6);
   assign head_to_4k = 10'd512 - {1'b0, fetch_wb_entry.res_addr[8:0]};
   always_comb begin
     head_first_len = head_words;
@@ -194,6 +201,7 @@ module lmt_ul_writeback
       aw_second_q <= 1'b0;
       aw_done_q <= '0;
       status_sent_q <= 1'b0;
+      record_after_q <= 1'b0;
     end else begin
       if (pop || record_end) begin
         aw_done_q <= '0;
@@ -211,10 +219,15 @@ module lmt_ul_writeback
           if (pop) begin
             word_idx_q <= '0;
             b_err_q <= 1'b0;
+            record_after_q <= 1'b0;
             if (flush_q) begin
-              state_q <= (fetch_wb_entry.kind == WB_DECODED) ? WB_DISCARD : WB_IDLE;
+              state_q <= head_from_core ? WB_DISCARD : WB_IDLE;
             end else if (fetch_wb_entry.kind != WB_DESC_ERROR) begin
               state_q <= WB_RECORD;
+              if (fetch_wb_entry.kind == WB_LLR_ERROR) begin
+                state_q <= WB_DISCARD;
+                record_after_q <= 1'b1;
+              end
               b_left_q <= (head_first_len == head_words) ? 2'd1 : 2'd2;
               aw_first_q <= 1'b1;
               aw_second_q <= head_first_len != head_words;
@@ -247,8 +260,9 @@ module lmt_ul_writeback
         WB_DISCARD: begin
           if (discard_beat) begin
             word_idx_q <= word_idx_q + 1'b1;
-            if (word_idx_q + 1'b1 == core_beats) begin
-              state_q <= WB_IDLE;
+            if (word_idx_q + 1'b1 == discard_beats_q) begin
+              word_idx_q <= '0;
+              state_q <= record_after_q ? WB_RECORD : WB_IDLE;
             end
           end
         end
@@ -263,6 +277,7 @@ module lmt_ul_writeback
       words_q <= head_words;
       first_len_q <= head_first_len;
       code_q <= fetch_wb_entry.code;
+      discard_beats_q <= head_core_beats;
     end else if (w_load && word_idx_q == '0 && w_from_core) begin
       code_q <= (core_fe_res_hdr.status == RES_CRC_OK) ? ST_CRC_OK : ST_CRC_FAIL;
     end

@@ -107,6 +107,7 @@ class Bench:
         dut.ctor_rr_prep_valid.value = 0
         dut.ctor_rr_prep.value = 0
         dut.buf_rr_rd_llr.value = 0
+        dut.fe_rr_llr_loaded.value = (1 << 14) - 1
         dut.seq_rr_prep_ready.value = 0
         dut.seq_rr_ch_release.value = 0
         dut.seq_rr_ch_release_half.value = 0

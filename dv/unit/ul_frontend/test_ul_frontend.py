@@ -155,6 +155,7 @@ class Core:
         self.rng = rng
         self.results = deque()
         self.jobs = []
+        self.tokens = []
         self.tails = []
 
     @staticmethod
@@ -182,8 +183,12 @@ class Core:
             await FallingEdge(dut.clk)
             dut.core_fe_job_ready.value = 0
             job = unpack(JOB, int(dut.fe_core_job.value))
+            self.tokens.append(job)
             llrs = []
             beats = (job["e"] + 7) // 8
+            # the token comes at validation, the LLRs follow
+            while int(dut.fe_core_llr_loaded.value) < job["e"]:
+                await FallingEdge(dut.clk)
             # read data arrives one cycle after its address
             for address in range(beats + 1):
                 if address > 0:
@@ -382,10 +387,13 @@ class Bench:
 
     def core_results(self, jobs):
         """Result of each decoded job, by ring index, from what the stand-in core read."""
-        decoded = [job for job in jobs if job["code"] is None]
+        # jobs with an LLR read error reach the core too, and their results are dropped
+        decoded = [job for job in jobs if job["code"] in (None, 0x20)]
         assert len(self.core.jobs) >= len(decoded)
         results = {}
         for job, (token, llrs) in zip(decoded, self.core.jobs[-len(decoded):] if decoded else []):
+            if job["code"] is not None:
+                continue
             assert token["k"] == job["k"] and token["e"] == job["e"]
             assert token["crc"] == (0 if job["crc"] == 6 else 1)
             assert token["list_log2"] == job["list_log2"] and token["bit_ilv"] == 0

@@ -219,6 +219,8 @@ module lmt_dl
     .fe_core_job_valid(fe_core_job_valid),
     .core_fe_job_ready(core_fe_job_ready),
     .fe_core_job(fe_core_job),
+    // candidates are dispatched only once their span is loaded
+    .fe_core_llr_loaded('1),
     .core_buf_rd_en(core_buf_rd_en),
     .core_buf_rd_addr(core_buf_rd_addr),
     .buf_core_rd_llr(buf_core_rd_llr),

@@ -1,5 +1,6 @@
 rtl/lmt_pkg.sv
 rtl/gen/lmt_tables_pkg.sv
+rtl/lmt_ilv_pkg.sv
 rtl/lmt_ram_1p.sv
 rtl/lmt_ram_2p.sv
 rtl/lmt_rom.sv
@@ -10,6 +11,7 @@ rtl/lmt_info_walk.sv
 rtl/lmt_info_scan.sv
 rtl/lmt_crc_cols.sv
 rtl/lmt_code_ctor.sv
+rtl/lmt_ilv_geom.sv
 rtl/lmt_rate_recovery.sv
 rtl/lmt_tree_seq.sv
 rtl/lmt_pe_array.sv

@@ -6,9 +6,16 @@
 // puncture or shorten fill value. Repetition walks the transmission index instead and lets the
 // channel memory accumulate every pass after the first. Each half has a user count, so a half
 // is only rewritten once the decoder has released it for every job that used it.
+//
+// With the coded-bit interleaver (ilv = 1) we first write the fill positions and then gather the
+// triangle row by row from the bottom up, each row from its last column to its first, as soon as
+// the fetch has loaded the row's last column. That walks the de-interleaved sequence backwards,
+// so repetitions are combined from the last copy to the first. Throughout, a walk that needs an
+// LLR past the loaded count waits for the fetch.
 module lmt_rate_recovery
   import lmt_pkg::*;
   import lmt_tables_pkg::SUBBLOCK_PATTERN;
+  import lmt_ilv_pkg::*;
 #(
   parameter int N_MAX = 1024
 ) (
@@ -90,6 +97,8 @@ module lmt_rate_recovery
   logic [POS_W-1:0] walk_circ_q;
   logic walk_acc_q;
   logic walk_share_q;
+  logic walk_fill_q;
+  logic walk_gather_q;
   logic llr_done_sent_q;
 
   // job shape
@@ -113,12 +122,31 @@ module lmt_rate_recovery
   logic signed [TX_W-1:0] walk_need;
   logic walk_hold;
   logic walk_go;
+  logic walk_end;
+  logic fill_end;
+
+  // triangle gather
+  logic geom_done;
+  lmt_ilv_geom_t geom;
+  logic [ROW_W-1:0] gather_row_q;
+  logic [COL_W-1:0] gather_col_q;
+  logic [E_W-1:0] gather_index_q;
+  logic [POS_W-1:0] gather_circ_q;
+  logic [NEED_W-1:0] gather_need_q;
+  logic [E_W-1:0] gather_first_copy;
+  logic [LANE_W:0] gather_count;
+  logic gather_acc;
+  logic gather_row_end;
+  logic gather_last;
+  logic [LANE_W-1:0] gather_rot;
+  logic [LANES-1:0][BUF_BANK_ADDR_W-1:0] gather_addr;
 
   // read stage
   logic s1_valid_q;
   logic s1_last_q;
   logic s1_half_q;
   logic s1_acc_q;
+  logic s1_reverse_q;
   logic [LANE_W-1:0] s1_rot_q;
   logic [LANES-1:0] s1_read_q;
   logic [LANES-1:0] s1_write_q;
@@ -160,23 +188,60 @@ module lmt_rate_recovery
     end
   end
 
-  assign job_start = (state_q == RR_WAIT) && half_free;
+  assign job_start = (state_q == RR_WAIT) && half_free && (!job_q.job.bit_ilv || geom_done);
+
+  lmt_ilv_geom u_geom (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(job_load && ctor_rr_prep.job.bit_ilv),
+    .e_size(ctor_rr_prep.job.e),
+    .done(geom_done),
+    .geom(geom)
+  );
+
+  // gather group: up to eight columns of one row, split where the first
+  // copies of a repetition end
+  assign gather_first_copy = job_q.job.e - E_W'(job_n);
+  assign gather_acc = job_repeat && (gather_index_q < gather_first_copy);
+  always_comb begin
+    gather_count = (gather_col_q < COL_W'(LANES)) ? (LANE_W + 1)'(gather_col_q + 1'b1)
+                                                  : (LANE_W + 1)'(LANES);
+    if (job_repeat && !gather_acc
+        && gather_index_q - gather_first_copy < E_W'(gather_count)) begin
+      gather_count = (LANE_W + 1)'(gather_index_q - gather_first_copy + 1'b1);
+    end
+  end
+  assign gather_row_end = COL_W'(gather_count) == gather_col_q + 1'b1;
+  assign gather_last = gather_row_end && gather_row_q == '0;
+  assign gather_rot = LANE_W'(gather_row_q) + LANE_W'(gather_col_q);
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      gather_addr[lane] = BUF_BANK_ADDR_W'(column_base(geom, gather_col_q - COL_W'(lane)))
+          + BUF_BANK_ADDR_W'(gather_row_q >> LANE_W);
+    end
+  end
 
   // lane mapping
-  // Coded-bit de-interleaving (bit_ilv) is not built. It will replace the linear
-  // transmission index to buffer position mapping below, and until then the
-  // checker flags any bit_ilv job.
-  assign walk_rot  = walk_pos_q[LANE_W-1:0];
+  assign walk_rot = walk_pos_q[LANE_W-1:0];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [SUB_BLOCK_W-1:0] sub_block;
       logic [POS_W-1:0] sub_offset;
+      logic lane_in_e;
       lane_tx[lane] = walk_tx_q + TX_W'(lane);
-      lane_circ[lane] = walk_circ_q | POS_W'(lane);
-      lane_read[lane] = !walk_share_q && ($signed(lane_tx[lane]) >= 0) &&
-          ($signed(lane_tx[lane]) < job_e);
-      lane_write[lane] = !walk_share_q && (!job_repeat || lane_read[lane]);
+      lane_in_e = ($signed(lane_tx[lane]) >= 0) && ($signed(lane_tx[lane]) < job_e);
+      if (walk_gather_q) begin
+        lane_circ[lane] = (gather_circ_q - POS_W'(lane)) & job_n_mask;
+        lane_read[lane] = (LANE_W + 1)'(lane) < gather_count;
+        lane_write[lane] = lane_read[lane];
+      end else begin
+        lane_circ[lane] = walk_circ_q | POS_W'(lane);
+        lane_read[lane] = !walk_share_q && !walk_fill_q && lane_in_e;
+        lane_write[lane] = !walk_share_q
+            && (walk_fill_q ? !lane_in_e : (!job_repeat || lane_read[lane]));
+      end
       sub_block = SUB_BLOCK_W'(lane_circ[lane] >> job_sub_shift);
       sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) - 1'b1);
       lane_target[lane] = (POS_W'(SUBBLOCK_PATTERN[SUB_BLOCK_W*sub_block+:SUB_BLOCK_W])
@@ -186,35 +251,64 @@ module lmt_rate_recovery
     end
   end
 
-  // wait for the fetch when a lane reads past the loaded count
+  // Wait for the fetch when a lane reads past the loaded count. A gathered
+  // row needs every column up to its last one.
   assign walk_need = walk_tx_q + TX_W'(LANES);
-  assign walk_hold = (state_q == RR_RUN) && (|lane_read)
-      && (fe_rr_llr_loaded < job_q.job.e) && (walk_need > $signed(TX_W'(fe_rr_llr_loaded)));
+  always_comb begin
+    if (walk_gather_q) begin
+      walk_hold = NEED_W'(fe_rr_llr_loaded) < gather_need_q;
+    end else begin
+      walk_hold = (|lane_read) && (fe_rr_llr_loaded < job_q.job.e)
+          && (walk_need > $signed(TX_W'(fe_rr_llr_loaded)));
+    end
+  end
   assign walk_go = (state_q == RR_RUN) && !walk_hold;
 
-  // bank addresses of an unaligned window of eight positions
+  // Bank addresses of an unaligned window of eight positions, or of a
+  // gathered row, whose lane l reads bank (row + column - l) mod 8.
   always_comb begin
     for (int bank = 0; bank < BUF_BANKS; bank++) begin
       logic [LANE_W-1:0] lane;
       logic [BUF_ADDR_W-LANE_W-1:0] row;
-      lane = LANE_W'(bank) - walk_rot;
       row = walk_pos_q[BUF_ADDR_W-1:LANE_W] + (BUF_ADDR_W - LANE_W)'(LANE_W'(bank) < walk_rot);
+      if (walk_gather_q) begin
+        lane = gather_rot - LANE_W'(bank);
+        rr_buf_rd_addr[bank] = gather_addr[lane];
+      end else begin
+        lane = LANE_W'(bank) - walk_rot;
+        rr_buf_rd_addr[bank] = BUF_BANK_ADDR_W'(row);
+      end
       rr_buf_rd_en[bank] = walk_go && lane_read[lane];
-      rr_buf_rd_addr[bank] = BUF_BANK_ADDR_W'(row);
     end
   end
 
-  assign job_last = walk_go &&
-      (walk_share_q || (job_repeat ? (walk_tx_q + TX_W'(LANES) >= job_e)
-                                   : (walk_circ_q == (job_n_mask & ~POS_W'(LANES - 1)))));
-  assign walk_read_end = walk_go && !llr_done_sent_q &&
-      (walk_share_q || (walk_tx_q + TX_W'(LANES) >= job_e));
+  assign fill_end = job_puncture ? (walk_tx_q + TX_W'(LANES) >= 0)
+                                 : (walk_circ_q == (job_n_mask & ~POS_W'(LANES - 1)));
+  always_comb begin
+    if (walk_share_q) begin
+      walk_end = 1'b1;
+    end else if (walk_gather_q) begin
+      walk_end = gather_last;
+    end else if (walk_fill_q) begin
+      walk_end = 1'b0;
+    end else if (job_repeat) begin
+      walk_end = walk_tx_q + TX_W'(LANES) >= job_e;
+    end else begin
+      walk_end = walk_circ_q == (job_n_mask & ~POS_W'(LANES - 1));
+    end
+  end
+
+  assign job_last = walk_go && walk_end;
+  assign walk_read_end = walk_go && !llr_done_sent_q && (walk_share_q
+      || (walk_gather_q ? gather_last : !walk_fill_q && walk_tx_q + TX_W'(LANES) >= job_e));
 
   // issue stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= RR_IDLE;
       walk_share_q <= 1'b0;
+      walk_fill_q <= 1'b0;
+      walk_gather_q <= 1'b0;
       walk_acc_q <= 1'b0;
       llr_done_sent_q <= 1'b0;
       last_half_q <= 1'b0;
@@ -230,6 +324,8 @@ module lmt_rate_recovery
           if (job_start) begin
             state_q <= RR_RUN;
             walk_share_q <= job_q.job.share_llr;
+            walk_fill_q <= job_q.job.bit_ilv && !job_repeat;
+            walk_gather_q <= job_q.job.bit_ilv && job_repeat;
             walk_acc_q <= 1'b0;
             llr_done_sent_q <= 1'b0;
             last_half_q <= start_half;
@@ -245,6 +341,10 @@ module lmt_rate_recovery
           end
           if (walk_read_end) begin
             llr_done_sent_q <= 1'b1;
+          end
+          if (walk_go && walk_fill_q && fill_end) begin
+            walk_fill_q <= 1'b0;
+            walk_gather_q <= 1'b1;
           end
         end
         default: begin
@@ -270,6 +370,11 @@ module lmt_rate_recovery
       if (job_puncture) begin
         walk_pos_q <= job_q.job.llr_base - BUF_ADDR_W'(job_fill_count);
         walk_tx_q  <= -TX_W'(job_fill_count);
+      end else if (job_q.job.bit_ilv) begin
+        // an interleaved shortened job walks only its filled tail before the gather
+        walk_pos_q <= job_q.job.llr_base;
+        walk_circ_q <= POS_W'(job_q.job.e) & ~POS_W'(LANES - 1);
+        walk_tx_q <= {2'b00, job_q.job.e[E_W-1:LANE_W], LANE_W'(0)};
       end else begin
         walk_pos_q <= job_q.job.llr_base;
         walk_tx_q  <= '0;
@@ -278,6 +383,28 @@ module lmt_rate_recovery
       walk_pos_q  <= walk_pos_q + BUF_ADDR_W'(LANES);
       walk_tx_q   <= walk_tx_q + TX_W'(LANES);
       walk_circ_q <= (walk_circ_q + POS_W'(LANES)) & job_n_mask;
+    end
+  end
+
+  // gather counters, starting at the last LLR in the bottom row
+  always_ff @(posedge clk) begin
+    if (job_start) begin
+      gather_row_q   <= geom.row_last;
+      gather_col_q   <= COL_W'(geom.col_last);
+      gather_index_q <= job_q.job.e - 1'b1;
+      gather_circ_q  <= POS_W'(job_q.job.e - 1'b1) + (job_puncture ? POS_W'(job_fill_count) : '0);
+      gather_need_q  <= geom.first_need;
+    end else if (walk_go && walk_gather_q) begin
+      gather_index_q <= gather_index_q - E_W'(gather_count);
+      gather_circ_q  <= gather_circ_q - POS_W'(gather_count);
+      if (gather_row_end) begin
+        gather_row_q <= gather_row_q - 1'b1;
+        gather_col_q <= COL_W'(geom.t_size) - COL_W'(gather_row_q);
+        gather_need_q <= gather_need_q + ((gather_row_q == geom.row_last) ? geom.second_need_add
+                                                                            : NEED_W'(gather_row_q));
+      end else begin
+        gather_col_q <= gather_col_q - COL_W'(gather_count);
+      end
     end
   end
 
@@ -329,8 +456,9 @@ module lmt_rate_recovery
   always_ff @(posedge clk) begin
     if (walk_go) begin
       s1_half_q <= job_q.ch_half;
-      s1_acc_q <= walk_acc_q;
-      s1_rot_q <= walk_rot;
+      s1_acc_q <= walk_gather_q ? gather_acc : walk_acc_q;
+      s1_reverse_q <= walk_gather_q;
+      s1_rot_q <= walk_gather_q ? gather_rot : walk_rot;
       s1_read_q <= lane_read;
       s1_write_q <= lane_write;
       s1_target_q <= lane_target;
@@ -346,7 +474,7 @@ module lmt_rate_recovery
     for (int lane = 0; lane < LANES; lane++) begin
       logic [LANE_W-1:0] bank;
       logic signed [LLR_CH_W-1:0] llr;
-      bank = s1_rot_q + LANE_W'(lane);
+      bank = s1_reverse_q ? s1_rot_q - LANE_W'(lane) : s1_rot_q + LANE_W'(lane);
       llr  = buf_rr_rd_llr[bank];
       if (llr == {1'b1, {(LLR_CH_W - 1) {1'b0}}}) begin
         llr = -LLR_CH_MAX;

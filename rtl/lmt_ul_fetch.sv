@@ -9,6 +9,7 @@
 module lmt_ul_fetch
   import lmt_pkg::*;
   import lmt_ul_pkg::*;
+  import lmt_ilv_pkg::*;
 #(
   parameter int AXI_ADDR_W = 32,
   parameter int AXI_ID_W   = 4
@@ -98,9 +99,7 @@ module lmt_ul_fetch
     end
   end
 
-  // The fetch side accepts every read beat at once, so the memory never
-  // waits on a stalled decoder.
-  assign m_axi_rready = live_q;
+
 
   logic desc_beat;
   logic llr_beat;
@@ -232,8 +231,6 @@ module lmt_ul_fetch
       desc_code = ST_INVALID;
     end else if (desc_segmented) begin
       desc_code = ST_SEGMENTED;
-    end else if (desc_ilv) begin
-      desc_code = ST_ILV;
     end else begin
       desc_code = ST_CRC_OK;
     end
@@ -253,6 +250,7 @@ module lmt_ul_fetch
   logic [JOB_ID_W-1:0] load_id_q;
   logic [E_W-1:0] llr_loaded_q;
   logic beat_written;
+  logic write_idle;
   logic [AXI_ADDR_W-1:0] req_addr_q;
   logic [BEAT_CNT_W-1:0] req_left_q;
   logic [BEAT_CNT_W-1:0] rx_beat_q;
@@ -294,7 +292,7 @@ module lmt_ul_fetch
   assign req_issue = load_state_q == LOAD_RUN && !load_err_q && req_left_q != '0
       && outst_q != OUTST_W'(LLR_BURSTS_MAX) && ar_free && !desc_issue;
   assign load_finish = load_state_q == LOAD_RUN && outst_q == '0
-      && (req_left_q == '0 || load_err_q);
+      && (req_left_q == '0 || load_err_q) && write_idle;
   assign load_push = load_state_q == LOAD_DONE && wb_fetch_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -472,12 +470,18 @@ module lmt_ul_fetch
   assign m_axi_arlen = ar_len_q;
 
   // ---------------------------------------------------------------------
-  // LLR buffer write, one beat a cycle
+  // LLR buffer write
+  //
+  // A beat is placed in stage 1 and written from stage 2. With ilv = 1 its
+  // LLRs go to triangle coordinates, where up to four of them can meet in one
+  // bank, so stage 2 writes the first pending LLR of each bank per cycle and R
+  // waits until the beat is out.
 
-  logic wr_valid_q;
-  logic [BUF_BANKS-1:0] wr_mask_q;
-  logic [BUF_BANK_ADDR_W-1:0] wr_addr_q;
-  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] wr_llr_q;
+  localparam int LANE_W = $clog2(BUF_BANKS);
+  localparam int SPAN = 4;
+  localparam int SPAN_W = $clog2(SPAN);
+  localparam int PLACE_W = TRI_W + 1;
+
   logic [BUF_BANKS-1:0] beat_mask;
 
   // bytes past E in the last beat are not written
@@ -490,32 +494,197 @@ module lmt_ul_fetch
     end
   end
 
+  // triangle of the loading job
+  logic load_ilv_q;
+  logic geom_start;
+  logic geom_done;
+  lmt_ilv_geom_t geom;
+
+  assign geom_start = desc_take && desc_decode && desc_ilv;
+
+  lmt_ilv_geom u_geom (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(geom_start),
+    .e_size(desc_e),
+    .done(geom_done),
+    .geom(geom)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_valid_q <= 1'b0;
-    end else begin
-      wr_valid_q <= llr_beat;
+      load_ilv_q <= 1'b0;
+    end else if (desc_take) begin
+      load_ilv_q <= desc_decode && desc_ilv;
+    end
+  end
+
+  // placement of the next beat from the column cursor
+  logic [COL_W-1:0] cur_col_q;
+  logic [ROW_W-1:0] cur_row_q;
+  logic [SPAN-2:0][TRI_W-1:0] span_len;
+  logic [SPAN-2:0][PLACE_W-1:0] span_end;
+  logic [BUF_BANKS:0][SPAN_W-1:0] place_off;
+  logic [BUF_BANKS:0][ROW_W-1:0] place_row;
+
+  // the last column of a span needs no length, the beat ends inside it
+  for (genvar j = 0; j < SPAN - 1; j++) begin : g_span
+    assign span_len[j] = column_len(geom.t_size, geom.row_last, geom.col_last, cur_col_q + COL_W'(j));
+    if (j == 0) begin : g_first
+      assign span_end[j] = PLACE_W'(span_len[j]) - PLACE_W'(cur_row_q);
+    end else begin : g_next
+      assign span_end[j] = span_end[j-1] + PLACE_W'(span_len[j]);
+    end
+  end
+
+  // lane BUF_BANKS is the first LLR of the next beat
+  always_comb begin
+    for (int i = 0; i <= BUF_BANKS; i++) begin
+      if (PLACE_W'(i) < span_end[0]) begin
+        place_off[i] = SPAN_W'(0);
+        place_row[i] = cur_row_q + ROW_W'(i);
+      end else if (PLACE_W'(i) < span_end[1]) begin
+        place_off[i] = SPAN_W'(1);
+        place_row[i] = ROW_W'(PLACE_W'(i) - span_end[0]);
+      end else if (PLACE_W'(i) < span_end[2]) begin
+        place_off[i] = SPAN_W'(2);
+        place_row[i] = ROW_W'(PLACE_W'(i) - span_end[1]);
+      end else begin
+        place_off[i] = SPAN_W'(3);
+        place_row[i] = ROW_W'(PLACE_W'(i) - span_end[2]);
+      end
+    end
+  end
+
+  // stage 1
+  logic s1_valid_q;
+  logic s1_ilv_q;
+  logic [BUF_BANKS-1:0] s1_mask_q;
+  logic [BUF_BANK_ADDR_W-1:0] s1_beat_q;
+  logic [COL_W-1:0] s1_col_q;
+  logic [BUF_BANKS-1:0][SPAN_W-1:0] s1_off_q;
+  logic [BUF_BANKS-1:0][ROW_W-1:0] s1_row_q;
+  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] s1_llr_q;
+  logic s1_move;
+
+  // stage 2
+  logic [BUF_BANKS-1:0] s2_pend_q;
+  logic [BUF_BANKS-1:0][LANE_W-1:0] s2_bank_q;
+  logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] s2_addr_q;
+  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] s2_llr_q;
+  logic [BUF_BANKS-1:0] s2_write;
+  logic s2_last_cycle;
+
+  assign write_idle = !s1_valid_q && s2_pend_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_col_q <= '0;
+      cur_row_q <= '0;
+    end else if (load_start) begin
+      cur_col_q <= '0;
+      cur_row_q <= '0;
+    end else if (llr_beat && load_ilv_q) begin
+      cur_col_q <= cur_col_q + COL_W'(place_off[BUF_BANKS]);
+      cur_row_q <= place_row[BUF_BANKS];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else if (llr_beat) begin
+      s1_valid_q <= 1'b1;
+    end else if (s1_move) begin
+      s1_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (llr_beat) begin
-      wr_mask_q <= beat_mask;
-      wr_addr_q <= rx_beat_q;
+      s1_ilv_q  <= load_ilv_q;
+      s1_mask_q <= beat_mask;
+      s1_beat_q <= rx_beat_q;
+      s1_col_q  <= cur_col_q;
       for (int i = 0; i < BUF_BANKS; i++) begin
-        wr_llr_q[i] <= saturate_llr(m_axi_rdata[8*i+:8]);
+        s1_off_q[i] <= place_off[i];
+        s1_row_q[i] <= place_row[i];
+        s1_llr_q[i] <= saturate_llr(m_axi_rdata[8*i+:8]);
       end
     end
   end
 
-  assign fetch_buf_wr_en = wr_valid_q ? wr_mask_q : '0;
-  assign beat_written = wr_valid_q;
+  // bank and address of each LLR
+  logic [SPAN-1:0][TRI_ADDR_W-1:0] span_base;
+  logic [BUF_BANKS-1:0][LANE_W-1:0] lane_bank;
+  logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] lane_addr;
+
   always_comb begin
+    for (int j = 0; j < SPAN; j++) begin
+      span_base[j] = column_base(geom, s1_col_q + COL_W'(j));
+    end
     for (int i = 0; i < BUF_BANKS; i++) begin
-      fetch_buf_wr_addr[i] = wr_addr_q;
+      if (s1_ilv_q) begin
+        lane_bank[i] = LANE_W'(s1_row_q[i]) + LANE_W'(s1_col_q) + LANE_W'(s1_off_q[i]);
+        lane_addr[i] = BUF_BANK_ADDR_W'(span_base[s1_off_q[i]])
+            + BUF_BANK_ADDR_W'(s1_row_q[i] >> LANE_W);
+      end else begin
+        lane_bank[i] = LANE_W'(i);
+        lane_addr[i] = s1_beat_q;
+      end
     end
   end
-  assign fetch_buf_wr_llr = wr_llr_q;
+
+  // the first pending LLR of each bank is written
+  always_comb begin
+    for (int i = 0; i < BUF_BANKS; i++) begin
+      s2_write[i] = s2_pend_q[i];
+      for (int j = 0; j < i; j++) begin
+        if (s2_pend_q[j] && s2_bank_q[j] == s2_bank_q[i]) begin
+          s2_write[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign s2_last_cycle = s2_pend_q != '0 && (s2_pend_q & ~s2_write) == '0;
+  assign s1_move = s1_valid_q && (s2_pend_q == '0 || s2_last_cycle);
+  assign beat_written = s2_last_cycle;
+
+  // Read beats wait only while stage 1 of the buffer write is held, or while
+  // the triangle of an ilv job is still being sized, never on the decoder.
+  assign m_axi_rready = live_q && (!s1_valid_q || s1_move) && (!load_ilv_q || geom_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_pend_q <= '0;
+    end else if (s1_move) begin
+      s2_pend_q <= s1_mask_q;
+    end else begin
+      s2_pend_q <= s2_pend_q & ~s2_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_move) begin
+      s2_bank_q <= lane_bank;
+      s2_addr_q <= lane_addr;
+      s2_llr_q  <= s1_llr_q;
+    end
+  end
+
+  always_comb begin
+    fetch_buf_wr_en   = '0;
+    fetch_buf_wr_addr = '0;
+    fetch_buf_wr_llr  = '0;
+    for (int i = 0; i < BUF_BANKS; i++) begin
+      if (s2_write[i]) begin
+        fetch_buf_wr_en[s2_bank_q[i]]   = 1'b1;
+        fetch_buf_wr_addr[s2_bank_q[i]] = s2_addr_q[i];
+        fetch_buf_wr_llr[s2_bank_q[i]]  = s2_llr_q[i];
+      end
+    end
+  end
 
   function automatic logic [LLR_CH_W-1:0] saturate_llr(input logic signed [7:0] value);
     if (value > 8'sd31) begin

@@ -14,7 +14,6 @@ package lmt_ul_pkg;
   localparam logic [CODE_W-1:0] ST_CRC_FAIL = 8'h01;
   localparam logic [CODE_W-1:0] ST_INVALID = 8'h10;
   localparam logic [CODE_W-1:0] ST_SEGMENTED = 8'h11;
-  localparam logic [CODE_W-1:0] ST_ILV = 8'h12;
   localparam logic [CODE_W-1:0] ST_LLR_ERROR = 8'h20;
 
   // halt causes

@@ -41,7 +41,8 @@ module lmt_axi_mgr_chk
   input logic fe_core_job_valid,
   input logic core_fe_job_ready,
   input lmt_job_t fe_core_job,
-  input logic [BUF_BANKS-1:0] fe_buf_wr_en
+  input logic [BUF_BANKS-1:0] fe_buf_wr_en,
+  input logic beat_written
 );
 
   // assertions start at the first reset, because state before it is random
@@ -189,10 +190,21 @@ module lmt_axi_mgr_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) len_count_q <= 3'(LEN_QUEUE));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) writes_open_q <= 4'd3);
 
-  // buffer writes come only from LLR beats
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) fe_buf_wr_en != '0 |-> $past(
-      r_fire && m_axi_rid == AXI_ID_W'(1)
-  ));
+  // buffer writes come only from LLR beats, at most two of them in the write pipeline
+  logic [1:0] beats_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_held_q <= '0;
+    end else begin
+      beats_held_q <= beats_held_q + 2'(r_fire && m_axi_rid == AXI_ID_W'(1)) - 2'(beat_written);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    fe_buf_wr_en != '0 |-> beats_held_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_written |-> beats_held_q != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beats_held_q <= 2'd2);
 
 endmodule
 
@@ -234,5 +246,6 @@ bind lmt_axi_mgr lmt_axi_mgr_chk #(
   .fe_core_job_valid(fe_core_job_valid),
   .core_fe_job_ready(core_fe_job_ready),
   .fe_core_job(fe_core_job),
-  .fe_buf_wr_en(fe_buf_wr_en)
+  .fe_buf_wr_en(fe_buf_wr_en),
+  .beat_written(u_fetch.beat_written)
 );

@@ -28,7 +28,13 @@ module lmt_rate_recovery_chk
   input logic [1:0][USER_W-1:0] half_users_q,
   input logic                   last_half_valid_q,
   input logic                   prep_push,
-  input logic                   prep_in_ready
+  input logic                   prep_in_ready,
+
+  input logic                   walk_gather,
+  input logic                   walk_go,
+  input logic [E_W-1:0]         fe_rr_llr_loaded,
+  input logic [13:0]            gather_need,
+  input logic [LANES-1:0]       rr_buf_rd_en
 );
 
   // assertions start at the first reset, because state before it is random
@@ -56,9 +62,8 @@ module lmt_rate_recovery_chk
   ));
 
   // accepted job shapes
-  // Coded-bit de-interleaving is not built yet, so an ilv job must never arrive.
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    ctor_rr_prep_valid |-> !ctor_rr_prep.job.bit_ilv);
+    ctor_rr_prep_valid && ctor_rr_prep.job.bit_ilv |-> ctor_rr_prep.job.llr_base == '0);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_rr_prep_valid |-> ctor_rr_prep.code.n_log2 >= N_LOG_W'(5)
                            && ctor_rr_prep.code.n_log2 <= N_LOG_W'(N_MAX_LOG));
@@ -79,6 +84,12 @@ module lmt_rate_recovery_chk
     job_start |-> half_users_q[start_half] != '1);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     seq_rr_ch_release |-> half_users_q[seq_rr_ch_release_half] != '0);
+
+  // a row is gathered only once its last column is loaded
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    walk_go && walk_gather |-> 14'(fe_rr_llr_loaded) >= gather_need);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rr_buf_rd_en != '0 |-> walk_go);
 
   // output queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) prep_push |-> prep_in_ready);
@@ -114,5 +125,10 @@ bind lmt_rate_recovery lmt_rate_recovery_chk #(
   .half_users_q          (half_users_q),
   .last_half_valid_q     (last_half_valid_q),
   .prep_push             (prep_push),
-  .prep_in_ready         (prep_in_ready)
+  .prep_in_ready         (prep_in_ready),
+  .walk_gather           (walk_gather_q),
+  .walk_go               (walk_go),
+  .fe_rr_llr_loaded      (fe_rr_llr_loaded),
+  .gather_need           (gather_need_q),
+  .rr_buf_rd_en          (rr_buf_rd_en)
 );

@@ -11,7 +11,7 @@ import numpy as np
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, Timer
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -19,7 +19,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(HERE))
 
 import lmt_structs as fields  # noqa: E402
-from lmt_model import construct, ratemat, tables  # noqa: E402
+from lmt_model import construct, encode, ratemat, tables  # noqa: E402
 
 LANES = 8
 BANKS = 8
@@ -34,21 +34,73 @@ MODE_NAMES = {
 
 # a job may take this many cycles beyond ceil(max(E, N) / 8)
 CYCLE_SLACK = 4
+BANK_DEPTH_UL = 1152
+ALL_LOADED = (1 << 14) - 1
+
+
+def triangle_layout(e_size):
+    """Bank and address of every received LLR f[k] in the uplink layout, from the triangle itself."""
+    t_size = 0
+    while t_size * (t_size + 1) // 2 < e_size:
+        t_size += 1
+    rows = [[] for _ in range(t_size)]
+    k = 0
+    for i in range(t_size):
+        for j in range(t_size - i):
+            if k < e_size:
+                rows[j].append(i)
+            k += 1
+    base = 0
+    places = []
+    for column, column_rows in enumerate(rows):
+        for row in column_rows:
+            places.append(((row + column) % BANKS, base + row // BANKS))
+        base += (len(column_rows) + BANKS - 1) // BANKS
+    return places, base
+
+
+def recover_ilv(n_size, mode, jmap, received):
+    """Rate recovery of an interleaved job, repetitions combined from the last copy to the first."""
+    e_size = len(received)
+    e_seq = np.empty(e_size, dtype=np.int64)
+    e_seq[encode.coded_bit_interleaver(e_size)] = np.clip(received, -31, 31)
+    d = np.zeros(n_size, dtype=np.int64)
+    if mode == fields.RM_REPEAT:
+        seen = np.zeros(n_size, dtype=bool)
+        for index in range(e_size - 1, -1, -1):
+            target = jmap[index % n_size]
+            if seen[target]:
+                d[target] = max(-LLR_MAX, min(LLR_MAX, d[target] + e_seq[index]))
+            else:
+                d[target] = e_seq[index]
+                seen[target] = True
+    elif mode == fields.RM_PUNCTURE:
+        d[jmap[n_size - e_size:]] = e_seq
+    else:
+        d[jmap[:e_size]] = e_seq
+        d[jmap[e_size:]] = LLR_MAX
+    return d
 
 
 class Job:
     """One prep token and the channel LLRs the model expects from it."""
 
-    def __init__(self, seq, n_log, e_size, mode, base, buffer, share=None):
+    def __init__(self, seq, n_log, e_size, mode, base, buffer, share=None, ilv=False):
         self.seq = seq
         self.n_log = n_log
         self.n_size = 1 << n_log
         self.e_size = e_size
         self.mode = mode
         self.base = base
+        self.ilv = ilv
         self.share = share is not None
         if share is not None:
             self.expected = share.expected
+        elif ilv:
+            # the job's LLRs f come from the buffer array and sit in the triangle layout at base 0
+            self.received = buffer[base : base + e_size].copy()
+            self.places, self.words = triangle_layout(e_size)
+            self.expected = recover_ilv(self.n_size, mode, tables.subblock_map(self.n_size), self.received)
         else:
             code = construct.Code(link="ul", k_size=0, e_size=e_size, crc_length=0)
             code.n_size = self.n_size
@@ -58,8 +110,8 @@ class Job:
         self.prep = {
             "job": {
                 "id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": seq % 1024,
-                "e": e_size, "llr_base": base, "rnti": (seq * 7919) % 65536,
-                "share_llr": int(self.share),
+                "e": e_size, "llr_base": 0 if ilv else base, "rnti": (seq * 7919) % 65536,
+                "share_llr": int(self.share), "bit_ilv": int(ilv),
             },
             "code": {"n_log2": n_log, "mode": mode, "fill": abs(self.n_size - e_size) % 2048},
             "tbl_half": seq % 2,
@@ -70,6 +122,21 @@ class Job:
     def ideal_cycles(self):
         return 1 if self.share else math.ceil(max(self.e_size, self.n_size) / LANES)
 
+    def need(self, bank, address):
+        """Received LLRs that must be loaded before this buffer entry is read."""
+        if self.ilv:
+            return self.entry_index[(bank, address)] + 1
+        return address * BANKS + bank - self.base + 1
+
+    def load_layout(self):
+        self.entries = {}
+        self.entry_index = {}
+        for index, place in enumerate(self.places):
+            assert place not in self.entries, f"E={self.e_size}: two LLRs at bank {place[0]} address {place[1]}"
+            assert place[1] < BANK_DEPTH_UL, f"E={self.e_size}: address {place[1]} past the bank"
+            self.entries[place] = int(self.received[index])
+            self.entry_index[place] = index
+
 
 def mode_for(n_size, e_size, rng):
     if e_size >= n_size:
@@ -78,9 +145,13 @@ def mode_for(n_size, e_size, rng):
 
 
 class Bench:
-    def __init__(self, dut, rng, ready_rate=1.0, release_delay=(0, 0)):
+    def __init__(self, dut, rng, ready_rate=1.0, release_delay=(0, 0), load_rate=None):
         self.dut = dut
         self.rng = rng
+        self.load_rate = load_rate
+        self.loaded = ALL_LOADED
+        self.reading = deque()
+        self.max_address = [0] * BANKS
         self.ready_rate = ready_rate
         self.release_delay = release_delay
         self.buffer = np.array([rng.randint(-32, 31) for _ in range(BUF_SIZE)], dtype=np.int64)
@@ -107,7 +178,7 @@ class Bench:
         dut.ctor_rr_prep_valid.value = 0
         dut.ctor_rr_prep.value = 0
         dut.buf_rr_rd_llr.value = 0
-        dut.fe_rr_llr_loaded.value = (1 << 14) - 1
+        dut.fe_rr_llr_loaded.value = ALL_LOADED
         dut.seq_rr_prep_ready.value = 0
         dut.seq_rr_ch_release.value = 0
         dut.seq_rr_ch_release_half.value = 0
@@ -121,16 +192,40 @@ class Bench:
         dut = self.dut
         word = 0
         if self.read_request is not None:
-            enables, addresses = self.read_request
+            enables, addresses, job = self.read_request
             for bank in range(BANKS):
                 if enables >> bank & 1:
-                    position = addresses[bank] * BANKS + bank
-                    assert position < BUF_SIZE, f"bank {bank} read past the buffer"
-                    word |= (int(self.buffer[position]) & 0x3F) << (6 * bank)
+                    if job.ilv:
+                        place = (bank, addresses[bank])
+                        assert place in job.entries, f"job {job.seq}: read of an empty entry {place}"
+                        value = job.entries[place]
+                    else:
+                        position = addresses[bank] * BANKS + bank
+                        assert position < BUF_SIZE, f"bank {bank} read past the buffer"
+                        value = int(self.buffer[position])
+                    word |= (value & 0x3F) << (6 * bank)
         dut.buf_rr_rd_llr.value = word
         enables = int(dut.rr_buf_rd_en.value)
         addresses = fields.lanes(int(dut.rr_buf_rd_addr.value), BANKS, 11)
-        self.read_request = (enables, addresses) if enables else None
+        self.read_request = None
+        if enables:
+            assert self.reading, f"cycle {self.cycle}: buffer read with no job in flight"
+            job = self.reading[0]
+            for bank in range(BANKS):
+                if enables >> bank & 1:
+                    self.max_address[bank] = max(self.max_address[bank], addresses[bank])
+                    if job.need(bank, addresses[bank]) > self.loaded:
+                        self.errors.append(f"cycle {self.cycle}: job {job.seq} read bank {bank} address "
+                                           f"{addresses[bank]} before it was loaded ({self.loaded})")
+            self.read_request = (enables, addresses, job)
+
+    def drive_loaded(self):
+        """Plays the fetch: the current job's LLRs arrive a beat at a time after its predecessor is read."""
+        if self.load_rate is None:
+            return
+        if self.reading and self.loaded < self.reading[0].e_size and self.rng.random() < self.load_rate:
+            self.loaded += BANKS
+        self.dut.fe_rr_llr_loaded.value = self.loaded
 
     def apply_writes(self):
         dut = self.dut
@@ -176,6 +271,12 @@ class Bench:
             if int(dut.rr_ctor_prep_ready.value):
                 job = self.pending.popleft()
                 self.sent.append(job)
+                if job.ilv:
+                    job.load_layout()
+                if not job.share:
+                    if not self.reading and self.load_rate is not None:
+                        self.loaded = 0
+                    self.reading.append(job)
                 self.accept_cycle[job.seq] = self.cycle
         else:
             dut.ctor_rr_prep_valid.value = 0
@@ -220,6 +321,10 @@ class Bench:
     def watch_done(self):
         if int(self.dut.rr_fe_llr_done.value):
             self.done_ids.append(int(self.dut.rr_fe_llr_done_id.value))
+            if self.reading and self.reading[0].seq % 16 == self.done_ids[-1]:
+                self.reading.popleft()
+                if self.load_rate is not None:
+                    self.loaded = 0
 
     async def run(self, max_cycles):
         dut = self.dut
@@ -227,6 +332,9 @@ class Bench:
         while len(self.accepted) < total:
             await FallingEdge(dut.clk)
             self.cycle += 1
+            # the loaded count feeds the read enables, so it settles before they are sampled
+            self.drive_loaded()
+            await Timer(1, unit="ns")
             self.drive_buffer()
             self.apply_writes()
             self.watch_done()
@@ -369,6 +477,94 @@ async def reset_mid_job(dut):
     await bench.run(50_000)
 
 
+def ilv_job(bench, seq, e_size, n_log=None):
+    rng = bench.rng
+    if n_log is None:
+        n_log = rng.randint(5, 10)
+    n_size = 1 << n_log
+    mode = mode_for(n_size, e_size, rng)
+    return Job(seq, n_log, e_size, mode, rng.randint(0, BUF_SIZE - e_size), bench.buffer, ilv=True)
+
+
+@cocotb.test()
+async def ilv_jobs(dut):
+    """ilv = 1 at E = 8,192, 7,801, small and random E, LLRs arriving a beat at a time."""
+    bench = await start(dut, 5, ready_rate=0.7, release_delay=(0, 20), load_rate=0.8)
+    seq = 0
+    for e_size, n_log in [(8192, 10), (8192, 5), (7801, 10), (7801, 9), (18, 5), (25, 5), (31, 5),
+                          (32, 5), (33, 5), (91, 7), (100, 6), (1060, 10), (1600, 10), (1000, 10)]:
+        bench.queue(ilv_job(bench, seq, e_size, n_log))
+        seq += 1
+    for _ in range(40):
+        n_log = bench.rng.randint(5, 10)
+        e_size = bench.rng.choice([bench.rng.randint(18, 1 << n_log), bench.rng.randint(18, BUF_SIZE)])
+        bench.queue(ilv_job(bench, seq, e_size, n_log))
+        seq += 1
+    await bench.run(400_000)
+    dut._log.info(f"highest bank address read {max(bench.max_address)}, banks hold {BANK_DEPTH_UL}")
+    assert max(bench.max_address) < BANK_DEPTH_UL
+
+
+@cocotb.test()
+async def ilv_combining_order(dut):
+    """Six copies of +31, +31, +31, +31, +31, -31 in e combine from the last copy: 124, not 96."""
+    bench = await start(dut, 6, load_rate=0.5)
+    n_size, e_size = 32, 192
+    e_seq = np.where(np.arange(e_size) < 5 * n_size, 31, -31)
+    received = e_seq[encode.coded_bit_interleaver(e_size)]
+    bench.buffer[:e_size] = received
+    job = Job(0, 5, e_size, fields.RM_REPEAT, 0, bench.buffer, ilv=True)
+    assert set(job.expected.tolist()) == {124}
+    bench.queue(job)
+    # the same LLRs without the interleaver combine in ascending order
+    bench.buffer[1024:1024 + e_size] = e_seq
+    plain = Job(1, 5, e_size, fields.RM_REPEAT, 1024, bench.buffer)
+    assert set(plain.expected.tolist()) == {96}
+    bench.queue(plain)
+    await bench.run(20_000)
+
+
+@cocotb.test()
+async def follow_loaded_count(dut):
+    """Jobs without the interleaver read only what the fetch has loaded, in every mode."""
+    bench = await start(dut, 7, ready_rate=0.8, release_delay=(0, 10), load_rate=0.4)
+    previous = None
+    for seq in range(40):
+        job = random_job(bench, seq, previous)
+        bench.queue(job)
+        previous = job
+    await bench.run(200_000)
+
+
+@cocotb.test()
+async def reset_mid_gather(dut):
+    """A reset while an interleaved job gathers its rows; the next jobs decode normally."""
+    bench = await start(dut, 8, load_rate=0.5)
+    bench.queue(ilv_job(bench, 0, 8192, 10))
+    for _ in range(300):
+        await FallingEdge(dut.clk)
+        bench.cycle += 1
+        bench.drive_loaded()
+        await Timer(1, unit="ns")
+        bench.drive_buffer()
+        bench.apply_writes()
+        bench.watch_done()
+        bench.drive_prep()
+    assert int(dut.u_lmt_rate_recovery_chk.walk_gather.value), "not gathering at the reset"
+    dut.rst_n.value = 0
+    await FallingEdge(dut.clk)
+    dut.ctor_rr_prep_valid.value = 0
+    await FallingEdge(dut.clk)
+    assert int(dut.rr_ch_wr_en.value) == 0 and int(dut.rr_buf_rd_en.value) == 0
+    dut.rst_n.value = 1
+    bench.sent.clear()
+    bench.reading.clear()
+    bench.read_request = None
+    for seq in range(1, 7):
+        bench.queue(ilv_job(bench, seq, bench.rng.randint(18, 3000)))
+    await bench.run(100_000)
+
+
 def test_rate_recovery():
     from cocotb_tools.runner import get_runner
 
@@ -376,6 +572,8 @@ def test_rate_recovery():
         ROOT / "rtl" / "lmt_pkg.sv",
         ROOT / "rtl" / "gen" / "lmt_tables_pkg.sv",
         ROOT / "rtl" / "lmt_fifo.sv",
+        ROOT / "rtl" / "lmt_ilv_pkg.sv",
+        ROOT / "rtl" / "lmt_ilv_geom.sv",
         ROOT / "rtl" / "lmt_rate_recovery.sv",
         ROOT / "rtl" / "chk" / "lmt_fifo_chk.sv",
         ROOT / "rtl" / "chk" / "lmt_rate_recovery_chk.sv",
@@ -397,6 +595,7 @@ def test_rate_recovery():
         build_dir=build_dir,
         test_dir=build_dir,
         extra_env={"PYTHONPATH": python_path},
+        test_filter=os.environ.get("RR_TESTS"),
     )
     from cocotb_tools.runner import get_results
 

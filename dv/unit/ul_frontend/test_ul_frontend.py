@@ -47,6 +47,30 @@ def unpack(fields, word):
     return values
 
 
+BANK_DEPTH = 1152
+
+
+def triangle_layout(e_size):
+    """Bank and address of every received LLR f[k] with the coded-bit interleaver, from the triangle itself."""
+    t_size = 0
+    while t_size * (t_size + 1) // 2 < e_size:
+        t_size += 1
+    columns = [[] for _ in range(t_size)]
+    k = 0
+    for i in range(t_size):
+        for j in range(t_size - i):
+            if k < e_size:
+                columns[j].append(i)
+            k += 1
+    base = 0
+    places = []
+    for column, rows in enumerate(columns):
+        for row in rows:
+            places.append(((row + column) % 8, base + row // 8))
+        base += (len(rows) + 7) // 8
+    return places, base
+
+
 def sat6(byte):
     value = byte - 256 if byte >= 128 else byte
     return max(-31, min(31, value))
@@ -185,25 +209,33 @@ class Core:
             job = unpack(JOB, int(dut.fe_core_job.value))
             self.tokens.append(job)
             llrs = []
-            beats = (job["e"] + 7) // 8
+            if job["bit_ilv"]:
+                places, words = triangle_layout(job["e"])
+                assert words <= BANK_DEPTH
+            else:
+                words = (job["e"] + 7) // 8
             # the token comes at validation, the LLRs follow
             while int(dut.fe_core_llr_loaded.value) < job["e"]:
                 await FallingEdge(dut.clk)
             # read data arrives one cycle after its address
-            for address in range(beats + 1):
+            for address in range(words + 1):
                 if address > 0:
                     word = int(dut.buf_core_rd_llr.value)
                     for bank in range(8):
                         value = (word >> (6 * bank)) & 0x3F
                         llrs.append(value - 64 if value >= 32 else value)
-                if address < beats:
+                if address < words:
                     dut.core_buf_rd_en.value = 0xFF
                     dut.core_buf_rd_addr.value = sum(address << (11 * b) for b in range(8))
                 else:
                     dut.core_buf_rd_en.value = 0
                 await FallingEdge(dut.clk)
-            self.tails.append(llrs[job["e"]:])
-            llrs = llrs[: job["e"]]
+            if job["bit_ilv"]:
+                llrs = [llrs[8 * address + bank] for bank, address in places]
+                self.tails.append([])
+            else:
+                self.tails.append(llrs[job["e"]:])
+                llrs = llrs[: job["e"]]
             dut.core_fe_llr_done.value = 1
             dut.core_fe_llr_done_id.value = job["id"]
             await FallingEdge(dut.clk)
@@ -356,8 +388,6 @@ class Bench:
             code = 0x10
         elif a_len >= 1013 or (a_len >= 360 and e >= 1088):
             code = 0x11
-        elif ilv:
-            code = 0x12
         elif llr_errors:
             code = 0x20
         else:
@@ -396,7 +426,7 @@ class Bench:
                 continue
             assert token["k"] == job["k"] and token["e"] == job["e"]
             assert token["crc"] == (0 if job["crc"] == 6 else 1)
-            assert token["list_log2"] == job["list_log2"] and token["bit_ilv"] == 0
+            assert token["list_log2"] == job["list_log2"] and token["bit_ilv"] == job["ilv"]
             assert llrs == job["llrs"], f"job {job['index']}: LLR buffer content differs"
             results[job["index"]] = Core.outcome(token, llrs)
         return results
@@ -590,6 +620,67 @@ async def reset_in_traffic(dut):
 
 
 @cocotb.test()
+async def ilv_layout(dut):
+    """ilv = 1 jobs at E = 8,192, 7,801, small and random E land in the triangle layout; R waits on bank collisions."""
+    bench = Bench(dut, 6)
+    await bench.start()
+    await setup_ring(bench, 16)
+    sizes = [8192, 7801, 18, 25, 32, 91, 1600, 1060] + [bench.rng.randint(18, 8192) for _ in range(6)]
+    jobs = []
+    for index, e in enumerate(sizes):
+        k = min(e, bench.rng.randint(31, 300))
+        jobs.append(bench.descriptor(index, k=k, e=e, ilv=1))
+    jobs.append(bench.descriptor(len(jobs), k=64, e=500))
+    assert await bench.write(REG["PROD_IDX"], len(jobs)) == OKAY
+    await bench.wait_cons(len(jobs), 400000)
+    results = bench.core_results(jobs)
+    for job in jobs:
+        bench.check_job(job, results)
+
+
+@cocotb.test()
+async def reset_mid_fetch(dut):
+    """Resets while an interleaved job's LLRs stream in and while results are written back."""
+    bench = Bench(dut, 7)
+    await bench.start()
+    await setup_ring(bench, 8)
+    jobs = [bench.descriptor(0, k=120, e=8192, ilv=1), bench.descriptor(1, k=64, e=700)]
+    assert await bench.write(REG["PROD_IDX"], 2) == OKAY
+    for _ in range(2000):
+        await FallingEdge(bench.dut.clk)
+        if int(bench.dut.fe_core_llr_loaded.value) >= 1000:
+            break
+    assert 0 < int(bench.dut.fe_core_llr_loaded.value) < 8192, "reset not in mid-fetch"
+    await bench.reset()
+    await setup_ring(bench, 8)
+    for job in jobs:
+        for address in (job["result"], job["status"]):
+            bench.mem.put_word(address, 0)
+    assert await bench.write(REG["PROD_IDX"], 2) == OKAY
+    await bench.wait_cons(2, 100000)
+    results = bench.core_results(jobs)
+    for job in jobs:
+        bench.check_job(job, results)
+
+    # reset while the writeback has records in flight
+    more = [bench.descriptor(2 + i, k=40 + 10 * i, e=300) for i in range(4)]
+    assert await bench.write(REG["PROD_IDX"], 6) == OKAY
+    for _ in range(20000):
+        await FallingEdge(bench.dut.clk)
+        if int(bench.dut.m_axi_awvalid.value):
+            break
+    assert int(bench.dut.m_axi_awvalid.value), "no write-back to reset in"
+    await bench.reset()
+    await setup_ring(bench, 8)
+    again = [bench.descriptor(i, k=40 + 10 * i, e=300) for i in range(4)]
+    assert await bench.write(REG["PROD_IDX"], 4) == OKAY
+    await bench.wait_cons(4, 100000)
+    results = bench.core_results(again)
+    for job in again:
+        bench.check_job(job, results)
+
+
+@cocotb.test()
 async def last_beat_mask(dut):
     """Buffer entries past E in a job's last beat keep the previous job's LLRs."""
     bench = Bench(dut, 5)
@@ -621,6 +712,8 @@ def test_ul_frontend():
     sources = [
         ROOT / "rtl" / "lmt_pkg.sv",
         ROOT / "rtl" / "lmt_ul_pkg.sv",
+        ROOT / "rtl" / "lmt_ilv_pkg.sv",
+        ROOT / "rtl" / "lmt_ilv_geom.sv",
         ROOT / "rtl" / "lmt_ram_2p.sv",
         ROOT / "rtl" / "lmt_fifo.sv",
         ROOT / "rtl" / "lmt_reset_sync.sv",

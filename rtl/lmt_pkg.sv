@@ -143,6 +143,14 @@ package lmt_pkg;
     logic [SLOT_W-1:0] parent;
   } lmt_child_t;
 
+  localparam int CHILD_KEY_W = 1 + PM_W + 1 + SLOT_W;
+
+  // Total key of a child, smaller first. Invalid children all share the
+  // largest key, so sorters and merges treat them as equal.
+  function automatic logic [CHILD_KEY_W-1:0] child_key(input lmt_child_t child);
+    return child.valid ? {1'b0, child.pm, child.alt, child.parent} : {1'b1, (CHILD_KEY_W - 1)'(0)};
+  endfunction
+
   // leaf LLRs of one path reduced in the step that produces them
   typedef struct packed {
     logic [LEAF_MAX-1:0] hard;

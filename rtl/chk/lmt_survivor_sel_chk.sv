@@ -1,0 +1,119 @@
+// Survivor selection checks
+module lmt_survivor_sel_chk
+  import lmt_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+  input logic [LIST_LOG_W-1:0] list_log2,
+  input logic in_valid,
+  input lmt_child_t [L_MAX-1:0] in_kept,
+  input lmt_child_t [L_MAX-1:0] in_alt,
+  input logic set_valid,
+  input lmt_child_t [L_MAX-1:0] set_child,
+  input logic [L_MAX-1:0][SLOT_W-1:0] set_rank,
+  input logic out_valid,
+  input lmt_child_t [L_MAX-1:0] out_child
+);
+
+  // assertions start at the first reset, because state before it is random
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
+  // inputs in key order
+  for (genvar k = 0; k + 1 < L_MAX; k++) begin : g_in
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |-> child_key(
+        in_kept[k]
+    ) <= child_key(
+        in_kept[k+1]
+    ) && child_key(
+        in_alt[k]
+    ) <= child_key(
+        in_alt[k+1]
+    ));
+  end
+
+  // set ranks are a permutation, and a lower rank never has a larger key
+  for (genvar i = 0; i < L_MAX; i++) begin : g_set
+    for (genvar r = 0; r < L_MAX; r++) begin : g_other
+      if (i != r) begin : g_pair
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          set_valid |-> set_rank[i] != set_rank[r]);
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          set_valid && set_child[r].valid && (set_rank[i] < set_rank[r])
+          |-> set_child[i].valid && child_key(
+            set_child[i]
+        ) < child_key(
+            set_child[r]
+        ));
+      end
+    end
+  end
+
+  // survivors in strict key order, renormalized to the first, distinct (parent, kind)
+  for (genvar k = 0; k < L_MAX; k++) begin : g_out
+    if (k + 1 < L_MAX) begin : g_next
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        out_valid && out_child[k+1].valid
+        |-> out_child[k].valid && child_key(
+          out_child[k]
+      ) < child_key(
+          out_child[k+1]
+      ));
+    end
+    for (genvar r = k + 1; r < L_MAX; r++) begin : g_pair
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        out_valid && out_child[k].valid && out_child[r].valid
+        |-> {out_child[k].parent, out_child[k].alt} != {out_child[r].parent, out_child[r].alt});
+    end
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      out_valid && out_child[k].valid |-> (k >> $past(
+        list_log2, 2
+    )) == 0);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    out_valid && out_child[0].valid |-> out_child[0].pm == '0);
+
+  // as many survivors as valid children, up to L
+  logic [L_MAX-1:0] in_kept_mask;
+  logic [L_MAX-1:0] in_alt_mask;
+  logic [L_MAX-1:0] out_mask;
+  int in_count;
+  int expected_count;
+
+  always_comb begin
+    for (int k = 0; k < L_MAX; k++) begin
+      in_kept_mask[k] = in_kept[k].valid;
+      in_alt_mask[k]  = in_alt[k].valid;
+      out_mask[k]     = out_child[k].valid;
+    end
+    in_count = $countones(in_kept_mask) + $countones(in_alt_mask);
+    expected_count = (in_count < (1 << list_log2)) ? in_count : (1 << list_log2);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |=> ##1 $countones(
+      out_mask
+  ) == $past(
+      expected_count, 2
+  ));
+
+endmodule
+
+bind lmt_survivor_sel lmt_survivor_sel_chk u_lmt_survivor_sel_chk (
+  .clk(clk),
+  .rst_n(rst_n),
+  .list_log2(list_log2),
+  .in_valid(in_valid),
+  .in_kept(in_kept),
+  .in_alt(in_alt),
+  .set_valid(set_valid),
+  .set_child(set_child),
+  .set_rank(set_rank),
+  .out_valid(out_valid),
+  .out_child(out_child)
+);

@@ -16,7 +16,11 @@ def saturate_channel(llr_bytes):
 
 
 def recover(code, llr, ilv=False):
-    """Channel LLRs [frames, E] (or [E]) to internal LLRs d [frames, N]."""
+    """Channel LLRs [frames, E] (or [E]) to internal LLRs d [frames, N].
+
+    Repeated LLRs of a position are combined in ascending order of their index
+    in e, or in descending order with the coded-bit interleaver (ilv).
+    """
     llr = saturate_channel(np.atleast_2d(llr))
     frames, e_size = llr.shape
     if e_size != code.e_size:
@@ -31,12 +35,19 @@ def recover(code, llr, ilv=False):
     jmap = code.jmap
     d = np.zeros((frames, n_size), dtype=np.int16)
     if code.mode == construct.REPETITION:
-        # combine in transmission order, saturating after every addition
-        d[:, jmap] = received[:, :n_size]
-        for start in range(n_size, e_size, n_size):
+        # Copies are added with a saturation after every addition, so the order
+        # matters. The uplink interleaver's rows complete from the last copy to
+        # the first, and the rule follows the hardware there.
+        starts = list(range(0, e_size, n_size))
+        if ilv:
+            starts.reverse()
+        written = np.zeros(n_size, dtype=bool)
+        for start in starts:
             chunk = received[:, start : start + n_size]
             target = jmap[: chunk.shape[1]]
-            d[:, target] = np.clip(d[:, target] + chunk, -LLR_INTERNAL_MAX, LLR_INTERNAL_MAX)
+            total = np.clip(d[:, target] + chunk, -LLR_INTERNAL_MAX, LLR_INTERNAL_MAX)
+            d[:, target] = np.where(written[target], total, chunk)
+            written[target] = True
     elif code.mode == construct.PUNCTURING:
         d[:, jmap[n_size - e_size :]] = received
     else:

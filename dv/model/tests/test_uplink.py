@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from lmt_model import channel, encode, uplink
+from lmt_model import channel, encode, job as model_job, ratemat, uplink
 
 
 def job(k_size, e_size, crc_length=11, **fields):
@@ -59,3 +59,50 @@ def test_crc_failure_and_errors():
     error = uplink.run(job(60, 200), llr, read_error=True)
     assert error.status == uplink.STATUS_READ_ERROR and error.to_words() == [0x20]
     assert uplink.run(job(60, 20), llr).to_words() == [0x10]
+
+
+def combine_reference(code, received, descending):
+    """Scalar rate recovery of a repetition code from the de-interleaved e."""
+    copies = [[] for _ in range(code.n_size)]
+    for t, value in enumerate(received):
+        copies[code.jmap[t % code.n_size]].append(int(value))
+    d = []
+    for values in copies:
+        if descending:
+            values = values[::-1]
+        total = values[0]
+        for value in values[1:]:
+            total = max(-127, min(127, total + value))
+        d.append(total)
+    return np.array(d)
+
+
+def test_interleaved_repetition_order():
+    code = model_job.code_for("ul", 64, 3000, 11)
+    assert code.n_size == 512 and code.mode == "repetition"
+
+    # +31 five times, then -31 as the last copy of each position with six
+    received = np.full(3000, 31)
+    received[5 * 512 :] = -31
+    six = code.jmap[: 3000 - 5 * 512]
+    assert len(six) == 440
+    transmitted = received[encode.coded_bit_interleaver(3000)]
+
+    d = ratemat.recover(code, transmitted, ilv=True)[0]
+    assert (d[six] == 124).all()
+    assert (np.delete(d, six) == 127).all()
+    plain = ratemat.recover(code, received, ilv=False)[0]
+    assert (plain[six] == 96).all()
+
+
+@pytest.mark.parametrize("e_size", [3000, 1600, 1100, 8192])
+def test_repetition_order_random(e_size):
+    code = model_job.code_for("ul", 64, e_size, 11)
+    assert code.mode == "repetition"
+    generator = np.random.default_rng(e_size)
+    received = generator.choice([-31, -30, 29, 30, 31, 5, -7], size=e_size)
+    transmitted = received[encode.coded_bit_interleaver(e_size)]
+    assert np.array_equal(ratemat.recover(code, transmitted, ilv=True)[0],
+                          combine_reference(code, received, descending=True))
+    assert np.array_equal(ratemat.recover(code, received, ilv=False)[0],
+                          combine_reference(code, received, descending=False))

@@ -1,0 +1,58 @@
+// Two child sorters feeding survivor selection, as the PM unit joins them
+module lmt_survivor_sel_tb
+  import lmt_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  input logic       [LIST_LOG_W-1:0] list_log2,
+  input logic                        in_valid,
+  input lmt_child_t [     L_MAX-1:0] in_kept,
+  input lmt_child_t [     L_MAX-1:0] in_alt,
+
+  output logic                   sort_valid,
+  output logic                   sort_alt_valid,
+  output lmt_child_t [L_MAX-1:0] sort_kept,
+  output lmt_child_t [L_MAX-1:0] sort_alt,
+
+  output logic                   set_valid,
+  output lmt_child_t [L_MAX-1:0] set_child,
+
+  output logic                   out_valid,
+  output lmt_child_t [L_MAX-1:0] out_child
+);
+
+  // sort stage
+  lmt_child_sort u_sort_kept (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_child (in_kept),
+    .out_valid(sort_valid),
+    .out_child(sort_kept)
+  );
+
+  lmt_child_sort u_sort_alt (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_child (in_alt),
+    .out_valid(sort_alt_valid),
+    .out_child(sort_alt)
+  );
+
+  // merge stages
+  lmt_survivor_sel u_survivor_sel (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .list_log2(list_log2),
+    .in_valid (sort_valid),
+    .in_kept  (sort_kept),
+    .in_alt   (sort_alt),
+    .set_valid(set_valid),
+    .set_child(set_child),
+    .out_valid(out_valid),
+    .out_child(out_child)
+  );
+
+endmodule

@@ -1,0 +1,329 @@
+"""Child sorters and survivor selection against the total key order of the decoding rules."""
+
+import itertools
+import os
+import random
+from collections import Counter
+from pathlib import Path
+
+import pytest
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge
+
+HERE = Path(__file__).resolve().parent
+ROOT = HERE.parents[2]
+
+L_MAX = 8
+PM_W = 10
+PM_MAX = (1 << PM_W) - 1
+SLOT_W = 3
+CHILD_W = 1 + PM_W + 1 + SLOT_W
+
+# latency from the harness input, in cycles
+SORT_LATENCY = 1
+SET_LATENCY = 2
+OUT_LATENCY = 3
+
+
+# lmt_child_t = {valid, pm, alt, parent}, most significant first
+def pack_child(child):
+    valid, pm, alt, parent = child
+    return (valid << (PM_W + 1 + SLOT_W)) | (pm << (1 + SLOT_W)) | (alt << SLOT_W) | parent
+
+
+def unpack_child(word):
+    return ((word >> (PM_W + 1 + SLOT_W)) & 1, (word >> (1 + SLOT_W)) & PM_MAX, (word >> SLOT_W) & 1,
+            word & ((1 << SLOT_W) - 1))
+
+
+def pack_list(children):
+    return sum(pack_child(child) << (CHILD_W * index) for index, child in enumerate(children))
+
+
+def unpack_list(word):
+    return [unpack_child((word >> (CHILD_W * index)) & ((1 << CHILD_W) - 1)) for index in range(L_MAX)]
+
+
+# reference
+def key(child):
+    valid, pm, alt, parent = child
+    return (pm, alt, parent)
+
+
+def reference_sort(children):
+    return sorted((child for child in children if child[0]), key=key)
+
+
+def reference_survivors(kept, alt, list_size):
+    """The first L children by key, renormalized to the first."""
+    chosen = reference_sort(list(kept) + list(alt))[:list_size]
+    best = chosen[0][1] if chosen else 0
+    return chosen, [(1, pm - best, kind, parent) for _, pm, kind, parent in chosen]
+
+
+class Stimulus:
+    def __init__(self, list_log2, kept, alt):
+        self.list_log2 = list_log2
+        self.kept = kept
+        self.alt = alt
+        self.chosen, self.out = reference_survivors(kept, alt, 1 << list_log2)
+
+
+def junk(rng):
+    """An invalid child: its other fields are don't care."""
+    return (0, rng.randrange(PM_MAX + 1), rng.randrange(2), rng.randrange(L_MAX))
+
+
+def make_stimulus(rng, list_log2, kept_pm, alt_pm):
+    """kept_pm and alt_pm per parent position, None for an invalid child; entries shuffled."""
+    kept = [junk(rng) for _ in range(L_MAX)]
+    alt = [junk(rng) for _ in range(L_MAX)]
+    for parent, (kept_value, alt_value) in enumerate(zip(kept_pm, alt_pm)):
+        if kept_value is not None:
+            kept[parent] = (1, kept_value, 0, parent)
+        if alt_value is not None:
+            alt[parent] = (1, alt_value, 1, parent)
+    rng.shuffle(kept)
+    rng.shuffle(alt)
+    return Stimulus(list_log2, kept, alt)
+
+
+def exhaustive(rng, list_log2, alphabet=(0, 1, 2)):
+    """Every kept and alternative PM over the alphabet, or invalid, at every parent position."""
+    states = [None] + list(alphabet)
+    list_size = 1 << list_log2
+    for values in itertools.product(states, repeat=2 * list_size):
+        yield make_stimulus(rng, list_log2, values[:list_size], values[list_size:])
+
+
+def random_pm(rng, style):
+    if style == "small":
+        return rng.randrange(4)
+    if style == "top":
+        return PM_MAX - rng.randrange(4)
+    return rng.randrange(PM_MAX + 1)
+
+
+def random_stimulus(rng, list_log2):
+    list_size = 1 << list_log2
+    style = rng.choice(["small", "wide", "top", "mixed"])
+    prefix = rng.random() < 0.5
+    count = rng.randrange(1, list_size + 1)
+    kept_pm, alt_pm = [], []
+    for parent in range(list_size):
+        valid = parent < count if prefix else rng.random() < 0.8
+        pm = random_pm(rng, rng.choice(["small", "wide", "top"]) if style == "mixed" else style)
+        if rng.random() < 0.7:
+            penalty = random_pm(rng, rng.choice(["small", "wide"]))
+            other = min(pm + penalty, PM_MAX)
+        else:
+            other = random_pm(rng, style if style != "mixed" else "wide")
+        kept_pm.append(pm if valid else None)
+        alt_pm.append(other if (valid if prefix else rng.random() < 0.8) else None)
+    return make_stimulus(rng, list_log2, kept_pm, alt_pm)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.sent = {}
+        self.errors = []
+        self.checked = Counter()
+
+    async def reset(self):
+        dut = self.dut
+        dut.rst_n.value = 0
+        dut.in_valid.value = 0
+        dut.list_log2.value = 0
+        dut.in_kept.value = 0
+        dut.in_alt.value = 0
+        await ClockCycles(dut.clk, 4)
+        await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def error(self, text):
+        if len(self.errors) < 20:
+            self.errors.append(f"cycle {self.cycle}: {text}")
+
+    def check(self):
+        """Outputs seen in the middle of the current cycle against what was sent before."""
+        dut = self.dut
+        sort_expected = self.sent.get(self.cycle - SORT_LATENCY)
+        set_expected = self.sent.get(self.cycle - SET_LATENCY)
+        out_expected = self.sent.get(self.cycle - OUT_LATENCY)
+
+        sort_valid = int(dut.sort_valid.value)
+        if int(dut.sort_alt_valid.value) != sort_valid:
+            self.error("the two sorters disagree on out_valid")
+        if sort_valid != (sort_expected is not None):
+            self.error(f"sort out_valid {sort_valid}, expected {int(sort_expected is not None)}")
+        elif sort_expected is not None:
+            for name, signal, children in (("kept", dut.sort_kept, sort_expected.kept),
+                                           ("alt", dut.sort_alt, sort_expected.alt)):
+                got = unpack_list(int(signal.value))
+                want = reference_sort(children)
+                if got[: len(want)] != want or any(child[0] for child in got[len(want):]):
+                    self.error(f"{name} sort: in {children}, got {got}, expected {want} then invalid")
+            self.checked["sort"] += 1
+
+        set_valid = int(dut.set_valid.value)
+        if set_valid != (set_expected is not None):
+            self.error(f"set_valid {set_valid}, expected {int(set_expected is not None)}")
+        elif set_expected is not None:
+            got = Counter(child for child in unpack_list(int(dut.set_child.value)) if child[0])
+            if got != Counter(set_expected.chosen):
+                self.error(f"set_child at L = {1 << set_expected.list_log2}: kept {set_expected.kept}, "
+                           f"alt {set_expected.alt}, got {sorted(got)}, expected {sorted(set_expected.chosen)}")
+            self.checked["set"] += 1
+
+        out_valid = int(dut.out_valid.value)
+        if out_valid != (out_expected is not None):
+            self.error(f"out_valid {out_valid}, expected {int(out_expected is not None)}")
+        elif out_expected is not None:
+            got = unpack_list(int(dut.out_child.value))
+            want = out_expected.out
+            if got[: len(want)] != want or any(child[0] for child in got[len(want):]):
+                self.error(f"out_child at L = {1 << out_expected.list_log2}: kept {out_expected.kept}, "
+                           f"alt {out_expected.alt}, got {got}, expected {want} then invalid")
+            self.checked["out"] += 1
+
+    async def run(self, stimuli, idle_share=0.0, seed=0):
+        """Drives one stimulus a cycle, with idle cycles at the given share, and checks every output."""
+        dut = self.dut
+        rng = random.Random(seed)
+        pending = iter(stimuli)
+        item = next(pending, None)
+        drained = 0
+        while drained <= OUT_LATENCY:
+            self.check()
+            if item is not None and rng.random() >= idle_share:
+                dut.list_log2.value = item.list_log2
+                dut.in_kept.value = pack_list(item.kept)
+                dut.in_alt.value = pack_list(item.alt)
+                dut.in_valid.value = 1
+                self.sent[self.cycle] = item
+                item = next(pending, None)
+            else:
+                dut.in_valid.value = 0
+                if item is None:
+                    drained += 1
+            self.sent.pop(self.cycle - OUT_LATENCY - 1, None)
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            if len(self.errors) >= 20:
+                break
+        dut.in_valid.value = 0
+
+    def finish(self, expected_count):
+        assert not self.errors, "\n".join(self.errors)
+        assert self.checked["out"] == expected_count, self.checked
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = Bench(dut)
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def exhaustive_small_lists(dut):
+    """Every input over PMs 0 .. 2 and invalid children at L = 1, 2 and 4, one a cycle."""
+    rng = random.Random(1)
+    bench = await start(dut)
+    total = 0
+    for list_log2 in (0, 1, 2):
+        stimuli = list(exhaustive(rng, list_log2))
+        await bench.run(stimuli, seed=list_log2)
+        total += len(stimuli)
+        dut._log.info(f"L = {1 << list_log2}: {len(stimuli)} inputs")
+    bench.finish(total)
+
+
+@cocotb.test()
+async def random_lists(dut):
+    """Random children at L = 8, and at L = 2 and 4 with the full PM range, back to back and with gaps."""
+    rng = random.Random(2)
+    bench = await start(dut)
+    total = 0
+    for list_log2, count, idle_share in ((3, 20000, 0.0), (3, 5000, 0.4), (2, 5000, 0.0), (1, 3000, 0.2)):
+        stimuli = [random_stimulus(rng, list_log2) for _ in range(count)]
+        await bench.run(stimuli, idle_share=idle_share, seed=count)
+        total += count
+    bench.finish(total)
+
+
+@cocotb.test()
+async def reset_mid_stream(dut):
+    """A reset while children are in flight leaves no output valid, and the next inputs are exact."""
+    rng = random.Random(3)
+    bench = await start(dut)
+    for _ in range(2):
+        dut.list_log2.value = 3
+        dut.in_kept.value = pack_list(random_stimulus(rng, 3).kept)
+        dut.in_alt.value = pack_list(random_stimulus(rng, 3).alt)
+        dut.in_valid.value = 1
+        await FallingEdge(dut.clk)
+    dut.in_valid.value = 0
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await FallingEdge(dut.clk)
+        flags = [int(dut.sort_valid.value), int(dut.set_valid.value), int(dut.out_valid.value)]
+        assert flags == [0, 0, 0], f"valid in reset: {flags}"
+    dut.rst_n.value = 1
+    await FallingEdge(dut.clk)
+    bench.cycle = 0
+    bench.sent = {}
+    stimuli = [random_stimulus(rng, 3) for _ in range(200)]
+    await bench.run(stimuli)
+    bench.finish(len(stimuli))
+
+
+# pytest entry; LMT_RTL_ROOT points the build at a copy of the tree, for example a mutant
+RTL_ROOT = Path(os.environ.get("LMT_RTL_ROOT", ROOT))
+MISSING = [name for name in ("lmt_child_sort", "lmt_survivor_sel")
+           if not (RTL_ROOT / "rtl" / f"{name}.sv").exists()]
+NOT_ON_MAIN = f"{' and '.join(MISSING)} not delivered yet"
+CHECKERS = ["lmt_child_sort_chk.sv", "lmt_survivor_sel_chk.sv"]
+
+
+def _run(testcase):
+    from cocotb_tools.runner import get_results, get_runner
+
+    assert not MISSING, NOT_ON_MAIN
+    rtl = RTL_ROOT / "rtl"
+    sources = [rtl / "lmt_pkg.sv", rtl / "lmt_child_sort.sv", rtl / "lmt_survivor_sel.sv"]
+    sources += [rtl / "chk" / name for name in CHECKERS if (rtl / "chk" / name).exists()]
+    sources.append(HERE / "lmt_survivor_sel_tb.sv")
+    build_dir = ROOT / "build" / ("unit_survivor_sel" if RTL_ROOT == ROOT else "unit_survivor_sel_copy")
+    runner = get_runner("verilator")
+    runner.build(
+        sources=sources,
+        hdl_toplevel="lmt_survivor_sel_tb",
+        build_dir=build_dir,
+        build_args=["--assert", "-Wno-fatal", "-O2", "-y", str(rtl), str(ROOT / "syn" / "verilator_waivers.vlt")],
+        always=False,
+    )
+    results = runner.test(
+        hdl_toplevel="lmt_survivor_sel_tb",
+        test_module="test_survivor_sel",
+        testcase=testcase,
+        build_dir=build_dir,
+        test_dir=build_dir,
+        results_xml=str(build_dir / f"{testcase}.xml"),
+        extra_env={"PYTHONPATH": str(HERE)},
+    )
+    total, failed = get_results(results)
+    assert total > 0 and failed == 0, f"{testcase}: {failed} of {total} failed"
+
+
+CASES = ["exhaustive_small_lists", "random_lists", "reset_mid_stream"]
+
+
+@pytest.mark.parametrize("testcase", [
+    pytest.param(case, marks=pytest.mark.xfail(bool(MISSING), reason=NOT_ON_MAIN, strict=False)) for case in CASES])
+def test_survivor_sel(testcase):
+    _run(testcase)

@@ -528,12 +528,13 @@ module lmt_ul_fetch
   logic [BUF_BANKS:0][ROW_W-1:0] place_row;
 
   // the last column of a span needs no length, the beat ends inside it
-  for (genvar j = 0; j < SPAN - 1; j++) begin : g_span
-    assign span_len[j] = column_len(geom.t_size, geom.row_last, geom.col_last, cur_col_q + COL_W'(j));
-    if (j == 0) begin : g_first
-      assign span_end[j] = PLACE_W'(span_len[j]) - PLACE_W'(cur_row_q);
-    end else begin : g_next
-      assign span_end[j] = span_end[j-1] + PLACE_W'(span_len[j]);
+  always_comb begin
+    logic [PLACE_W-1:0] total;
+    total = '0;
+    for (int j = 0; j < SPAN - 1; j++) begin
+      span_len[j] = column_len(geom.t_size, geom.row_last, geom.col_last, cur_col_q + COL_W'(j));
+      total = (j == 0) ? PLACE_W'(span_len[j]) - PLACE_W'(cur_row_q) : total + PLACE_W'(span_len[j]);
+      span_end[j] = total;
     end
   end
 

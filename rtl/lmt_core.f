@@ -13,6 +13,8 @@ rtl/lmt_code_ctor.sv
 rtl/lmt_rate_recovery.sv
 rtl/lmt_tree_seq.sv
 rtl/lmt_pe_array.sv
+rtl/lmt_leaf_reduce.sv
+rtl/lmt_leaf_eval.sv
 rtl/lmt_llr_mem.sv
 rtl/lmt_psum.sv
 rtl/lmt_pm_unit.sv

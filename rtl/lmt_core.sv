@@ -112,6 +112,11 @@ module lmt_core
   lmt_dec_t pm_dp_commit;
   logic [1:0] psum_seq_msg_free;
 
+  // leaf reductions
+  logic red_pm_valid;
+  lmt_leaf_t red_pm_leaf;
+  lmt_leaf_red_t [L_MAX-1:0] red_pm_red;
+
   // CRC unit
   logic seq_crc_start;
   lmt_prep_t seq_crc_prep;
@@ -286,6 +291,28 @@ module lmt_core
     .psum_pe_beta(psum_pe_beta),
     .pe_dp_llr(pe_dp_llr)
   );
+
+  lmt_leaf_reduce u_leaf_reduce (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_dp_start(seq_dp_start),
+    .seq_dp_abort(seq_dp_abort),
+    .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
+    .seq_dp_step_last_s1(seq_dp_step_last_s1),
+    .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
+    .seq_dp_leaf_s1(seq_dp_leaf_s1),
+    .seq_dp_grp_valid_s1(seq_dp_grp_valid_s1),
+    .seq_dp_grp_chunk_s1(seq_dp_grp_chunk_s1),
+    .pm_seq_path_log2(pm_seq_path_log2),
+    .pe_dp_llr(pe_dp_llr),
+    .red_pm_valid(red_pm_valid),
+    .red_pm_leaf(red_pm_leaf),
+    .red_pm_red(red_pm_red)
+  );
+
+  // the PM unit takes the leaf reductions once it decides special leaves
+  logic unused_leaf_red;
+  assign unused_leaf_red = ^{red_pm_valid, red_pm_leaf, red_pm_red};
 
   lmt_psum #(
     .N_MAX(N_MAX),

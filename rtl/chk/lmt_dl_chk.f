@@ -12,3 +12,4 @@ rtl/chk/lmt_rate_recovery_chk.sv
 rtl/chk/lmt_result_writer_chk.sv
 rtl/chk/lmt_search_ctrl_chk.sv
 rtl/chk/lmt_tree_seq_chk.sv
+rtl/chk/lmt_leaf_reduce_chk.sv

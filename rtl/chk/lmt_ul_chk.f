@@ -11,3 +11,4 @@ rtl/chk/lmt_rate_recovery_chk.sv
 rtl/chk/lmt_result_writer_chk.sv
 rtl/chk/lmt_tree_seq_chk.sv
 rtl/chk/lmt_ul_writeback_chk.sv
+rtl/chk/lmt_leaf_reduce_chk.sv

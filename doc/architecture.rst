@@ -80,6 +80,10 @@ Units
    * - Partial sums
      - ``lmt_psum``
      - Partial sums per slot, message rows and slot log for the traceback
+   * - Leaf reductions
+     - ``lmt_leaf_reduce``, ``lmt_leaf_eval``
+     - Hard decisions, sums and three smallest magnitudes of every leaf,
+       children and PM amounts of each fork step
    * - Path metrics
      - ``lmt_pm_unit``
      - Hard decisions, PM update, child lists
@@ -92,6 +96,47 @@ Units
 
 Survivor selection (``lmt_survivor_sel``) and the path manager
 (``lmt_path_mgr``) join the PM unit when list sizes above 1 are built.
+
+Leaf reductions
+~~~~~~~~~~~~~~~
+
+A special leaf needs more than its LLRs one at a time: a REP leaf needs the sums
+P0 and P1, and SPC and R1 leaves need the three smallest magnitudes. We reduce
+the LLRs as they leave the PE array in the step that produces the leaf, so a
+leaf needs no read pass of its own. ``lmt_leaf_reduce`` registers the PE
+outputs of each block, reduces every group of eight PEs to its hard decisions,
+two sums and three smallest magnitudes, joins the groups of one list position
+in a fixed tree and adds the result to a running total per position. A leaf of
+32 bits at L = 8 arrives in four blocks, and an R0 leaf of N/2 bits in up to 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Value
+   * - Result
+     - ``red_pm_valid`` two cycles after the leaf's last block is at s1, for
+       every leaf of every class
+   * - Validity
+     - ``red_pm_red`` and ``red_pm_leaf`` hold only in the cycle of
+       ``red_pm_valid``
+   * - Sums
+     - Saturate at 4,095, which only R0 leaves over 32 bits reach
+   * - Equal magnitudes
+     - The lower position comes first
+   * - Abort or job start
+     - A result due in that cycle is dropped
+
+``lmt_leaf_eval`` is combinational, and the PM unit has one per list position.
+It turns a path's reduction into the kept and alternative words of one fork
+step, in the code domain, and the amounts they add to the parent's PM, as
+`Path metrics and forks`_ defines them. The PM unit adds each amount with one
+saturation.
+
+The second cycle of the reduction holds its longest path: the magnitude, three
+merge levels inside a group, three levels of the position tree and the merge
+with the running total, about 60 gate levels. Registering the group results
+would split it at the cost of one more cycle.
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~

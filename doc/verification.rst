@@ -33,6 +33,8 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
      - Channel LLRs for puncturing, shortening and repetition up to E = 8,192 at every N, saturation of repeated LLRs, unaligned buffer bases, shared channel halves and a reset in mid-job.
    * - dv/unit/crc_result
      - The CRC unit and the result writer together: syndromes, early termination, the final choice and PM gap at L = 1 on real codes and at L = 8 on synthetic decisions, and traceback through random parent maps.
+   * - dv/unit/leaf
+     - lmt_leaf_reduce against the reductions computed from the rules, for every class and size at every list split, with gaps, dropped paths, aborts, job starts and a reset, and one-block leaves on consecutive cycles. lmt_leaf_eval for both steps of every class and size, SPC leaves of odd and even parity, and equal magnitudes among the three smallest.
    * - dv/unit/core
      - lmt_core with a behavioral LLR buffer: every leaf decision and PM, and every result record, against the model at N_MAX = 512 and 1024, with backpressure and a reset in mid-decode. It also prints the decode cycles per N.
    * - dv/unit/dl_frontend, dv/unit/ul_frontend

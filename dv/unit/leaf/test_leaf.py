@@ -24,9 +24,16 @@ CLASS_NAMES = ["R0", "BIT", "REP", "SPC", "R1"]
 
 # smallest and largest size_log2 of each class; R0 stops at what lmt_leaf_t holds
 SIZES = {R0: (0, 7), BIT: (0, 0), REP: (1, 5), SPC: (2, 5), R1: (1, 5)}
+R0_SIZE_LOG2_MAX = 9
 
 # packed structs of lmt_pkg, most significant field first
 LEAF = [("cls", 3), ("size_log2", 3), ("first_bit", 10), ("last", 1)]
+
+
+def take_leaf_width(size_log2_width):
+    """Follows the width of size_log2 in the build, which limits the largest R0 leaf."""
+    LEAF[1] = ("size_log2", size_log2_width)
+    SIZES[R0] = (0, min(R0_SIZE_LOG2_MAX, (1 << size_log2_width) - 1))
 RED = [("hard", 32), ("sum_neg", 12), ("sum_pos", 12), ("mag", 3 * 7), ("pos", 3 * 5)]
 STEP = [("forks", 1), ("last", 1), ("kept_word", 32), ("alt_word", 32), ("kept_add", 12), ("alt_add", 12)]
 
@@ -275,6 +282,7 @@ def random_shape(rng):
 @cocotb.test()
 async def reduce_every_class_size_and_split(dut):
     """Every class at every size and list split, then random leaves, aborts, starts and a reset."""
+    take_leaf_width(len(dut.seq_dp_leaf_s1) - 14)
     bench = ReduceBench(dut, int(os.environ.get("LEAF_SEED", "1")))
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     await bench.reset()
@@ -312,6 +320,7 @@ async def reduce_every_class_size_and_split(dut):
 @cocotb.test()
 async def reduce_back_to_back(dut):
     """Leaves of one block each on consecutive cycles, as R0 and bit leaves arrive without a hold."""
+    take_leaf_width(len(dut.seq_dp_leaf_s1) - 14)
     bench = ReduceBench(dut, int(os.environ.get("LEAF_SEED", "1")) + 7)
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     await bench.reset()
@@ -368,6 +377,7 @@ def check_step(got, want, where):
 @cocotb.test()
 async def eval_every_class_and_size(dut):
     """Both steps of every class at every size, SPC with odd and even parity, both step-0 children."""
+    take_leaf_width(len(dut.size_log2))
     rng = random.Random(int(os.environ.get("LEAF_SEED", "1")) + 3)
     parity_seen = set()
     count = 0

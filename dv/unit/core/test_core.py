@@ -175,6 +175,8 @@ class Bench:
         dut.fe_core_job.value = 0
         dut.fe_core_res_ready.value = 1
         dut.buf_core_rd_llr.value = 0
+        # every job's LLRs are in the buffer before its token
+        dut.fe_core_llr_loaded.value = (1 << 14) - 1
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)

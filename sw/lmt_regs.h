@@ -113,7 +113,6 @@
 #define LMT_UL_ST_CRC_FAIL        0x01u
 #define LMT_UL_ST_INVALID         0x10u
 #define LMT_UL_ST_SEGMENTED       0x11u
-#define LMT_UL_ST_ILV_UNSUPPORTED 0x12u
 #define LMT_UL_ST_LLR_ERROR       0x20u
 
 #endif

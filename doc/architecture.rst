@@ -20,8 +20,9 @@ A job is the decode of one codeword: one candidate of a downlink search or one
 uplink descriptor. It passes four stages, and consecutive jobs overlap.
 
 1. Intake. The front end (``lmt_search_ctrl`` or ``lmt_axi_mgr``) checks the
-   parameters and waits until the job's E LLRs are in the LLR buffer. It then
-   hands a job token (``lmt_job_t``) to the core.
+   parameters and hands a job token (``lmt_job_t``) to the core. The downlink
+   does so once the job's E LLRs are in the LLR buffer, the uplink as soon as
+   the descriptor is valid, and its LLRs follow (see `Uplink intake`_).
 2. Preparation. ``lmt_code_ctor`` derives N and the rate-matching mode and
    builds the job's tables. ``lmt_rate_recovery`` reads the LLR buffer and writes
    N channel LLRs into one half of the channel memory. Both run for job n+1
@@ -59,7 +60,8 @@ Units
      - AXI4 manager: descriptor ring, LLR fetch, result and status write-back
    * - LLR buffer
      - ``lmt_llr_buffer``
-     - Eight two-port banks; LLR p of a job sits in bank p mod 8
+     - Eight two-port banks. LLR p of a job sits in bank p mod 8, or in the
+       triangle layout of the coded-bit interleaver (ul, ilv = 1)
    * - Blind search (dl)
      - ``lmt_search_ctrl``
      - Validation, candidate order, hit and summary records
@@ -67,9 +69,9 @@ Units
      - ``lmt_code_ctor``
      - N, mode, frozen map, syndrome columns, payload-bit map
    * - Rate recovery
-     - ``lmt_rate_recovery``
-     - De-selection, combining, fill and sub-block de-interleaving into the
-       channel memory
+     - ``lmt_rate_recovery``, ``lmt_ilv_geom``
+     - Coded-bit de-interleaving (ul), de-selection, combining, fill and
+       sub-block de-interleaving into the channel memory
    * - Tree sequencer
      - ``lmt_tree_seq``
      - Leaf schedule per job, F and G steps at run time
@@ -137,6 +139,121 @@ The second cycle of the reduction holds its longest path: the magnitude, three
 merge levels inside a group, three levels of the position tree and the merge
 with the running total, about 60 gate levels. Registering the group results
 would split it at the cost of one more cycle.
+
+Uplink intake
+~~~~~~~~~~~~~
+
+``lmt_axi_mgr`` hands an uplink job's token to the core as soon as the
+descriptor is valid, before any of its LLRs have arrived. Code construction and
+the leaf schedule are then built while the LLRs stream in, and rate recovery
+follows the fetch through ``fe_core_llr_loaded``, the number of the current
+job's LLRs already written to the LLR buffer. The count is cleared when the
+buffer passes to the next job and grows by eight with every beat written, and a
+rate recovery walk that needs an LLR past it waits. The downlink dispatches only
+loaded spans, so ``lmt_dl`` ties the input to all ones.
+
+A job whose LLR read fails has reached the core already. The fetch then sets
+its loaded count to all ones, the core decodes whatever the buffer holds, and
+the writeback drops that result and reports status 0x20.
+
+With the coded-bit interleaver (ilv = 1) the fetched LLRs are the columns of the
+38.212 section 5.4.1.3 triangle, one after the other, while rate recovery wants
+its rows. T is the smallest size with T (T + 1) / 2 >= E, and the empty places
+of the triangle are its last T (T + 1) / 2 - E places in row order. So the rows
+below a last row ``row_last`` are empty, row ``row_last`` ends at column
+``col_last``, and column c holds ``min(T - c, row_last + (c <= col_last))``
+LLRs from row 0 down. The LLR in row r of column c is stored in bank
+(r + c) mod 8 at address base(c) + r / 8, where base(c) counts ceil(length / 8)
+over the columns before c. Eight neighbours in a column, and eight in a row, then
+sit in eight different banks. ``lmt_ilv_pkg`` has base(c) in closed form, so
+neither side keeps a table, and ``lmt_ilv_geom`` finds T by successive
+approximation and the other constants in ten cycles. The fetch and rate
+recovery each run one while the job waits for them. At E = 8,192 (T = 128) the
+fullest bank needs 1,080 entries, so the ``lmt_ul`` banks hold 1,152.
+
+A beat of eight LLRs spans at most four columns. The fetch places each LLR from
+a column cursor in a first stage and writes from a second one, which each cycle
+writes the first pending LLR of every bank. R is held while the second stage
+still has LLRs of a beat. The last beat at E = 8,192 puts four LLRs in one bank
+and takes four cycles; most beats take one.
+
+Row r is complete once column T - 1 - r has arrived, so rows complete from the
+bottom of the triangle up. For a punctured or shortened job, rate recovery first
+writes the fill positions, which need no LLRs. It then gathers the rows from
+``row_last`` up to row 0, each from its last column down to column 0, eight
+columns a cycle from the eight banks, and starts a row once the loaded count
+covers every column up to the row's last one. That walks the de-interleaved
+sequence e from its end to its start, which is the combining order of the
+decoding rules. A group of columns is also cut where the last N LLRs of a
+repetition end, so that a group either writes or accumulates.
+
+The gather does not keep up at the end of a job. The second half of the columns
+holds only a quarter of the LLRs, so the rows 0 to T/2 complete within the last
+T²/64 cycles of the fetch, and gathering them takes about 3T²/64 cycles. Rate
+recovery therefore ends about T²/32 cycles after the last beat, not with the
+last row alone as the plan had it. The rate recovery unit testbench measures 82
+cycles at E = 1,060 (T = 46), 121 at E = 1,600 (T = 57) and 550 at E = 8,192,
+against 4 cycles without the interleaver.
+
+Uplink write-back
+~~~~~~~~~~~~~~~~~
+
+The writeback has a record side and a status side. The record side takes jobs
+from the writeback queue in ring order and writes each result record as soon as
+the core presents it, without waiting for earlier write responses. The job then
+waits in a pending table of four entries. The status side writes status words
+in ring order, one at a time, each once every burst of its record was answered
+OKAY. So the status write of job n overlaps the record and decode of job n+1,
+and the fetch of job n+2 goes on meanwhile. Write responses arrive in address
+order, and the status word in flight is the response that follows the record
+bursts still open when its address went out.
+
+An error response halts the engine at the job's ring index once every job ahead
+of it has its status written. The records of jobs behind it may already be in
+memory, but their status words are not written, and a restart runs those jobs
+again.
+
+Uplink latency budget
+~~~~~~~~~~~~~~~~~~~~~
+
+The uplink target counts from the last LLR beat of a job that finds the core
+idle to the write response of its result record. The table gives the plan's
+estimate for (K = 512, E = 1,060, L = 8) line by line, with the figures measured
+so far. The decode lines can only be measured at L = 8 once list decoding is
+built; ``make perf`` reports the whole latency at L = 1 today.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Estimate
+     - Measured
+   * - Last beat into the LLR buffer and the loaded count
+     - 3
+     - 3, by the RTL's stages (R to stage 1, stage 2 write, count)
+   * - Rate recovery after the last beat, ilv = 0
+     - 4
+     - 4 (rate recovery unit testbench, ``tail_after_last_beat``)
+   * - Rate recovery after the last beat, ilv = 1
+     - 10
+     - 82 (121 at E = 1,600)
+   * - Decode, including the wait for the schedule
+     - 1,150
+     - not measurable before L = 8
+   * - Traceback
+     - 100
+     - not measurable before L = 8
+   * - Payload beats and write response
+     - 15 plus the memory's response time
+     - not measurable before L = 8
+   * - Total
+     - about 1,280 (ilv = 0)
+     - 3,169 / 3,510 / 3,770 at L = 1 with bit leaves for the three target
+       codes, ilv = 0
+
+The review of the list and special-leaf work counted the pipeline cycles that
+this estimate leaves out and found about 1,690 cycles at (512, 1,060). With the
+interleaver the row gather adds about 70 cycles more.
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -265,11 +382,19 @@ position below. Positions that receive nothing are filled.
      - Written to ``d[J(t)]``
      - ``d[J(n)] = +127`` for n >= E
 
-Repetitions are combined in transmission order. The first LLR of a position is
-written as it is and every later one is added with saturation to [-127, 127]
-after each addition. For the uplink coded-bit interleaver (ilv = 1) the
-received sequence is first de-interleaved by 38.212 section 5.4.1.3, and
-``e[t]`` above is the de-interleaved sequence.
+For the uplink coded-bit interleaver (ilv = 1) the received sequence is first
+de-interleaved by 38.212 section 5.4.1.3, and ``e[t]`` above is the
+de-interleaved sequence.
+
+Repeated LLRs of a position are combined one at a time. The first one in the
+combining order is written as it is, and each later one is added with
+saturation to [-127, 127] after each addition. With ilv = 0 the order is
+ascending t. With ilv = 1 it is descending t, from the last copy to the first,
+because the hardware gathers the triangle's rows from the bottom up and each row
+from its last column to its first. The order matters only when a sum saturates.
+For example, copies +31, +31, +31, +31, +31 and -31 in ascending t give 96 in
+ascending order (the fifth addition saturates at 127) and 124 in descending
+order.
 
 Code construction
 ~~~~~~~~~~~~~~~~~

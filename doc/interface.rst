@@ -573,7 +573,10 @@ to S - 1 and wrap to 0. Descriptors ``CONS_IDX`` up to ``PROD_IDX - 1`` (modulo
 S) are pending. While ``CTRL.ENABLE`` is set and the engine is not halted, it
 fetches pending descriptors in ring order, decodes them, and for each writes the
 result record, then the status word, and then advances ``CONS_IDX`` and sets
-``IRQ_STATUS.DONE``. Results and status words are written in ring order.
+``IRQ_STATUS.DONE``. Result records and status words are each written in ring
+order. A job's status word waits for the OKAY response of its record, while the
+record of the next job can already be written, so the two streams interleave
+(record n+1 before status n is normal).
 
 The engine prefetches the next descriptor and its LLRs while a job decodes. A
 ``PROD_IDX`` write during a fetch takes effect for the next fetch decision and
@@ -619,13 +622,20 @@ words.
    * - 1
      - [31:0]
      - LLR address, 8-byte aligned. LLR t is the signed byte at LLR address
-       + t. Values outside [-31, 31] saturate.
+       + t, in transmission order (after the coded-bit interleaver when
+       ``ilv`` = 1). Values outside [-31, 31] saturate.
    * - 2
      - [31:0]
      - Result address; bits [2:0] are ignored
    * - 3
      - [31:0]
      - Status address; bits [2:0] are ignored
+
+With ``ilv`` = 1 the block undoes the coded-bit interleaver for every E up to
+8,192. Repeated LLRs are then combined from the last copy in the
+de-interleaved sequence to the first, and with ``ilv`` = 0 from the first to
+the last, each addition saturating to [-127, 127]. The architecture document's
+decoding rules give the rule in full.
 
 Other bits are reserved and ignored. A descriptor is valid when the CRC length
 is 6 or 11, A = K - CRC length satisfies 12 <= A <= 19 for CRC-6 and A >= 20
@@ -639,7 +649,7 @@ Result record
 The result record is written to the result address as 1 + ceil(A / 64) words
 when the job was decoded, or as word 0 alone otherwise. In a record that was not
 decoded, the PM gap, the cycles and A are 0. When several checks fail, the
-status code is the first of 0x10, 0x11, 0x12 and 0x20 that applies.
+status code is the first of 0x10, 0x11 and 0x20 that applies.
 
 .. list-table::
    :header-rows: 1
@@ -697,10 +707,8 @@ result record's write response was OKAY.
    * - 0x11
      - Segmented payload (A >= 1,013, or A >= 360 with E >= 1,088), not
        decoded
-   * - 0x12
-     - ``ilv`` = 1, which this version does not decode yet
    * - 0x20
-     - LLR read error, not decoded
+     - LLR read error, no result
 
 Interrupts (lmt_ul)
 ~~~~~~~~~~~~~~~~~~~
@@ -742,13 +750,16 @@ Errors and contention
    * - Invalid or segmented descriptor (ul)
      - Result word 0 and status word with the error code, no decode
    * - SLVERR or DECERR on an LLR read (ul)
-     - No decode, result word 0 and status with code 0x20, the ring continues
+     - The job's decode result is dropped, result word 0 and status with code
+       0x20 are written, the ring continues
    * - SLVERR or DECERR on a descriptor read (ul)
      - Halt at that index, cause 1, ``IRQ_STATUS.HALT``, ``ERR.HALT``. The
        halt shows once the jobs before it are written back, so ``CONS_IDX``
        equals the halt index.
    * - SLVERR or DECERR on a result write (ul)
-     - Halt at that index, cause 2; the status word is not written
+     - Halt at that index, cause 2, once the jobs before it have their status
+       words. Its status word is not written. Records of jobs after it may
+       already be written, and their status words are not.
    * - SLVERR or DECERR on a status write (ul)
      - Halt at that index, cause 3; ``CONS_IDX`` does not advance
    * - ``CTRL.RESTART`` while halted (ul)

@@ -212,7 +212,7 @@ module lmt_ul_writeback
   // status word goes first. The second burst starts at word first_len_q,
   // which the core presents once the first burst is out.
   assign aw_first_load = rec_state_q == REC_RECORD && aw_first_q && owner_q == CHAN_FREE
-      && !status_go && aw_free && (!w_from_core || core_fe_res_valid);
+      && !status_go && !flush_q && aw_free && (!w_from_core || core_fe_res_valid);
   assign aw_second_load = rec_state_q == REC_RECORD && owner_q == CHAN_RECORD && aw_second_q
       && !aw_first_q && aw_free && word_idx_q == first_len_q && core_fe_res_valid;
   assign fe_core_res_ready = (w_load && w_from_core && word_idx_q != '0) || discard_beat;
@@ -250,6 +250,12 @@ module lmt_ul_writeback
           end
         end
         REC_RECORD: begin
+          // A record not yet started when the engine halts is dropped, so
+          // that no result is written after the halt.
+          if (flush_q && aw_first_q) begin
+            rec_state_q <= w_from_core ? REC_DISCARD : REC_IDLE;
+            word_idx_q <= '0;
+          end
           if (w_load) begin
             word_idx_q <= word_idx_q + 1'b1;
           end
@@ -268,7 +274,7 @@ module lmt_ul_writeback
             word_idx_q <= word_idx_q + 1'b1;
             if (word_idx_q + 1'b1 == discard_beats_q) begin
               word_idx_q  <= '0;
-              rec_state_q <= record_after_q ? REC_RECORD : REC_IDLE;
+              rec_state_q <= (record_after_q && !flush_q) ? REC_RECORD : REC_IDLE;
             end
           end
         end

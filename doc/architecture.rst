@@ -230,7 +230,7 @@ built; ``make perf`` reports the whole latency at L = 1 today.
      - Measured
    * - Last beat into the LLR buffer and the loaded count
      - 3
-     - 3, by the RTL's stages (R to stage 1, stage 2 write, count)
+     - 3 by construction (stage 1, stage 2 write, count)
    * - Rate recovery after the last beat, ilv = 0
      - 4
      - 4 (rate recovery unit testbench, ``tail_after_last_beat``)

@@ -41,7 +41,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - With bank = (row + column) mod 8 at E = 8,192 the fullest bank needs 1,080 entries, past 1,024, and the last beat puts four LLRs into one bank.
      - serious
      - The lmt_ul banks hold 1,152 entries, and a beat is written over up to four cycles.
-     - Not yet covered, because the coded-bit interleaver is not built. test_ul_jobs[ilv_decode] is written and listed as a known issue.
+     - The rate recovery unit tests ilv_jobs (E = 8,192, 7,801, small and random E, every read checked against a layout written from the 38.212 section 5.4.1.3 loops, highest bank address below 1,152) and the front-end unit test ilv_layout pass. The checker bound to lmt_ul asserts every LLR buffer address below 1,152 and no read of an entry in the cycle it is written, in every top test. test_ul_jobs[ilv_decode] checks the decoded jobs against the model, whose de-interleaver is the independent one.
    * - Uplink latency target missed
      - For (K = 512, E = 1,060) the plan added a late row gather, combine steps, a read pass per leaf, the traceback and the write, about 1,650 to 1,740 cycles against 1,600.
      - serious
@@ -112,3 +112,23 @@ The architecture was reviewed before any design work by reviewers who had only t
      - serious
      - The prefix is part of code construction and of the model, and punctured codes are checked against an encoder built independently of the construction code.
      - The code construction unit testbench (K = 80, E = 216 and a sweep of every N and mode) and the model's frozen-set test against a routine written from the 38.212 section 5.3.1.2 text pass, as does test_dl_search[mother_lengths_and_modes]. No encoder from outside the project was available to compare with.
+   * - No margin at (512, 1,060)
+     - Counting the pipeline cycles that the plan leaves out (a bubble per RAM step, deeper leaf reductions, a path-manager cycle per forking leaf, a 40-cycle write response) gives about 1,690 cycles against 1,600.
+     - serious
+     - The uplink token goes to the core when the descriptor is validated, rate recovery gets N and the mode without waiting for the table build and follows the loaded count, the sequencer starts on a schedule still being built, the first merge stage releases the survivor set to the path manager, and the result path reads two slot-log entries a cycle. The budget is written line by line in the architecture document.
+     - Not yet covered, because the target is at L = 8: test_ul_perf[perf_target_l8] is a known issue. The rate recovery unit test tail_after_last_beat measures 4 cycles from the last beat to the prepared job without the interleaver.
+   * - Preparation not hidden behind a short fetch
+     - At (512, 1,060) the information walk, the scan and the schedule builder take about 240 cycles against a 133-beat fetch, so the schedule arrives about 108 cycles after the last beat even when built during the fetch.
+     - serious
+     - As above. lmt_ul_fetch hands the token over at validation, and rate recovery waits on the loaded count instead of on the whole job.
+     - The front-end unit tests pass with a stand-in core that takes each token before its LLRs and reads only once the loaded count covers them. The rate recovery unit tests follow_loaded_count and ilv_jobs check that no LLR is read before it is loaded. The schedule waits are reported by make perf once the sequencer's counter is in.
+   * - Combining order of gathered rows
+     - Triangle rows complete from the bottom up, so repeated LLRs reach the combiner from the last copy to the first, while the model combined from the first to the last. Contributions +31 five times and then -31 give 96 one way and 124 the other, and (K = 64, E = 3,000, ilv = 1) has 440 positions with six contributions.
+     - serious
+     - One rule in the specification and the model: with ilv = 1 repeated LLRs are combined in descending order of their index in the de-interleaved sequence, with ilv = 0 in ascending order, saturating after each addition.
+     - The rate recovery unit test ilv_combining_order (124 with the interleaver, 96 without) and the model's self-tests pass. The job (K = 64, E = 3,000, ilv = 1) is to be added to test_ul_jobs[ilv_decode].
+   * - Row gather behind the fetch
+     - The plan expected only the last triangle row, about 10 cycles, after the last beat. The second half of the columns holds a quarter of the LLRs but completes rows 0 to T/2, which hold three eighths, so the gather ends about T²/32 cycles after the last beat: 82 cycles at E = 1,060, 121 at E = 1,600, 550 at E = 8,192.
+     - serious
+     - None yet. The gather reads eight LLRs a cycle, as many as the channel memory takes, so the tail shrinks only if parts of rows are gathered before the rows are complete, where the combining order allows it.
+     - The rate recovery unit test tail_after_last_beat reports the figures. test_ul_perf[perf_target_ilv] will include them.

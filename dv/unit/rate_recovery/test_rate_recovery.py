@@ -170,6 +170,7 @@ class Bench:
         self.cycle = 0
         self.accept_cycle = {}
         self.prep_cycle = {}
+        self.loaded_cycle = {}
         self.errors = []
 
     async def reset(self):
@@ -225,6 +226,8 @@ class Bench:
             return
         if self.reading and self.loaded < self.reading[0].e_size and self.rng.random() < self.load_rate:
             self.loaded += BANKS
+            if self.loaded >= self.reading[0].e_size:
+                self.loaded_cycle[self.reading[0].seq] = self.cycle
         self.dut.fe_rr_llr_loaded.value = self.loaded
 
     def apply_writes(self):
@@ -563,6 +566,24 @@ async def reset_mid_gather(dut):
     for seq in range(1, 7):
         bench.queue(ilv_job(bench, seq, bench.rng.randint(18, 3000)))
     await bench.run(100_000)
+
+
+@cocotb.test()
+async def tail_after_last_beat(dut):
+    """Cycles from the last loaded beat to the prepared job, at eight LLRs a cycle, for the uplink target codes."""
+    bench = await start(dut, 9, load_rate=1.0)
+    jobs = []
+    for seq, (e_size, ilv) in enumerate([(1600, False), (1060, False), (1600, True), (1060, True),
+                                         (8192, True), (250, True)]):
+        n_log = 10 if e_size >= 1024 else 8
+        mode = fields.RM_REPEAT if e_size >= (1 << n_log) else fields.RM_PUNCTURE
+        job = Job(seq, n_log, e_size, mode, 0, bench.buffer, ilv=ilv)
+        jobs.append(job)
+        bench.queue(job)
+    await bench.run(40_000)
+    for job in jobs:
+        tail = bench.prep_cycle[job.seq] - bench.loaded_cycle[job.seq]
+        dut._log.info(f"E {job.e_size} N {job.n_size} ilv {int(job.ilv)}: prepared {tail} cycles after the last beat")
 
 
 def test_rate_recovery():

@@ -89,8 +89,8 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
      - Random memory latency and backpressure, read data of both IDs interleaved, records across 4 KB pages.
    * - test_ul_jobs[traceback_overlap], [ring_wrap]
      - Back-to-back jobs whose traceback overlaps the next decode, and the ring wrapping.
-   * - test_ul_jobs[ilv_not_built]
-     - ilv = 1 returns status 0x12 for now.
+   * - test_ul_jobs[ilv_decode]
+     - ilv = 1 at E = 8,192, 7,801, small E and E = 3,000 with six copies a position, against the model.
    * - test_ul_control[register_map], [access_in_first_cycle_after_reset], [enable_cleared]
      - Registers, the first cycle after reset, disabling the engine.
    * - test_ul_control[descriptor_validation], [reserved_bits_ignored], [status_priority_and_exokay]
@@ -102,7 +102,7 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
    * - test_ul_control[reset_mid_traffic]
      - Reset mid-fetch and mid-job with the memory model reset alongside.
 
-These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[ilv_decode], [list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv].
+These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv].
 
 Targets
 -------

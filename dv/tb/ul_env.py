@@ -39,7 +39,7 @@ class UlJob:
     llrs: list
     payload: np.ndarray = None
     read_error: bool = False
-    ilv_supported: bool = False
+    ilv_supported: bool = True
     tail: list = None
     name: str = ""
     sequence: int = None

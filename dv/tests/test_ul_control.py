@@ -364,7 +364,7 @@ async def errors_under_random_memory(dut):
 
 @cocotb.test()
 async def status_priority_and_exokay(dut):
-    """The first of 0x10, 0x11, 0x12 and 0x20 that applies wins; EXOKAY counts as OKAY on every phase."""
+    """The first of 0x10, 0x11 and 0x20 that applies wins; EXOKAY counts as OKAY on every phase."""
     env = UlEnv(dut, seed=42)
     await env.start(ring_size=12)
     generator = np.random.default_rng(42)
@@ -388,7 +388,7 @@ async def status_priority_and_exokay(dut):
     await env.doorbell()
     await env.finish()
     statuses = [work.expectation().status for work in jobs]
-    assert statuses[:4] == [0x12, 0x10, 0x11, 0x10] and all(status < 0x10 for status in statuses[4:]), statuses
+    assert statuses[:4] == [0x20, 0x10, 0x11, 0x10] and all(status < 0x10 for status in statuses[4:]), statuses
     assert not (await env.status())["halted"]
 
 

@@ -189,18 +189,6 @@ async def placement_and_pages(dut):
     await env.finish()
 
 
-@cocotb.test()
-async def ilv_not_built(dut):
-    """ilv = 1 jobs return status 0x12 until the coded-bit interleaver is built."""
-    env = UlEnv(dut, seed=10)
-    await env.start()
-    generator = np.random.default_rng(10)
-    jobs = [job(generator, 120, 1600, ilv=True), job(generator, 40, 8192, ilv=True),
-            job(generator, 40, 100), job(generator, 20, 30, crc_length=6, ilv=True)]
-    await run_jobs(env, jobs)
-    assert [work.expectation().status for work in jobs] == [0x12, 0x12, 0x00, 0x12]
-
-
 async def decode_with(dut, seed, specs):
     env = UlEnv(dut, seed=seed, watchdog_cycles=600_000)
     await env.start()
@@ -218,10 +206,10 @@ async def decode_with(dut, seed, specs):
 
 @cocotb.test()
 async def ilv_decode(dut):
-    """ilv = 1 decodes at E = 8,192, 7,801 and small E."""
+    """ilv = 1 decodes at E = 8,192, 7,801 and small E, and with six copies a position at E = 3,000."""
     ilv = {"ilv": True, "ilv_supported": True, "ebn0_db": 3.0}
     await decode_with(dut, 11, [(40, 8192, ilv), (300, 7801, ilv), (200, 1000, ilv), (18, 25, ilv),
-                                (31, 32, ilv), (64, 91, ilv), (120, 1600, ilv)])
+                                (31, 32, ilv), (64, 91, ilv), (120, 1600, ilv), (64, 3000, ilv)])
 
 
 @cocotb.test()
@@ -290,7 +278,6 @@ async def perf_decode_by_length(dut):
     await measure(dut, 23, specs, "decode_by_length")
 
 
-NOT_BUILT_ILV = "coded-bit interleaver not built yet"
 NOT_BUILT_LIST = "list sizes above 1 not built yet"
 
 CASES = [
@@ -303,8 +290,7 @@ CASES = [
     "traceback_overlap",
     "ring_wrap",
     "placement_and_pages",
-    "ilv_not_built",
-    pytest.param("ilv_decode", marks=pytest.mark.xfail(reason=NOT_BUILT_ILV, strict=False)),
+    "ilv_decode",
     pytest.param("list_sizes", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
 ]
 
@@ -312,7 +298,7 @@ PERF_CASES = [
     pytest.param("perf_target_l1", marks=pytest.mark.xfail(
         reason="bit-leaf decode at L = 1 takes 3,375 to 3,909 cycles against the 1,600-cycle target", strict=False)),
     pytest.param("perf_target_l8", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
-    pytest.param("perf_target_ilv", marks=pytest.mark.xfail(reason=NOT_BUILT_ILV, strict=False)),
+    pytest.param("perf_target_ilv", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
     "perf_decode_by_length",
 ]
 

@@ -132,14 +132,14 @@ module lmt_core
   // result writer
   logic rw_psum_log_rd_en;
   logic rw_psum_log_half;
-  logic [CNT_W-1:0] rw_psum_log_addr;
-  lmt_slot_log_t psum_rw_log;
+  logic [CNT_W-2:0] rw_psum_log_addr;
+  lmt_slot_log_t [1:0] psum_rw_log;
   logic [CNT_W-1:0] psum_rw_log_count;
-  logic rw_psum_row_rd_en;
-  logic rw_psum_row_half;
-  logic [LANES-1:0][SLOT_W-1:0] rw_psum_row_slot;
-  logic [LANES-1:0][POS_W-1:0] rw_psum_row_pos;
-  logic [LANES-1:0] psum_rw_row_bits;
+  logic rw_psum_blk_rd_en;
+  logic rw_psum_blk_half;
+  logic [1:0][SLOT_W-1:0] rw_psum_blk_slot;
+  logic [1:0][POS_W-6:0] rw_psum_blk_index;
+  logic [1:0][LEAF_MAX-1:0] psum_rw_blk_bits;
   logic rw_psum_msg_release;
   logic rw_psum_msg_release_half;
 
@@ -312,11 +312,11 @@ module lmt_core
     .rw_psum_log_addr(rw_psum_log_addr),
     .psum_rw_log(psum_rw_log),
     .psum_rw_log_count(psum_rw_log_count),
-    .rw_psum_row_rd_en(rw_psum_row_rd_en),
-    .rw_psum_row_half(rw_psum_row_half),
-    .rw_psum_row_slot(rw_psum_row_slot),
-    .rw_psum_row_pos(rw_psum_row_pos),
-    .psum_rw_row_bits(psum_rw_row_bits),
+    .rw_psum_blk_rd_en(rw_psum_blk_rd_en),
+    .rw_psum_blk_half(rw_psum_blk_half),
+    .rw_psum_blk_slot(rw_psum_blk_slot),
+    .rw_psum_blk_index(rw_psum_blk_index),
+    .psum_rw_blk_bits(psum_rw_blk_bits),
     .rw_psum_msg_release(rw_psum_msg_release),
     .rw_psum_msg_release_half(rw_psum_msg_release_half)
   );
@@ -389,11 +389,11 @@ module lmt_core
     .rw_psum_log_addr(rw_psum_log_addr),
     .psum_rw_log(psum_rw_log),
     .psum_rw_log_count(psum_rw_log_count),
-    .rw_psum_row_rd_en(rw_psum_row_rd_en),
-    .rw_psum_row_half(rw_psum_row_half),
-    .rw_psum_row_slot(rw_psum_row_slot),
-    .rw_psum_row_pos(rw_psum_row_pos),
-    .psum_rw_row_bits(psum_rw_row_bits),
+    .rw_psum_blk_rd_en(rw_psum_blk_rd_en),
+    .rw_psum_blk_half(rw_psum_blk_half),
+    .rw_psum_blk_slot(rw_psum_blk_slot),
+    .rw_psum_blk_index(rw_psum_blk_index),
+    .psum_rw_blk_bits(psum_rw_blk_bits),
     .rw_ctor_map_rd_en(rw_ctor_map_rd_en),
     .rw_ctor_map_half(rw_ctor_map_half),
     .rw_ctor_map_addr(rw_ctor_map_addr),

@@ -95,6 +95,7 @@ module lmt_crc_unit
   logic [L_MAX-1:0][SLOT_W-1:0] ap_src_q;
   logic [L_MAX-1:0] ap_slot_valid_q;
   logic ap_checked_q;
+  logic [POS_W-1:0] ap_first_bit_q;
   logic [L_MAX-1:0][CRC_MAX-1:0] syndrome_next;
   logic [CRC_MAX-1:0] checked_next;
   logic ap_check;
@@ -201,6 +202,7 @@ module lmt_crc_unit
       ap_lane_bit_q <= lane_bit;
       ap_src_q <= pm_crc_dec.src_slot;
       ap_slot_valid_q <= pm_crc_dec.slot_valid;
+      ap_first_bit_q <= pm_crc_dec.first_bit;
     end
   end
 
@@ -432,6 +434,45 @@ module lmt_crc_unit
 
   assign crc_rw_final = out_head.final_choice;
   assign crc_rw_prep = out_head.prep;
-  assign unused_out_status = ^{out_in_ready, out_count, unused_head_found, pm_crc_dec.first_bit, pm_crc_dec.last};
+  assign unused_out_status = ^{out_in_ready, out_count, unused_head_found, pm_crc_dec.last};
+
+  // Trace for the testbench monitors, valid in the cycle after a decision's last
+  // chunk, when the syndromes hold it. Failed marks exist only under early
+  // termination, as in the model.
+  logic trace_valid;
+  logic [POS_W-1:0] trace_first_bit;
+  logic [L_MAX-1:0] trace_failed;
+  logic [L_MAX-1:0][CRC_MAX-1:0] trace_syndrome;
+  logic [L_MAX-1:0][SLOT_W-1:0] trace_list_pos;
+  logic [L_MAX-1:0] trace_slot_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trace_valid <= 1'b0;
+    end else begin
+      trace_valid <= ap_valid_q && ap_last_q && !aborted_q && !job_init;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ap_valid_q && ap_last_q) begin
+      trace_first_bit  <= ap_first_bit_q;
+      trace_slot_valid <= ap_slot_valid_q;
+      trace_list_pos   <= pm_crc_list_pos;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < L_MAX; slot++) begin
+      trace_syndrome[slot] = syndrome_q[slot];
+      trace_failed[slot] = early_stop_on && trace_slot_valid[slot]
+                           && |((syndrome_q[slot] ^ job_q.code.crc_mask) & checked_q);
+    end
+  end
+
+  // read only by the monitors
+  logic unused_trace;
+  assign unused_trace = ^{trace_valid, trace_first_bit, trace_failed, trace_syndrome,
+                          trace_list_pos};
 
 endmodule

@@ -5,13 +5,15 @@
 // leaf commits we combine its partial sums with the stored left siblings up the
 // chain of right children in the same cycle and store the result at the first
 // stage where the node is a left child. Message rows and the slot log are
-// double-buffered with user counts and read by the result writer.
+// double-buffered with user counts, and the result writer reads two log entries
+// and two 32-bit row blocks a cycle.
 module lmt_psum
   import lmt_pkg::*;
 #(
   parameter int N_MAX = 1024,
   parameter bit IHP_MACRO = 1'b0,
-  localparam int CHUNK_W = POS_W - 4
+  localparam int CHUNK_W = POS_W - 4,
+  localparam int BLOCK_W = POS_W - $clog2(LEAF_MAX)
 ) (
   input logic clk,
   input logic rst_n,
@@ -36,19 +38,19 @@ module lmt_psum
   input logic [LEAF_LOG_W-1:0] pm_dp_commit_size_log2,
   input lmt_dec_t pm_dp_commit,
 
-  // slot log read
+  // slot log read, an even and an odd entry a read
   input logic rw_psum_log_rd_en,
   input logic rw_psum_log_half,
-  input logic [CNT_W-1:0] rw_psum_log_addr,
-  output lmt_slot_log_t psum_rw_log,
+  input logic [CNT_W-2:0] rw_psum_log_addr,
+  output lmt_slot_log_t [1:0] psum_rw_log,
   output logic [CNT_W-1:0] psum_rw_log_count,
 
-  // message row read
-  input logic rw_psum_row_rd_en,
-  input logic rw_psum_row_half,
-  input logic [LANES-1:0][SLOT_W-1:0] rw_psum_row_slot,
-  input logic [LANES-1:0][POS_W-1:0] rw_psum_row_pos,
-  output logic [LANES-1:0] psum_rw_row_bits,
+  // message row read, two blocks of 32 bits a read
+  input logic rw_psum_blk_rd_en,
+  input logic rw_psum_blk_half,
+  input logic [1:0][SLOT_W-1:0] rw_psum_blk_slot,
+  input logic [1:0][BLOCK_W-1:0] rw_psum_blk_index,
+  output logic [1:0][LEAF_MAX-1:0] psum_rw_blk_bits,
 
   // message half release
   input logic rw_psum_msg_release,
@@ -59,7 +61,6 @@ module lmt_psum
   localparam int PSUM_W = N_MAX - 1;
   localparam int LEAF_LOG_MAX = $clog2(LEAF_MAX);
   localparam int LOG_W = $bits(lmt_slot_log_t);
-  localparam int LOG_AW = $clog2(N_MAX);
   localparam int USERS_W = 2;
 
   function automatic int stage_offset(input int stage);
@@ -156,7 +157,8 @@ module lmt_psum
       assign view[stage_offset(t)+:(1<<t)] = psum_q[ptr_q[parent][t]][stage_offset(t)+:(1<<t)];
     end
 
-    // beta: partial sums of the node at stage t, chain: that node is on the leaf's right chain
+    // beta: partial sums of the node at stage t, chain: that node is on the leaf's right chain.
+    // An R0 leaf above 32 bits starts its chain at its own stage with zero sums.
     for (genvar t = 0; t < N_MAX_LOG; t++) begin : g_chain
       logic [(1<<t)-1:0] beta;
       logic chain;
@@ -173,8 +175,13 @@ module lmt_psum
         assign chain = (int'(pm_dp_commit_size_log2) == t)
                        || (g_chain[t-1].chain && pm_dp_commit.first_bit[t-1]);
       end else begin : g_upper
-        assign beta  = {g_chain[t-1].beta, g_chain[t-1].beta ^ view[stage_offset(t-1)+:(1<<(t-1))]};
-        assign chain = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];
+        logic start;
+        logic climb;
+
+        assign start = (int'(pm_dp_commit_size_log2) == t);
+        assign beta  = start ? '0 : {g_chain[t-1].beta, g_chain[t-1].beta ^ view[stage_offset(t-1)+:(1<<(t-1))]};
+        assign climb = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];
+        assign chain = start || climb;
       end
 
       assign store_en[q][t] = pm_dp_commit_valid && pm_dp_commit.slot_valid[q] && chain
@@ -249,17 +256,23 @@ module lmt_psum
     end
   end
 
+  // two row blocks a read for the traceback
   always_ff @(posedge clk) begin
-    if (rw_psum_row_rd_en) begin
-      for (int l = 0; l < LANES; l++) begin
-        psum_rw_row_bits[l] <= msg_q[rw_psum_row_half][rw_psum_row_slot[l]][rw_psum_row_pos[l][LOG_AW-1:0]];
+    if (rw_psum_blk_rd_en) begin
+      for (int r = 0; r < 2; r++) begin
+        psum_rw_blk_bits[r] <= msg_q[rw_psum_blk_half][rw_psum_blk_slot[r]][rw_psum_blk_index[r]*LEAF_MAX+:LEAF_MAX];
       end
     end
   end
 
-  // slot log, one macro per half so traceback and decode never share a port
+  // Slot log, one macro per half so traceback and decode never share a port. A
+  // word holds an even entry in its low half and the next odd entry in its high
+  // half, and a write masks the other half.
+  localparam int PAIR_DEPTH = N_MAX / 2;
+  localparam int PAIR_AW = $clog2(PAIR_DEPTH);
+
   lmt_slot_log_t log_entry;
-  logic [1:0][LOG_W-1:0] log_rdata;
+  logic [1:0][1:0][LOG_W-1:0] log_rdata;
   logic log_rd_half_q;
 
   always_comb begin
@@ -270,21 +283,23 @@ module lmt_psum
   for (genvar h = 0; h < 2; h++) begin : g_log
     logic log_write;
     logic log_read;
+    logic log_odd;
 
     assign log_write = pm_dp_commit_valid && pm_dp_commit_fork && (int'(msg_half_q) == h);
     assign log_read  = rw_psum_log_rd_en && (int'(rw_psum_log_half) == h);
+    assign log_odd   = log_count_q[h][0];
 
     lmt_ram_1p #(
-      .DEPTH(N_MAX),
-      .WIDTH(LOG_W),
+      .DEPTH(PAIR_DEPTH),
+      .WIDTH(2 * LOG_W),
       .IHP_MACRO(IHP_MACRO)
     ) u_log (
       .clk(clk),
       .req(log_write || log_read),
       .we(log_write),
-      .addr(log_write ? log_count_q[h][LOG_AW-1:0] : rw_psum_log_addr[LOG_AW-1:0]),
-      .wmask('1),
-      .wdata(log_entry),
+      .addr(log_write ? log_count_q[h][PAIR_AW:1] : rw_psum_log_addr[PAIR_AW-1:0]),
+      .wmask(log_odd ? {{LOG_W{1'b1}}, {LOG_W{1'b0}}} : {{LOG_W{1'b0}}, {LOG_W{1'b1}}}),
+      .wdata({log_entry, log_entry}),
       .rdata(log_rdata[h])
     );
   end
@@ -302,6 +317,6 @@ module lmt_psum
 
   logic unused_inputs;
   assign unused_inputs = ^{seq_dp_prep, pm_dp_commit.first_info, pm_dp_commit.last,
-                           rw_psum_log_addr, rw_psum_row_pos};
+                           rw_psum_log_addr};
 
 endmodule

@@ -1,14 +1,16 @@
 // Result writer
 //
-// We trace the winning path back through the slot log, one entry a cycle, and note for every
-// bit position which slot's message row holds that path's bit. The payload is then gathered
-// eight bits a cycle: the payload-bit map gives the positions, the position table gives the
-// slots, and the message rows give the bits, which we pack into 64-bit beats. A beat is only
-// started when the output queue has room for it, so backpressure never loses a bit.
+// We trace the winning path back through the slot log, two entries a cycle, and copy each
+// forking leaf's block of message bits from the slot the path held after that leaf into one
+// row for the winner. The gather runs at the same time, from the last payload chunk down:
+// a chunk of eight payload bits is read from the winner row once the traceback has passed
+// all of its positions. The payload collects in a buffer and leaves as 64-bit beats, and a
+// beat is pushed only when the output queue has room, so backpressure never loses a bit.
 module lmt_result_writer
   import lmt_pkg::*;
 #(
-  parameter int N_MAX = 1024
+  parameter  int N_MAX   = 1024,
+  localparam int BLOCK_W = POS_W - $clog2(LEAF_MAX)
 ) (
   input logic clk,
   input logic rst_n,
@@ -18,19 +20,19 @@ module lmt_result_writer
   input  lmt_final_t crc_rw_final,
   input  lmt_prep_t  crc_rw_prep,
 
-  // slot log, one entry per fork step
-  output logic                      rw_psum_log_rd_en,
-  output logic                      rw_psum_log_half,
-  output logic          [CNT_W-1:0] rw_psum_log_addr,
-  input  lmt_slot_log_t             psum_rw_log,
-  input  logic          [CNT_W-1:0] psum_rw_log_count,
+  // slot log, an even and an odd entry a read
+  output logic                            rw_psum_log_rd_en,
+  output logic                            rw_psum_log_half,
+  output logic          [  CNT_W-2:0]     rw_psum_log_addr,
+  input  lmt_slot_log_t [        1:0]     psum_rw_log,
+  input  logic          [  CNT_W-1:0]     psum_rw_log_count,
 
-  // message rows, eight bits a read
-  output logic                         rw_psum_row_rd_en,
-  output logic                         rw_psum_row_half,
-  output logic [LANES-1:0][SLOT_W-1:0] rw_psum_row_slot,
-  output logic [LANES-1:0][ POS_W-1:0] rw_psum_row_pos,
-  input  logic [LANES-1:0]             psum_rw_row_bits,
+  // message rows, two blocks of 32 bits a read
+  output logic                            rw_psum_blk_rd_en,
+  output logic                            rw_psum_blk_half,
+  output logic          [        1:0][SLOT_W-1:0] rw_psum_blk_slot,
+  output logic          [        1:0][BLOCK_W-1:0] rw_psum_blk_index,
+  input  logic          [        1:0][LEAF_MAX-1:0] psum_rw_blk_bits,
 
   // payload-bit map
   output logic                        rw_ctor_map_rd_en,
@@ -54,15 +56,27 @@ module lmt_result_writer
 
   localparam int N_MAX_LOG = $clog2(N_MAX);
   localparam int LANE_W = $clog2(LANES);
-  localparam int BEAT_LANES_W = $clog2(RES_DATA_W / LANES);
+  localparam int BLOCK_LOG = $clog2(LEAF_MAX);
+  localparam int BLOCKS = N_MAX / LEAF_MAX;
   localparam int CHUNK_W = K_W - LANE_W;
+  localparam int PAIR_W = CNT_W - 1;
+  localparam int END_W = POS_W + 1;
+
+  // The payload buffer holds the longest payload of the variant: lmt_ul runs with
+  // N_MAX = 1024 and lmt_dl with 512.
+  localparam int A_LIMIT = (N_MAX > 512) ? A_MAX_UL : A_MAX_DL;
+  localparam int BEATS = (A_LIMIT + RES_DATA_W - 1) / RES_DATA_W;
+  localparam int BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam int PAY_W = BEATS * RES_DATA_W;
+  localparam int MAP_DEPTH = 4;
+  localparam int MAP_CNT_W = $clog2(MAP_DEPTH + 1);
   localparam int OUT_DEPTH = 2;
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef enum logic [1:0] {
     RW_IDLE,
-    RW_TRACE,
     RW_GATHER,
+    RW_EMIT,
     RW_FLUSH
   } rw_state_e;
 
@@ -71,48 +85,77 @@ module lmt_result_writer
     logic last;
   } rw_beat_t;
 
+  typedef struct packed {
+    logic [CHUNK_W-1:0] chunk;
+    logic [LANES-1:0][POS_W-1:0] pos;
+  } rw_map_t;
+
+  // one traced entry: the slot whose row holds the leaf, its first bit and the
+  // end of the positions it owns
+  typedef struct packed {
+    logic valid;
+    logic [SLOT_W-1:0] slot;
+    logic [POS_W-1:0] first_bit;
+    logic [END_W-1:0] end_bit;
+  } rw_entry_t;
+
   // job registers
   rw_state_e state_q;
   lmt_res_hdr_t hdr_q;
   logic tbl_half_q;
   logic msg_half_q;
-  logic zero_payload_q;
-  logic [CHUNK_W-1:0] chunk_end_q;
+  logic [BEAT_W-1:0] beat_end_q;
   logic final_take;
   logic final_zero;
   logic [K_W-1:0] final_a_len;
+  logic [CNT_W-1:0] final_count;
+  logic final_trace;
 
   // traceback
-  logic [CNT_W-1:0] log_addr_q;
-  logic [CNT_W-1:0] log_issue_left_q;
-  logic [CNT_W-1:0] log_arrive_left_q;
-  logic log_issue;
+  logic [PAIR_W-1:0] pair_addr_q;
+  logic [PAIR_W:0] pair_left_q;
+  logic pair_issue;
+  logic pair_first_q;
+  logic odd_top_q;
   logic log_arrive_q;
+  logic log_arrive_first_q;
+  logic log_arrive_last_q;
   logic [SLOT_W-1:0] path_slot_q;
-  logic [POS_W:0] seg_end_q;
-  logic [N_MAX-1:0] seg_fill;
-  logic [N_MAX-1:0][SLOT_W-1:0] pos_slot_q;
-  logic trace_done;
+  logic [END_W-1:0] path_end_q;
+  rw_entry_t [1:0] arrive_entry;
+  logic [SLOT_W-1:0] arrive_slot;
+  rw_entry_t [1:0] read_entry_q;
+  logic read_valid_q;
+  logic read_last_q;
+  rw_entry_t [1:0] copy_entry_q;
+  logic copy_valid_q;
+  logic copy_last_q;
+  logic [N_MAX-1:0] path_row_q;
+  logic [END_W-1:0] frontier_q;
+  logic trace_done_q;
 
-  // gather pipeline: map read, slot lookup, row read, packing
+  // gather
   logic [CHUNK_W-1:0] issue_chunk_q;
   logic issue_active_q;
-  logic gather_issue;
-  logic beat_credit;
+  logic map_issue;
   logic map_valid_q;
   logic [CHUNK_W-1:0] map_chunk_q;
-  logic [LANES-1:0] map_lane_valid;
-  logic row_valid_q;
-  logic [CHUNK_W-1:0] row_chunk_q;
-  logic [LANES-1:0] row_lane_valid_q;
-  logic bits_valid_q;
-  logic [CHUNK_W-1:0] bits_chunk_q;
-  logic [LANES-1:0] bits_lane_valid_q;
-  logic [RES_DATA_W-1:0] beat_q;
-  logic [RES_DATA_W-1:0] beat_next;
+  rw_map_t map_in;
+  rw_map_t map_head;
+  logic map_head_valid;
+  logic map_pop;
+  logic map_in_ready;
+  logic [MAP_CNT_W-1:0] map_count;
+  logic [LANES-1:0] head_lane_valid;
+  logic [LANES-1:0] head_lane_ready;
+  logic [LANES-1:0] head_bits;
+  logic gather_done_q;
+  logic [PAY_W-1:0] payload_q;
+
+  // emit
+  logic [BEAT_W-1:0] beat_q;
   logic beat_push;
   logic beat_last;
-  logic [1:0] beats_open_q;
 
   // output queue
   rw_beat_t out_in;
@@ -126,6 +169,8 @@ module lmt_result_writer
   assign final_take = crc_rw_final_valid && rw_crc_final_ready;
   assign final_zero = (crc_rw_final.status == RES_EARLY_TERM);
   assign final_a_len = crc_rw_prep.code.a_len;
+  assign final_count = psum_rw_log_count;
+  assign final_trace = !final_zero && (final_count != '0);
 
   always_ff @(posedge clk) begin
     if (final_take) begin
@@ -139,9 +184,8 @@ module lmt_result_writer
       hdr_q.cycles <= crc_rw_final.cycles;
       tbl_half_q <= crc_rw_prep.tbl_half;
       msg_half_q <= crc_rw_prep.msg_half;
-      zero_payload_q <= final_zero;
-      // chunks of eight payload bits, at least one
-      chunk_end_q <= (final_a_len == '0) ? '0 : CHUNK_W'((final_a_len - 1'b1) >> LANE_W);
+      // beats of 64 payload bits, at least one
+      beat_end_q <= (final_a_len == '0) ? '0 : BEAT_W'((final_a_len - 1'b1) >> $clog2(RES_DATA_W));
     end
   end
 
@@ -153,15 +197,15 @@ module lmt_result_writer
       case (state_q)
         RW_IDLE: begin
           if (final_take) begin
-            state_q <= (final_zero || psum_rw_log_count == '0) ? RW_GATHER : RW_TRACE;
-          end
-        end
-        RW_TRACE: begin
-          if (trace_done) begin
             state_q <= RW_GATHER;
           end
         end
         RW_GATHER: begin
+          if (gather_done_q && trace_done_q) begin
+            state_q <= RW_EMIT;
+          end
+        end
+        RW_EMIT: begin
           if (beat_push && beat_last) begin
             state_q <= RW_FLUSH;
           end
@@ -178,153 +222,250 @@ module lmt_result_writer
     end
   end
 
-  // slot log reads, last entry first
+  // slot log reads, top pair first; an odd count leaves the top pair's odd entry unused
   assign rw_psum_log_half = (state_q == RW_IDLE) ? crc_rw_prep.msg_half : msg_half_q;
-  assign log_issue = (state_q == RW_TRACE) && (log_issue_left_q != '0);
-  assign rw_psum_log_rd_en = log_issue;
-  assign rw_psum_log_addr = log_addr_q;
-  assign trace_done = log_arrive_q && (log_arrive_left_q == CNT_W'(1));
+  assign pair_issue = (pair_left_q != '0);
+  assign rw_psum_log_rd_en = pair_issue;
+  assign rw_psum_log_addr = pair_addr_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      log_issue_left_q <= '0;
-      log_arrive_left_q <= '0;
+      pair_left_q <= '0;
       log_arrive_q <= 1'b0;
     end else begin
-      log_arrive_q <= log_issue;
+      log_arrive_q <= pair_issue;
       if (final_take) begin
-        log_issue_left_q  <= final_zero ? '0 : psum_rw_log_count;
-        log_arrive_left_q <= final_zero ? '0 : psum_rw_log_count;
-      end else begin
-        if (log_issue) begin
-          log_issue_left_q <= log_issue_left_q - 1'b1;
-        end
-        if (log_arrive_q) begin
-          log_arrive_left_q <= log_arrive_left_q - 1'b1;
-        end
+        pair_left_q <= final_trace ? (PAIR_W + 1)'((final_count + 1'b1) >> 1) : '0;
+      end else if (pair_issue) begin
+        pair_left_q <= pair_left_q - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (final_take) begin
-      log_addr_q <= psum_rw_log_count - 1'b1;
-    end else if (log_issue) begin
-      log_addr_q <= log_addr_q - 1'b1;
+      pair_addr_q  <= PAIR_W'((final_count - 1'b1) >> 1);
+      pair_first_q <= 1'b1;
+      odd_top_q    <= final_count[0];
+    end else if (pair_issue) begin
+      pair_addr_q  <= pair_addr_q - 1'b1;
+      pair_first_q <= 1'b0;
+    end
+    if (pair_issue) begin
+      log_arrive_first_q <= pair_first_q;
+      log_arrive_last_q  <= (pair_left_q == (PAIR_W + 1)'(1));
     end
   end
 
-  // Entry j covers the positions from its first bit up to the previous
-  // entry's first bit, in the slot the path held after step j. We fill the
-  // whole range in one cycle, so the traceback costs one cycle an entry.
+  // Walk the pair, odd entry first: it owns the positions up to the entry traced
+  // before it, and its parent map gives the slot for the even entry.
   always_comb begin
-    for (int pos = 0; pos < N_MAX; pos++) begin
-      seg_fill[pos] = log_arrive_q && ((POS_W + 1)'(pos) >= (POS_W + 1)'(psum_rw_log.first_bit))
-                      && ((POS_W + 1)'(pos) < seg_end_q);
-    end
+    arrive_entry[1].valid = !(log_arrive_first_q && odd_top_q);
+    arrive_entry[1].slot = path_slot_q;
+    arrive_entry[1].first_bit = psum_rw_log[1].first_bit;
+    arrive_entry[1].end_bit = path_end_q;
+    arrive_slot = arrive_entry[1].valid ? psum_rw_log[1].parent[path_slot_q] : path_slot_q;
+    arrive_entry[0].valid = 1'b1;
+    arrive_entry[0].slot = arrive_slot;
+    arrive_entry[0].first_bit = psum_rw_log[0].first_bit;
+    arrive_entry[0].end_bit = arrive_entry[1].valid ? END_W'(psum_rw_log[1].first_bit) : path_end_q;
   end
 
   always_ff @(posedge clk) begin
     if (final_take) begin
       path_slot_q <= crc_rw_final.winner;
-      seg_end_q   <= (POS_W + 1)'(N_MAX);
+      path_end_q  <= END_W'(N_MAX);
     end else if (log_arrive_q) begin
-      path_slot_q <= psum_rw_log.parent[path_slot_q];
-      seg_end_q   <= (POS_W + 1)'(psum_rw_log.first_bit);
+      path_slot_q <= psum_rw_log[0].parent[arrive_slot];
+      path_end_q  <= END_W'(psum_rw_log[0].first_bit);
     end
-    for (int pos = 0; pos < N_MAX; pos++) begin
-      if (seg_fill[pos]) begin
-        pos_slot_q[pos] <= path_slot_q;
+  end
+
+  // message blocks of the traced entries
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+      copy_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= log_arrive_q;
+      copy_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (log_arrive_q) begin
+      read_entry_q <= arrive_entry;
+      read_last_q  <= log_arrive_last_q;
+    end
+    if (read_valid_q) begin
+      copy_entry_q <= read_entry_q;
+      copy_last_q  <= read_last_q;
+    end
+  end
+
+  assign rw_psum_blk_rd_en = read_valid_q;
+  assign rw_psum_blk_half  = msg_half_q;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      rw_psum_blk_slot[r]  = read_entry_q[r].slot;
+      rw_psum_blk_index[r] = read_entry_q[r].first_bit[POS_W-1:BLOCK_LOG];
+    end
+  end
+
+  // An entry owns its leaf's block from its first bit up to the first bit of the
+  // entry after it. The rest of the block belongs to later leaves, which the
+  // traceback has already copied.
+  logic [1:0][LEAF_MAX-1:0] copy_mask;
+
+  always_comb begin
+    for (int r = 0; r < 2; r++) begin
+      logic [LEAF_MAX-1:0] low;
+      logic [LEAF_MAX-1:0] high;
+      low  = '1 << copy_entry_q[r].first_bit[BLOCK_LOG-1:0];
+      high = '1;
+      if (copy_entry_q[r].end_bit[END_W-1:BLOCK_LOG]
+          == {1'b0, copy_entry_q[r].first_bit[POS_W-1:BLOCK_LOG]}) begin
+        high = ~('1 << copy_entry_q[r].end_bit[BLOCK_LOG-1:0]);
+      end
+      copy_mask[r] = copy_entry_q[r].valid ? (low & high) : '0;
+    end
+  end
+
+  // Both entries of a pair can fall in one block. Their masks never overlap, so we
+  // merge them into one write of that block.
+  logic [BLOCKS-1:0] row_we;
+  logic [BLOCKS-1:0][LEAF_MAX-1:0] row_next;
+
+  always_comb begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      row_we[b] = 1'b0;
+      row_next[b] = path_row_q[b*LEAF_MAX+:LEAF_MAX];
+      for (int r = 0; r < 2; r++) begin
+        if (copy_valid_q
+            && (copy_entry_q[r].first_bit[POS_W-1:BLOCK_LOG] == (POS_W - BLOCK_LOG)'(b))) begin
+          row_we[b] = 1'b1;
+          row_next[b] = (row_next[b] & ~copy_mask[r]) | (psum_rw_blk_bits[r] & copy_mask[r]);
+        end
       end
     end
   end
 
-  // gather: issue one chunk of eight payload bits a cycle
-  assign beat_credit = (OUT_CNT_W + 1)'(out_count) + (OUT_CNT_W + 1)'(beats_open_q)
-                       < (OUT_CNT_W + 1)'(OUT_DEPTH);
-  assign gather_issue = (state_q == RW_GATHER) && issue_active_q
-                        && ((issue_chunk_q[BEAT_LANES_W-1:0] != '0) || beat_credit);
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BLOCKS; b++) begin
+      if (row_we[b]) begin
+        path_row_q[b*LEAF_MAX+:LEAF_MAX] <= row_next[b];
+      end
+    end
+  end
+
+  // every position at or above the frontier holds the winner's bit
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frontier_q   <= '0;
+      trace_done_q <= 1'b1;
+    end else if (final_take) begin
+      frontier_q   <= final_trace ? END_W'(N_MAX) : '0;
+      trace_done_q <= !final_trace;
+    end else if (copy_valid_q) begin
+      frontier_q <= END_W'(copy_entry_q[0].first_bit);
+      if (copy_last_q) begin
+        frontier_q   <= '0;
+        trace_done_q <= 1'b1;
+      end
+    end
+  end
+
+  // gather: map reads from the last chunk down
+  assign map_issue = (state_q == RW_GATHER) && issue_active_q
+                     && ((MAP_CNT_W + 1)'(map_count) + (MAP_CNT_W + 1)'(map_valid_q)
+                         < (MAP_CNT_W + 1)'(MAP_DEPTH));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_active_q <= 1'b0;
       issue_chunk_q  <= '0;
-    end else if (final_take) begin
-      issue_active_q <= 1'b1;
-      issue_chunk_q  <= '0;
-    end else if (gather_issue) begin
-      issue_active_q <= (issue_chunk_q != chunk_end_q);
-      issue_chunk_q  <= issue_chunk_q + 1'b1;
-    end
-  end
-
-  assign rw_ctor_map_rd_en = gather_issue && !zero_payload_q;
-  assign rw_ctor_map_half  = tbl_half_q;
-  assign rw_ctor_map_addr  = {issue_chunk_q, LANE_W'(0)};
-
-  // map data: look up the slot of every position
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      map_lane_valid[lane] = !zero_payload_q && ({map_chunk_q, LANE_W'(lane)} < hdr_q.a_len);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_valid_q  <= 1'b0;
-      row_valid_q  <= 1'b0;
-      bits_valid_q <= 1'b0;
+      map_valid_q    <= 1'b0;
     end else begin
-      map_valid_q  <= gather_issue;
-      row_valid_q  <= map_valid_q;
-      bits_valid_q <= row_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (gather_issue) begin
-      map_chunk_q <= issue_chunk_q;
-    end
-    if (map_valid_q) begin
-      row_chunk_q <= map_chunk_q;
-      row_lane_valid_q <= map_lane_valid;
-      for (int lane = 0; lane < LANES; lane++) begin
-        rw_psum_row_pos[lane]  <= ctor_rw_map_pos[lane];
-        rw_psum_row_slot[lane] <= pos_slot_q[ctor_rw_map_pos[lane][N_MAX_LOG-1:0]];
+      map_valid_q <= map_issue;
+      if (final_take) begin
+        issue_active_q <= !final_zero;
+        issue_chunk_q  <= (final_a_len == '0) ? '0 : CHUNK_W'((final_a_len - 1'b1) >> LANE_W);
+      end else if (map_issue) begin
+        issue_active_q <= (issue_chunk_q != '0);
+        issue_chunk_q  <= issue_chunk_q - 1'b1;
       end
     end
-    if (row_valid_q) begin
-      bits_chunk_q <= row_chunk_q;
-      bits_lane_valid_q <= row_lane_valid_q;
-    end
-  end
-
-  assign rw_psum_row_rd_en = row_valid_q && (row_lane_valid_q != '0);
-  assign rw_psum_row_half = msg_half_q;
-
-  // pack eight bits a cycle into the beat
-  assign beat_push = bits_valid_q && ((bits_chunk_q[BEAT_LANES_W-1:0] == '1)
-                                      || (bits_chunk_q == chunk_end_q));
-  assign beat_last = bits_valid_q && (bits_chunk_q == chunk_end_q);
-
-  always_comb begin
-    beat_next = (bits_chunk_q[BEAT_LANES_W-1:0] == '0) ? '0 : beat_q;
-    beat_next[LANES*bits_chunk_q[BEAT_LANES_W-1:0]+:LANES] = psum_rw_row_bits & bits_lane_valid_q;
   end
 
   always_ff @(posedge clk) begin
-    if (bits_valid_q) begin
-      beat_q <= beat_next;
+    if (map_issue) begin
+      map_chunk_q <= issue_chunk_q;
+    end
+  end
+
+  assign rw_ctor_map_rd_en = map_issue;
+  assign rw_ctor_map_half  = tbl_half_q;
+  assign rw_ctor_map_addr  = {issue_chunk_q, LANE_W'(0)};
+  assign map_in = '{chunk: map_chunk_q, pos: ctor_rw_map_pos};
+
+  lmt_fifo #(
+    .WIDTH($bits(rw_map_t)),
+    .DEPTH(MAP_DEPTH)
+  ) u_map_fifo (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (map_valid_q),
+    .in_ready (map_in_ready),
+    .in_data  (map_in),
+    .out_valid(map_head_valid),
+    .out_ready(map_pop),
+    .out_data (map_head),
+    .count    (map_count)
+  );
+
+  // a chunk waits until the traceback has passed every one of its positions
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      head_lane_valid[lane] = ({map_head.chunk, LANE_W'(lane)} < hdr_q.a_len);
+      head_lane_ready[lane] = !head_lane_valid[lane] || trace_done_q
+                              || (END_W'(map_head.pos[lane]) >= frontier_q);
+      head_bits[lane] = head_lane_valid[lane]
+                        && path_row_q[map_head.pos[lane][N_MAX_LOG-1:0]];
+    end
+  end
+
+  assign map_pop = map_head_valid && (head_lane_ready == '1);
+
+  always_ff @(posedge clk) begin
+    if (final_take) begin
+      payload_q <= '0;
+    end else if (map_pop) begin
+      payload_q[map_head.chunk*LANES+:LANES] <= head_bits;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beats_open_q <= '0;
-    end else begin
-      beats_open_q <= beats_open_q
-                      + ((gather_issue && issue_chunk_q[BEAT_LANES_W-1:0] == '0) ? 2'd1 : 2'd0)
-                      - (beat_push ? 2'd1 : 2'd0);
+      gather_done_q <= 1'b0;
+    end else if (final_take) begin
+      gather_done_q <= final_zero;
+    end else if (map_pop && (map_head.chunk == '0)) begin
+      gather_done_q <= 1'b1;
+    end
+  end
+
+  // beats in order once the payload is complete
+  assign beat_push = (state_q == RW_EMIT) && out_in_ready;
+  assign beat_last = (beat_q == beat_end_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+    end else if (final_take) begin
+      beat_q <= '0;
+    end else if (beat_push) begin
+      beat_q <= beat_q + 1'b1;
     end
   end
 
@@ -335,9 +476,8 @@ module lmt_result_writer
       rw_psum_msg_release <= 1'b0;
     end else begin
       rw_ctor_tbl_release <= (final_take && final_zero)
-                             || (map_valid_q && !zero_payload_q && map_chunk_q == chunk_end_q);
-      rw_psum_msg_release <= (final_take && final_zero)
-                             || (bits_valid_q && !zero_payload_q && bits_chunk_q == chunk_end_q);
+                             || (map_valid_q && (map_chunk_q == '0));
+      rw_psum_msg_release <= (final_take && !final_trace) || (copy_valid_q && copy_last_q);
     end
   end
 
@@ -349,7 +489,7 @@ module lmt_result_writer
   end
 
   // beats out; the header holds for the whole record
-  assign out_in = '{data: beat_next, last: beat_last};
+  assign out_in = '{data: payload_q[beat_q*RES_DATA_W+:RES_DATA_W], last: beat_last};
 
   lmt_fifo #(
     .WIDTH($bits(rw_beat_t)),
@@ -369,6 +509,17 @@ module lmt_result_writer
   assign core_fe_res_hdr = hdr_q;
   assign core_fe_res_data = out_head.data;
   assign core_fe_res_last = out_head.last;
-  assign unused_inputs = ^{out_in_ready, crc_rw_prep.ch_half};
+  assign unused_inputs = ^{map_in_ready, crc_rw_prep.ch_half};
+
+  // positions stay below N_MAX
+  if (N_MAX_LOG < POS_W) begin : g_short
+    logic unused_pos;
+    always_comb begin
+      unused_pos = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        unused_pos ^= ^map_head.pos[lane][POS_W-1:N_MAX_LOG];
+      end
+    end
+  end
 
 endmodule

@@ -17,9 +17,15 @@ module lmt_psum_chk
   input logic rw_psum_msg_release_half,
   input logic rw_psum_log_rd_en,
   input logic rw_psum_log_half,
-  input logic rw_psum_row_rd_en,
-  input logic rw_psum_row_half
+  input logic rw_psum_blk_rd_en,
+  input logic rw_psum_blk_half,
+  input logic [L_MAX-1:0] commit_slot_valid,
+  input logic [POS_W-1:0] commit_first_bit,
+  input logic [LEAF_LOG_W-1:0] pm_dp_commit_size_log2,
+  input logic [L_MAX-1:0][$clog2(N_MAX)-1:0] store_en
 );
+
+  localparam int N_MAX_LOG = $clog2(N_MAX);
 
   // assertions start at the first reset, because state before it is random
   bit reset_seen = 1'b0;
@@ -44,7 +50,67 @@ module lmt_psum_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pm_dp_commit_valid && pm_dp_commit_fork && rw_psum_log_rd_en |-> rw_psum_log_half != msg_half_q);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    pm_dp_commit_valid && rw_psum_row_rd_en |-> rw_psum_row_half != msg_half_q);
+    pm_dp_commit_valid && rw_psum_blk_rd_en |-> rw_psum_blk_half != msg_half_q);
+
+  // No half is written while the result writer holds it: once a half is
+  // released, the decode that started on it writes nothing more.
+  logic [1:0] released_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q <= '1;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (seq_dp_start && (int'(seq_dp_msg_half) == h)) begin
+          released_q[h] <= 1'b0;
+        end else if (rw_psum_msg_release && (int'(rw_psum_msg_release_half) == h)) begin
+          released_q[h] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    pm_dp_commit_valid |-> !released_q[msg_half_q]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    users_q[0] <= 2'd1 && users_q[1] <= 2'd1);
+
+  // slot log entries of one job are in decoding order
+  logic [POS_W-1:0] log_last_bit_q;
+
+  always_ff @(posedge clk) begin
+    if (pm_dp_commit_valid && pm_dp_commit_fork) begin
+      log_last_bit_q <= commit_first_bit;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    pm_dp_commit_valid && pm_dp_commit_fork && log_count_q[msg_half_q] != '0
+    |-> commit_first_bit > log_last_bit_q);
+
+  // A commit stores exactly one node per valid slot: the lowest one at or above the
+  // leaf's stage that the leaf completes and that is a left child. The last leaf of
+  // a code below N_MAX stores above its root, where nothing reads.
+  logic [N_MAX_LOG-1:0] store_expect;
+
+  always_comb begin
+    logic found;
+    store_expect = '0;
+    found = 1'b0;
+    for (int t = 0; t < N_MAX_LOG; t++) begin
+      if (!found && t >= int'(pm_dp_commit_size_log2)) begin
+        if (!commit_first_bit[t]) begin
+          store_expect[t] = 1'b1;
+          found = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar q = 0; q < L_MAX; q++) begin : g_store
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      store_en[q] == ((pm_dp_commit_valid && commit_slot_valid[q]) ? store_expect : '0));
+  end
 
   // the slot log holds at most one entry per bit
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -68,6 +134,10 @@ bind lmt_psum lmt_psum_chk #(
   .rw_psum_msg_release_half(rw_psum_msg_release_half),
   .rw_psum_log_rd_en(rw_psum_log_rd_en),
   .rw_psum_log_half(rw_psum_log_half),
-  .rw_psum_row_rd_en(rw_psum_row_rd_en),
-  .rw_psum_row_half(rw_psum_row_half)
+  .rw_psum_blk_rd_en(rw_psum_blk_rd_en),
+  .rw_psum_blk_half(rw_psum_blk_half),
+  .commit_slot_valid(pm_dp_commit.slot_valid),
+  .commit_first_bit(pm_dp_commit.first_bit),
+  .pm_dp_commit_size_log2(pm_dp_commit_size_log2),
+  .store_en(store_en)
 );

@@ -10,9 +10,12 @@ module lmt_result_writer_chk
   input lmt_final_t crc_rw_final,
   input lmt_prep_t  crc_rw_prep,
 
-  input logic             rw_psum_log_rd_en,
-  input logic [CNT_W-1:0] rw_psum_log_addr,
-  input logic [CNT_W-1:0] psum_rw_log_count,
+  input logic                  rw_psum_log_rd_en,
+  input logic [CNT_W-2:0]      rw_psum_log_addr,
+  input logic [CNT_W-1:0]      psum_rw_log_count,
+  input logic                  log_arrive_q,
+  input logic                  log_arrive_last_q,
+  input logic [SLOT_W-1:0]     trace_end_slot,
 
   input logic rw_ctor_tbl_release,
   input logic rw_psum_msg_release,
@@ -100,7 +103,11 @@ module lmt_result_writer_chk
 
   // log reads stay inside the log
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    rw_psum_log_rd_en |-> rw_psum_log_addr < psum_rw_log_count);
+    rw_psum_log_rd_en |-> {rw_psum_log_addr, 1'b0} < psum_rw_log_count);
+
+  // every path starts in slot 0, so the traceback ends there
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    log_arrive_q && log_arrive_last_q |-> trace_end_slot == '0);
 
   // each half released once a job, and both before the next job is taken
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rw_ctor_tbl_release |-> !tbl_released_q);
@@ -130,6 +137,9 @@ bind lmt_result_writer lmt_result_writer_chk u_lmt_result_writer_chk (
   .rw_psum_log_rd_en  (rw_psum_log_rd_en),
   .rw_psum_log_addr   (rw_psum_log_addr),
   .psum_rw_log_count  (psum_rw_log_count),
+  .log_arrive_q       (log_arrive_q),
+  .log_arrive_last_q  (log_arrive_last_q),
+  .trace_end_slot     (psum_rw_log[0].parent[arrive_slot]),
   .rw_ctor_tbl_release(rw_ctor_tbl_release),
   .rw_psum_msg_release(rw_psum_msg_release),
   .core_fe_res_valid  (core_fe_res_valid),

@@ -21,6 +21,7 @@ import lmt_structs as fields  # noqa: E402
 from lmt_model import construct, crc  # noqa: E402
 
 L_MAX = 8
+SLOT_ORDER = [0, 4, 2, 6, 1, 5, 3, 7]
 LANES = 8
 LEAF_MAX = 32
 N_MAX = 1024
@@ -46,8 +47,11 @@ class Job:
     """Decisions, tables, log and rows of one job, and the record the model expects."""
 
     def __init__(self, seq, rng, link, k_size, e_size, list_size, early_stop, flip, herd=False,
-                 noise=0.15):
+                 noise=0.15, synthetic=None, leaf_log=False):
         self.seq = seq
+        synthetic = list_size > 1 if synthetic is None else synthetic
+        # slots in use at each list size, in the order the path manager hands them out
+        allowed = SLOT_ORDER[:list_size]
         code = construct.build(link, k_size, e_size)
         self.code = code
         length = code.crc_length
@@ -84,7 +88,7 @@ class Job:
         rows = np.array([[rng.randrange(2) for _ in range(N_MAX)] for _ in range(L_MAX)], dtype=np.uint8)
         first = 0
         while first < k_size and not self.aborted:
-            if list_size == 1:
+            if not synthetic:
                 count = 1
             else:
                 count = min(k_size - first, rng.choice([1, 1, 1, 3, 8, 9, 16, 17, 32]))
@@ -92,7 +96,7 @@ class Job:
             info_mask = sum(1 << p for p in positions)
             new_valid = valid
             if list_size > 1:
-                grow = [s for s in range(L_MAX) if not valid >> s & 1]
+                grow = [s for s in allowed if not valid >> s & 1]
                 for slot in grow[: rng.randint(0, len(grow))]:
                     new_valid |= 1 << slot
             parents = [s for s in range(L_MAX) if valid >> s & 1]
@@ -187,12 +191,32 @@ class Job:
         halves = seq % 2
         self.tbl_half = halves
         self.msg_half = halves
-        log_count = rng.randint(1, min(N_MAX, 3 * k_size)) if list_size > 1 else k_size
-        if list_size > 1:
-            starts = sorted({0} | set(rng.sample(range(code.n_size), min(log_count, code.n_size))))
-            self.log = [(start, [rng.randrange(L_MAX) for _ in range(L_MAX)]) for start in starts]
-            low = starts[0]
-            self.map = rng.sample(range(low, code.n_size), a_size)
+        if leaf_log:
+            # one entry per forking leaf of the real special-leaf schedule
+            forking = [first for cls, first, _ in code.schedule("special") if cls != construct.R0]
+            self.log = [(start, [0] * L_MAX if index == 0 else
+                         [rng.randrange(L_MAX) for _ in range(L_MAX)])
+                        for index, start in enumerate(forking)]
+            self.map = [int(p) for p in code.payload_map]
+        elif synthetic:
+            # An entry owns its leaf's 32-bit block from its first bit up to the
+            # next entry, and payload bits sit only on owned positions. Every path
+            # comes from slot 0 at the first entry.
+            starts = {0}
+            while True:
+                extra = rng.randint(1, min(code.n_size, 3 * k_size))
+                starts |= set(rng.sample(range(code.n_size), min(extra, code.n_size)))
+                ordered = sorted(starts)
+                owned = []
+                for index, start in enumerate(ordered):
+                    end = ordered[index + 1] if index + 1 < len(ordered) else N_MAX
+                    owned += range(start, min(end, (start // 32 + 1) * 32, code.n_size))
+                if len(owned) >= a_size:
+                    break
+            self.log = [(start, [0] * L_MAX if index == 0 else
+                         [rng.randrange(L_MAX) for _ in range(L_MAX)])
+                        for index, start in enumerate(ordered)]
+            self.map = rng.sample(owned, a_size)
         else:
             self.log = [(int(p), list(range(L_MAX))) for p in code.info_positions]
             self.map = [int(p) for p in code.payload_map]
@@ -282,19 +306,26 @@ class Bench:
         if self.log_req is not None:
             half, addr = self.log_req
             job = self.msg[half]
-            if job is not None and addr < len(job.log):
-                start, parent = job.log[addr]
-                word = start << 24 | join(parent, 3)
+            for index in (2 * addr, 2 * addr + 1):
+                if job is not None and index < len(job.log):
+                    start, parent = job.log[index]
+                    entry = start << 24 | join(parent, 3)
+                else:
+                    entry = self.rng.getrandbits(34)
+                word |= entry << (34 * (index % 2))
         dut.psum_rw_log.value = word
         half = int(dut.rw_psum_log_half.value)
         dut.psum_rw_log_count.value = len(self.msg[half].log) if self.msg[half] else 0
         word = 0
         if self.row_req is not None:
-            half, slots, positions = self.row_req
+            half, slots, blocks = self.row_req
             job = self.msg[half]
             if job is not None:
-                word = join([job.rows[slots[l], positions[l]] for l in range(LANES)], 1)
-        dut.psum_rw_row_bits.value = word
+                word = join([join(job.rows[slots[r], 32 * blocks[r] : 32 * blocks[r] + 32], 1)
+                             for r in range(2)], 32)
+            else:
+                word = self.rng.getrandbits(64)
+        dut.psum_rw_blk_bits.value = word
 
     def sample_requests(self):
         dut = self.dut
@@ -304,10 +335,10 @@ class Bench:
                         if int(dut.rw_ctor_map_rd_en.value) else None)
         self.log_req = ((int(dut.rw_psum_log_half.value), int(dut.rw_psum_log_addr.value))
                         if int(dut.rw_psum_log_rd_en.value) else None)
-        if int(dut.rw_psum_row_rd_en.value):
-            self.row_req = (int(dut.rw_psum_row_half.value),
-                            fields.lanes(int(dut.rw_psum_row_slot.value), LANES, 3),
-                            fields.lanes(int(dut.rw_psum_row_pos.value), LANES, 10))
+        if int(dut.rw_psum_blk_rd_en.value):
+            self.row_req = (int(dut.rw_psum_blk_half.value),
+                            fields.lanes(int(dut.rw_psum_blk_slot.value), 2, 3),
+                            fields.lanes(int(dut.rw_psum_blk_index.value), 2, 5))
         else:
             self.row_req = None
 
@@ -442,7 +473,7 @@ class Bench:
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("seq_crc_start", "seq_crc_end", "pm_crc_dec_valid", "ctor_crc_col",
-                 "psum_rw_log", "psum_rw_log_count", "psum_rw_row_bits", "ctor_rw_map_pos",
+                 "psum_rw_log", "psum_rw_log_count", "psum_rw_blk_bits", "ctor_rw_map_pos",
                  "fe_core_res_ready", "seq_crc_prep", "pm_crc_dec", "seq_crc_cycles",
                  "pm_crc_slot_valid", "pm_crc_pm", "pm_crc_list_pos"):
         getattr(dut, name).value = 0
@@ -509,20 +540,48 @@ async def list_eight_synthetic(dut):
 
 
 @cocotb.test()
+async def list_sizes_synthetic(dut):
+    """L = 1, 2 and 4: leaves of up to 32 bits, slot copies among the first L slots, failed marks,
+    early termination, traceback through random parent maps."""
+    await start(dut)
+    rng = random.Random(14)
+    jobs = []
+    for seq in range(48):
+        list_size = [1, 2, 4][seq % 3]
+        link = rng.choice(["dl", "dl", "ul"])
+        if link == "dl":
+            k_size, e_size = rng.choice([(64, 432), (140, 864), (40, 108)])
+        else:
+            k_size, e_size = rng.choice([(40, 200), (120, 1600), (512, 1060)])
+        flip = rng.randrange(k_size) if rng.random() < 0.5 else -1
+        quiet = rng.random() < 0.3
+        jobs.append(Job(seq, rng, link, k_size, e_size, list_size, rng.random() < 0.5, flip,
+                        herd=quiet, noise=0.0 if quiet else 0.15, synthetic=True))
+    bench = Bench(dut, rng, jobs, ready_rate=0.6, dec_rate=0.85)
+    await bench.run(len(jobs), 400_000)
+    statuses = [job.hdr["status"] for job in jobs]
+    dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}")
+    assert all(statuses.count(s) for s in (RES_OK, RES_FAIL, RES_EARLY)), "a status was not covered"
+
+
+@cocotb.test()
 async def back_to_back_cycles(dut):
     """Traceback and assembly time with an always-ready result queue."""
     await start(dut)
     rng = random.Random(13)
-    jobs = [Job(seq, rng, "ul", k_size, e_size, list_size, False, -1)
-            for seq, (k_size, e_size, list_size) in enumerate(
-                [(512, 1060, 8), (120, 1600, 8), (512, 1060, 1), (40, 200, 1), (370, 1600, 8)])]
+    jobs = [Job(seq, rng, "ul", k_size, e_size, list_size, False, -1, leaf_log=leaf_log)
+            for seq, (k_size, e_size, list_size, leaf_log) in enumerate(
+                [(512, 1060, 8, False), (120, 1600, 8, False), (512, 1060, 1, False),
+                 (40, 200, 1, False), (370, 1600, 8, False), (512, 1060, 8, True),
+                 (370, 1600, 8, True), (120, 1600, 8, True)])]
     bench = Bench(dut, rng, jobs, ready_rate=1.0, dec_rate=1.0, serial=True)
     await bench.run(len(jobs), 100_000)
     for job in jobs:
-        estimate = len(job.log) + -(-job.code.a_size // 8) + len(job.beats)
+        # two log entries a cycle, a chunk of eight payload bits a cycle, then the beats
+        estimate = -(-len(job.log) // 2) + -(-job.code.a_size // 8) + len(job.beats)
         dut._log.info(f"K={job.code.k_size} A={job.code.a_size} log entries={len(job.log)}: "
                       f"{job.latency} cycles from the end of decode to the last beat, "
-                      f"entries + A/8 + beats = {estimate}")
+                      f"entries/2 + A/8 + beats = {estimate}")
         assert job.latency <= estimate + 12, "traceback and assembly slower than budgeted"
 
 

@@ -115,9 +115,10 @@ are in ``rtl/lmt_pkg.sv``.
 * The PM unit reports each leaf or fork step's decisions to the CRC unit as
   ``lmt_dec_t``: the valid slots, the slot each path came from, the leaf's bits
   and which of them are information bits.
-* The result writer reads the slot log (``lmt_slot_log_t``, one entry per fork
-  step) and the message rows, and sends the record as a header that stays
-  constant over 64-bit payload beats.
+* The result writer reads the slot log (``lmt_slot_log_t``, one entry per
+  forking leaf, two entries a read) and the message rows (two 32-bit blocks a
+  read), and sends the record as a header that stays constant over 64-bit
+  payload beats.
 
 Memories
 ~~~~~~~~
@@ -148,18 +149,41 @@ Memories
      - Registers
    * - Slot log
      - 2 x N_MAX entries of 34 bits
-     - Single-port RAM
+     - Single-port RAM, two entries a word
    * - Per-job tables
      - Two copies
      - Registers or RAM
 
 The slot log entry holds the first bit of its leaf next to the eight parent
 slots, 34 bits rather than 24, so the traceback needs no access to the leaf
-schedule.
+schedule. An even entry and the odd entry after it share a word, and a write
+masks the other half, so the traceback reads two entries a cycle.
 
 The RAM wrappers hold a behavioral model in simulation. For the IHP SG13G2
 build a wrapper maps an array to the PDK's SRAM macros; the two-port macros have
 no collision logic, so no unit reads an address in the cycle it is written.
+
+Traceback and payload
+~~~~~~~~~~~~~~~~~~~~~
+
+A slot's message row holds, at the positions of each leaf, the bits of the path
+that was in that slot when the leaf was decided, and the slot log says for every
+forking leaf which slot each path came from. The result writer starts at the
+winner's slot and walks the log from the last entry down, two entries a cycle.
+For each entry it copies the leaf's 32-bit block of message bits from the slot
+the path held after that leaf into a winner row, masked to the positions from
+the leaf's first bit up to the next entry's first bit. It then steps to the
+parent slot. For example, if the winner sits in slot 5 and the last entry maps
+slot 5 to slot 1, the last leaf's bits come from row 5 and the leaf before it
+from row 1.
+
+The gather runs beside the traceback, from the last chunk of eight payload bits
+down to the first. A chunk waits until the traceback has passed all of its
+positions, then reads them from the winner row into a payload buffer. On the
+uplink the payload positions rise with the payload index, so the two walks move
+down together. The beats leave once the buffer is complete. For (K = 512,
+E = 1,060) at L = 8, with 73 forking leaves, the record's last beat leaves 81
+cycles after the end of decode.
 
 Reset and clocking
 ~~~~~~~~~~~~~~~~~~

@@ -6,6 +6,7 @@ module lmt_llr_mem_chk
 ) (
   input logic clk,
   input logic rst_n,
+  input logic seq_dp_start,
   input logic rd_ram_s0,
   input logic rd_parity_s0,
   input logic [PE_GROUPS-1:0] rd_valid_s0,
@@ -18,7 +19,11 @@ module lmt_llr_mem_chk
   input logic [PE_GROUPS-1:0][SLOT_W-1:0] wr_bank_s1,
   input logic [PE_GROUPS-1:0][RAM_ADDR_W-1:0] wr_addr_s1,
   input logic [LANES-1:0] rr_ch_wr_en,
-  input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr
+  input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+  input logic pm_dp_commit_valid,
+  input logic pm_dp_commit_fork,
+  input logic [L_MAX-1:0] commit_slot_valid,
+  input logic [L_MAX-1:0][SLOT_W-1:0] commit_src_slot
 );
 
   // assertions start at the first reset, because state before it is random
@@ -59,6 +64,28 @@ module lmt_llr_mem_chk
     end
   end
 
+  // A commit without a fork keeps every path in its slot, and a path only comes
+  // from a slot that held one.
+  logic [L_MAX-1:0] slot_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_held_q <= '0;
+    end else if (seq_dp_start) begin
+      slot_held_q <= L_MAX'(1);
+    end else if (pm_dp_commit_valid) begin
+      slot_held_q <= commit_slot_valid;
+    end
+  end
+
+  for (genvar q = 0; q < L_MAX; q++) begin : g_commit
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pm_dp_commit_valid && !pm_dp_commit_fork && commit_slot_valid[q]
+      |-> commit_src_slot[q] == SLOT_W'(q));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pm_dp_commit_valid && commit_slot_valid[q] |-> slot_held_q[commit_src_slot[q]]);
+  end
+
 endmodule
 
 bind lmt_llr_mem lmt_llr_mem_chk #(
@@ -78,5 +105,10 @@ bind lmt_llr_mem lmt_llr_mem_chk #(
   .wr_bank_s1(wr_bank_s1),
   .wr_addr_s1(wr_addr_s1),
   .rr_ch_wr_en(rr_ch_wr_en),
-  .rr_ch_wr_addr(rr_ch_wr_addr)
+  .rr_ch_wr_addr(rr_ch_wr_addr),
+  .seq_dp_start(seq_dp_start),
+  .pm_dp_commit_valid(pm_dp_commit_valid),
+  .pm_dp_commit_fork(pm_dp_commit_fork),
+  .commit_slot_valid(pm_dp_commit.slot_valid),
+  .commit_src_slot(pm_dp_commit.src_slot)
 );

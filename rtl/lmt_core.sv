@@ -286,6 +286,7 @@ module lmt_core
 
   lmt_pe_array u_pe_array (
     .seq_dp_step_g_s1(seq_dp_step_g_s1),
+    .seq_dp_step_pass_s1(1'b0),
     .mem_pe_llr_a(mem_pe_llr_a),
     .mem_pe_llr_b(mem_pe_llr_b),
     .psum_pe_beta(psum_pe_beta),

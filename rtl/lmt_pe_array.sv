@@ -3,6 +3,7 @@ module lmt_pe_array
   import lmt_pkg::*;
 (
   input logic seq_dp_step_g_s1,
+  input logic seq_dp_step_pass_s1,
   input logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_a,
   input logic signed [PE_NUM-1:0][LLR_W-1:0] mem_pe_llr_b,
   input logic [PE_NUM-1:0] psum_pe_beta,
@@ -41,7 +42,12 @@ module lmt_pe_array
           ($signed({llr_b[LLR_W-1], llr_b}) - $signed({llr_a[LLR_W-1], llr_a})) :
           ($signed({llr_b[LLR_W-1], llr_b}) + $signed({llr_a[LLR_W-1], llr_a}));
 
-      pe_dp_llr[pe] = seq_dp_step_g_s1 ? sat_llr(g_sum) : f_value;
+      // a root leaf at N = 32 has no step above it, so its LLRs pass through
+      if (seq_dp_step_pass_s1) begin
+        pe_dp_llr[pe] = llr_a;
+      end else begin
+        pe_dp_llr[pe] = seq_dp_step_g_s1 ? sat_llr(g_sum) : f_value;
+      end
     end
   end
 

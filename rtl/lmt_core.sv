@@ -272,6 +272,7 @@ module lmt_core
     .seq_dp_grp_slot_s0(seq_dp_grp_slot_s0),
     .seq_dp_grp_chunk_s0(seq_dp_grp_chunk_s0),
     .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
+    .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
     .seq_dp_step_stage_s1(seq_dp_step_stage_s1),
     .seq_dp_grp_valid_s1(seq_dp_grp_valid_s1),
     .seq_dp_grp_slot_s1(seq_dp_grp_slot_s1),

@@ -37,6 +37,7 @@ module lmt_llr_mem
 
   // step execute
   input logic seq_dp_step_valid_s1,
+  input logic seq_dp_step_leaf_s1,
   input logic [N_LOG_W-1:0] seq_dp_step_stage_s1,
   input logic [PE_GROUPS-1:0] seq_dp_grp_valid_s1,
   input logic [PE_GROUPS-1:0][SLOT_W-1:0] seq_dp_grp_slot_s1,
@@ -197,7 +198,8 @@ module lmt_llr_mem
   always_comb begin
     wr_stage_s1 = seq_dp_step_stage_s1 - N_LOG_W'(1);
     dst_s1 = SRC_NONE;
-    if (seq_dp_step_valid_s1) begin
+    // a leaf's LLRs go only to the leaf reduction, so a leaf step writes nothing
+    if (seq_dp_step_valid_s1 && !seq_dp_step_leaf_s1) begin
       if (wr_stage_s1 >= N_LOG_W'(RAM_STAGE_MIN)) begin
         dst_s1 = SRC_RAM;
       end else if (wr_stage_s1 != '0) begin

@@ -45,7 +45,13 @@ package lmt_dl_pkg;
 
   typedef logic [REC_WORDS-1:0][31:0] lmt_record_t;
 
-  // record word 0, type bit
+  // record word 0 fields
   localparam int REC_SUMMARY_BIT = 30;
+  localparam int REC_DUP_BIT = 29;
+  localparam int REC_UNCHECKED_BIT = 28;
+  localparam int REC_DUP_CAND_LSB = 8;
+
+  // duplicate table of a search
+  localparam int DUP_ENTRIES = 8;
 
 endpackage

@@ -3,9 +3,11 @@
 // The head search of the job queue is taken over when it appears. Its valid
 // candidates are eligible, and a two-stage minimum tree over (span end, index)
 // picks the next one, which is sent to the core as a job token once its span is
-// in the LLR buffer. After the packet has ended the rest are span errors. Core
-// results turn into hit records in arrival order, which is dispatch order, and
-// the summary closes the search once every dispatched candidate has returned.
+// in the LLR buffer; a candidate with the span of the one before it in the same
+// search reuses that job's channel LLRs. After the packet has ended the rest are
+// span errors. Core results turn into hit records in dispatch order, each checked
+// in one cycle against the search's first eight hits, and the summary closes the
+// search once every dispatched candidate has returned.
 module lmt_search_ctrl
   import lmt_pkg::*;
   import lmt_dl_pkg::*;
@@ -59,6 +61,7 @@ module lmt_search_ctrl
   localparam int STALE_W = 2;
   localparam logic [STALE_W-1:0] PICK_LATENCY = 2'd2;
   localparam logic [E_W:0] SPAN_LIMIT = (E_W + 1)'(E_LIMIT);
+  localparam int DUP_IDX_W = $clog2(DUP_ENTRIES);
 
   typedef struct packed {
     logic valid;
@@ -77,6 +80,13 @@ module lmt_search_ctrl
   logic [COUNT_W-1:0] res_cnt_q;
   logic [COUNT_W-1:0] hit_cnt_q;
   logic [COUNT_W-1:0] early_cnt_q;
+  logic [COUNT_W-1:0] dup_cnt_q;
+  logic done_seen_q;
+  logic [SEARCH_CYC_W-1:0] done_cycles_q;
+
+  // previous dispatch of the head search, for LLR reuse
+  logic prev_valid_q;
+  lmt_cand_t prev_cand_q;
 
   // pick pipeline
   logic [STALE_W-1:0] stale_q;
@@ -93,6 +103,12 @@ module lmt_search_ctrl
   logic rec_valid_q;
   logic [2:0][31:0] rec_head_q;
   logic [PAYLOAD_WORDS-1:0][31:0] rec_payload_q;
+  logic check_q;
+
+  // duplicate table, filled in dispatch order
+  logic [DUP_ENTRIES-1:0] dup_used_q;
+  logic [DUP_ENTRIES-1:0][A_MAX_DL-1:0] dup_payload_q;
+  logic [DUP_ENTRIES-1:0][CAND_W-1:0] dup_cand_q;
 
   lmt_search_t head;
   logic head_ok;
@@ -104,6 +120,14 @@ module lmt_search_ctrl
   lmt_pick_t [CAND_MAX-1:0] leaf;
   lmt_pick_t [GROUPS-1:0] group_min;
   lmt_pick_t root_min;
+  lmt_cand_t pick_cand;
+  logic pick_share;
+  logic [A_MAX_DL-1:0] hit_payload;
+  logic [DUP_ENTRIES-1:0] dup_match;
+  logic dup_found;
+  logic [DUP_IDX_W-1:0] dup_first;
+  logic [DUP_IDX_W-1:0] dup_free;
+  logic dup_full;
 
   logic init_go;
   logic dispatch_go;
@@ -112,6 +136,7 @@ module lmt_search_ctrl
   logic res_fire;
   logic res_end;
   logic res_hit;
+  logic sum_ready;
   logic sum_go;
   logic rec_fire;
   logic job_fire;
@@ -265,14 +290,34 @@ module lmt_search_ctrl
     end
   end
 
+  // LLR reuse, only behind the previous dispatch of the same search
+  assign pick_cand  = csr_ctrl_head_cand[pick_q.index];
+  assign pick_share = prev_valid_q && (pick_cand == prev_cand_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_valid_q <= 1'b0;
+    end else if (init_go) begin
+      prev_valid_q <= 1'b0;
+    end else if (dispatch_go) begin
+      prev_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dispatch_go) begin
+      prev_cand_q <= pick_cand;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (dispatch_go) begin
       job_q.id <= job_id_q;
       job_q.tag <= head.tag;
       job_q.cand <= pick_q.index;
       job_q.k <= head.k;
-      job_q.e <= csr_ctrl_head_cand[pick_q.index].e;
-      job_q.llr_base <= csr_ctrl_head_cand[pick_q.index].offset;
+      job_q.e <= pick_cand.e;
+      job_q.llr_base <= pick_cand.offset;
       job_q.crc <= CRC_24;
       job_q.crc_ilv <= 1'b1;
       job_q.rnti <= head.rnti;
@@ -280,7 +325,7 @@ module lmt_search_ctrl
       job_q.early_stop <= head.early_stop;
       job_q.pm_gap_min <= head.pm_gap_min;
       job_q.bit_ilv <= 1'b0;
-      job_q.share_llr <= 1'b0;
+      job_q.share_llr <= pick_share;
     end
   end
 
@@ -288,15 +333,18 @@ module lmt_search_ctrl
   assign fe_core_job = job_q;
 
   // results of the head search
-  assign fe_core_res_ready = run_q && !rec_valid_q;
+  assign fe_core_res_ready = run_q && !rec_valid_q && !check_q;
   assign res_fire = core_fe_res_valid && fe_core_res_ready;
   assign res_end = res_fire && core_fe_res_last;
   assign res_hit = (core_fe_res_hdr.status == RES_CRC_OK) &&
       (core_fe_res_hdr.pm_gap >= head.pm_gap_min);
 
-  assign sum_go = run_q && !rec_valid_q && (beat_q == '0) && !core_fe_res_valid &&
+  // The search is done before its summary may have to wait behind the last hit
+  // record, so the search cycles are taken at the first done cycle.
+  assign sum_ready = run_q && !check_q && (beat_q == '0) && !core_fe_res_valid &&
       (ing_ctrl_missing || (ing_ctrl_bound && ing_ctrl_ended &&
       (!head_ok || (released_q && res_cnt_q == disp_cnt_q))));
+  assign sum_go = sum_ready && !rec_valid_q;
   assign rec_fire = rec_valid_q && csr_ctrl_rec_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -307,8 +355,12 @@ module lmt_search_ctrl
       res_cnt_q <= '0;
       hit_cnt_q <= '0;
       early_cnt_q <= '0;
+      dup_cnt_q <= '0;
+      done_seen_q <= 1'b0;
       beat_q <= '0;
       rec_valid_q <= 1'b0;
+      check_q <= 1'b0;
+      dup_used_q <= '0;
     end else begin
       if (init_go) begin
         run_q <= 1'b1;
@@ -317,6 +369,9 @@ module lmt_search_ctrl
         res_cnt_q <= '0;
         hit_cnt_q <= '0;
         early_cnt_q <= '0;
+        dup_cnt_q <= '0;
+        done_seen_q <= 1'b0;
+        dup_used_q <= '0;
       end
       if (job_fire) begin
         disp_cnt_q <= disp_cnt_q + 1'b1;
@@ -334,9 +389,24 @@ module lmt_search_ctrl
           early_cnt_q <= early_cnt_q + 1'b1;
         end
         if (res_hit) begin
-          hit_cnt_q   <= hit_cnt_q + 1'b1;
-          rec_valid_q <= 1'b1;
+          hit_cnt_q <= hit_cnt_q + 1'b1;
+          check_q   <= 1'b1;
         end
+      end
+
+      if (check_q) begin
+        check_q <= 1'b0;
+        rec_valid_q <= 1'b1;
+        if (!dup_full) begin
+          dup_used_q[dup_free] <= 1'b1;
+          if (dup_found) begin
+            dup_cnt_q <= dup_cnt_q + 1'b1;
+          end
+        end
+      end
+
+      if (sum_ready && !done_seen_q) begin
+        done_seen_q <= 1'b1;
       end
 
       if (sum_go) begin
@@ -347,6 +417,51 @@ module lmt_search_ctrl
           run_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // duplicate check, one comparator per table entry
+  assign hit_payload = {
+    rec_payload_q[4][A_MAX_DL-128-1:0],
+    rec_payload_q[3],
+    rec_payload_q[2],
+    rec_payload_q[1],
+    rec_payload_q[0]
+  };
+  assign dup_full = &dup_used_q;
+
+  always_comb begin
+    for (int entry = 0; entry < DUP_ENTRIES; entry++) begin
+      dup_match[entry] = dup_used_q[entry] && (dup_payload_q[entry] == hit_payload);
+    end
+  end
+
+  // The table fills from entry 0, so the lowest matching entry is the earliest hit.
+  always_comb begin
+    dup_found = 1'b0;
+    dup_first = '0;
+    dup_free  = '0;
+    for (int entry = DUP_ENTRIES - 1; entry >= 0; entry--) begin
+      if (dup_match[entry]) begin
+        dup_found = 1'b1;
+        dup_first = DUP_IDX_W'(entry);
+      end
+      if (!dup_used_q[entry]) begin
+        dup_free = DUP_IDX_W'(entry);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (check_q && !dup_full) begin
+      dup_payload_q[dup_free] <= hit_payload;
+      dup_cand_q[dup_free] <= rec_head_q[0][CAND_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_ready && !done_seen_q) begin
+      done_cycles_q <= ing_ctrl_cycles;
     end
   end
 
@@ -377,13 +492,19 @@ module lmt_search_ctrl
       rec_head_q[1] <= {6'b0, core_fe_res_hdr.pm_gap, 6'b0, core_fe_res_hdr.k};
       rec_head_q[2] <= {16'b0, core_fe_res_hdr.cycles};
     end
+    if (check_q) begin
+      rec_head_q[0][REC_DUP_BIT] <= !dup_full && dup_found;
+      rec_head_q[0][REC_UNCHECKED_BIT] <= dup_full;
+      rec_head_q[0][REC_DUP_CAND_LSB+:CAND_W] <= (!dup_full && dup_found) ?
+          dup_cand_q[dup_first] : '0;
+    end
     if (sum_go) begin
       rec_head_q[0] <= {
         1'b1, 1'b1, 6'b0, head.tag, 12'b0, ing_ctrl_missing, ing_ctrl_overflow, !head_ok, 1'b0
       };
       rec_head_q[1] <= {1'b0, span_cnt_q, 1'b0, invalid_cnt_q, 1'b0, hit_cnt_q, 1'b0, head.count};
-      rec_head_q[2] <= ing_ctrl_cycles;
-      rec_payload_q[0] <= {9'b0, 7'b0, 1'b0, early_cnt_q, 1'b0, res_cnt_q};
+      rec_head_q[2] <= done_seen_q ? done_cycles_q : ing_ctrl_cycles;
+      rec_payload_q[0] <= {9'b0, dup_cnt_q, 1'b0, early_cnt_q, 1'b0, res_cnt_q};
       for (int word = 1; word < PAYLOAD_WORDS; word++) begin
         rec_payload_q[word] <= '0;
       end

@@ -1,4 +1,4 @@
-// Checker for lmt_search_ctrl: token and record handshakes, result order, counts
+// Checker for lmt_search_ctrl: handshakes, result order, counts, reuse and duplicates
 module lmt_search_ctrl_chk
   import lmt_pkg::*;
   import lmt_dl_pkg::*;
@@ -21,7 +21,10 @@ module lmt_search_ctrl_chk
   input logic [1:0] beat_q,
   input logic [COUNT_W-1:0] disp_cnt_q,
   input logic [COUNT_W-1:0] llr_cnt_q,
-  input logic [COUNT_W-1:0] res_cnt_q
+  input logic [COUNT_W-1:0] res_cnt_q,
+  input logic [COUNT_W-1:0] hit_cnt_q,
+  input logic [COUNT_W-1:0] dup_cnt_q,
+  input logic [DUP_ENTRIES-1:0] dup_used_q
 );
 
   // assertions start at the first reset, because state before it is random
@@ -47,6 +50,35 @@ module lmt_search_ctrl_chk
       if (core_fe_res_valid && fe_core_res_ready && core_fe_res_last) begin
         res_id_q <= res_id_q + 1'b1;
       end
+    end
+  end
+
+  // previous token of the running search
+  logic last_valid_q;
+  logic [TAG_W-1:0] last_tag_q;
+  logic [BUF_ADDR_W-1:0] last_base_q;
+  logic [E_W-1:0] last_e_q;
+  logic job_fire;
+  logic rec_fire;
+
+  assign job_fire = fe_core_job_valid && core_fe_job_ready;
+  assign rec_fire = ctrl_csr_rec_valid && csr_ctrl_rec_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid_q <= 1'b0;
+    end else if (rec_fire && ctrl_csr_rec[0][REC_SUMMARY_BIT]) begin
+      last_valid_q <= 1'b0;
+    end else if (job_fire) begin
+      last_valid_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_fire) begin
+      last_tag_q  <= fe_core_job.tag;
+      last_base_q <= fe_core_job.llr_base;
+      last_e_q    <= fe_core_job.e;
     end
   end
 
@@ -78,6 +110,31 @@ module lmt_search_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) llr_cnt_q <= disp_cnt_q);
   a_res_count :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) res_cnt_q <= disp_cnt_q);
+  a_dup_count :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) dup_cnt_q < hit_cnt_q ||
+    dup_cnt_q == '0);
+
+  // a token reuses LLRs only behind the same span of the same search
+  a_share_same_span :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    job_fire && fe_core_job.share_llr |-> last_valid_q && fe_core_job.tag == last_tag_q &&
+      fe_core_job.llr_base == last_base_q && fe_core_job.e == last_e_q);
+  a_share_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    job_fire && last_valid_q && fe_core_job.llr_base == last_base_q &&
+      fe_core_job.e == last_e_q |-> fe_core_job.share_llr);
+
+  // duplicate flags of hit records
+  a_dup_flags :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ctrl_csr_rec_valid && !ctrl_csr_rec[0][REC_SUMMARY_BIT] |->
+      !(ctrl_csr_rec[0][REC_DUP_BIT] && ctrl_csr_rec[0][REC_UNCHECKED_BIT]) &&
+      (ctrl_csr_rec[0][REC_UNCHECKED_BIT] == (hit_cnt_q > COUNT_W'(DUP_ENTRIES))) &&
+      (ctrl_csr_rec[0][REC_DUP_BIT] || ctrl_csr_rec[0][REC_DUP_CAND_LSB+:CAND_W] == '0));
+  a_dup_table_fill :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    (dup_used_q & (dup_used_q + 1'b1)) == '0);
+
   a_disp_count :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) disp_cnt_q <= COUNT_W'(CAND_MAX));
 

@@ -1,6 +1,6 @@
 // Stand-in for lmt_core in the front-end bring-up test: reads a job's span and
-// answers with a result derived from its LLRs, so the test can tell which
-// packet and which span a job saw.
+// answers with a result derived from its LLRs alone, so the test can tell which
+// packet and which span a job saw, and equal spans give equal payloads.
 module lmt_core
   import lmt_pkg::*;
 #(
@@ -142,7 +142,7 @@ module lmt_core
     core_fe_res_hdr.status = (first_q < 0) ? RES_CRC_OK : RES_CRC_FAIL;
     core_fe_res_hdr.pm_gap = (magnitude > 1023) ? 10'd1023 : 10'(magnitude);
     core_fe_res_hdr.cycles = 16'(job_q.e);
-    core_fe_res_data = {16'(beat_q), 16'(sum_q), 16'(job_q.e), job_q.tag, 2'b0, job_q.cand};
+    core_fe_res_data = {16'(beat_q), 16'(sum_q), 16'(job_q.e), 16'(first_q)};
   end
 
 endmodule

@@ -105,18 +105,27 @@ def sat(value):
     return max(-31, min(31, value))
 
 
+DUP_TABLE = 8
+A_MAX = 140
+
+
+def dispatch_order(k, cands, length):
+    """Valid candidates whose span is in the packet, in dispatch order, as (index, e, offset)."""
+    valid = [(i, e, off) for i, (e, off) in enumerate(cands) if k <= e <= 8192 and off + e <= 8192]
+    loaded = [c for c in valid if c[2] + c[1] <= length]
+    return valid, sorted(loaded, key=lambda c: (c[2] + c[1], c[0]))
+
+
 def expect_search(tag, k, cands, llr_bytes, gap_min):
     """Records of one search as the stand-in core and the spec give them."""
-    length = len(llr_bytes)
     llrs = [sat(v) for v in llr_bytes]
-    valid = [(i, e, off) for i, (e, off) in enumerate(cands)
-             if k <= e <= 8192 and off + e <= 8192]
+    valid, loaded = dispatch_order(k, cands, len(llr_bytes))
     invalid = len(cands) - len(valid)
-    loaded = [c for c in valid if c[2] + c[1] <= length]
     span = len(valid) - len(loaded)
     records = []
-    hits = 0
-    for index, e, off in sorted(loaded, key=lambda c: (c[2] + c[1], c[0])):
+    hits = duplicates = 0
+    table = []
+    for index, e, off in loaded:
         total = sum(llrs[off:off + e])
         gap = min(abs(total), 1023)
         if llrs[off] < 0 and gap >= gap_min:
@@ -125,16 +134,63 @@ def expect_search(tag, k, cands, llr_bytes, gap_min):
             beats = 1 if a_len <= 64 else 2 if a_len <= 128 else 3
             payload = 0
             for b in range(beats):
-                data = (b << 48) | ((total & 0xFFFF) << 32) | (e << 16) | (tag << 8) | index
+                data = (b << 48) | ((total & 0xFFFF) << 32) | (e << 16) | (llrs[off] & 0xFFFF)
                 payload |= data << (64 * b)
             payload &= (1 << 160) - 1
-            words = [0x80000000 | (tag << 16) | index, k | (gap << 16), e]
+            word0 = 0x80000000 | (tag << 16) | index
+            if len(table) < DUP_TABLE:
+                compared = payload & ((1 << A_MAX) - 1)
+                earlier = [cand for cand, kept in table if kept == compared]
+                if earlier:
+                    word0 |= (1 << 29) | (earlier[0] << 8)
+                    duplicates += 1
+                table.append((index, compared))
+            else:
+                word0 |= 1 << 28
+            words = [word0, k | (gap << 16), e]
             words += [(payload >> (32 * w)) & 0xFFFFFFFF for w in range(5)]
             records.append(words)
     summary = [0xC0000000 | (tag << 16), len(cands) | (hits << 8) | (invalid << 16) | (span << 24),
-               None, len(loaded), 0, 0, 0, 0]
+               None, len(loaded) | (duplicates << 16), 0, 0, 0, 0]
     records.append(summary)
     return records
+
+
+def expect_shares(k, cands, length):
+    """share_llr of each job token of one search: the same span as the token before it."""
+    _, loaded = dispatch_order(k, cands, length)
+    return [(off, e, n > 0 and (off, e) == loaded[n - 1][2:0:-1]) for n, (_, e, off) in enumerate(loaded)]
+
+
+# lmt_job_t fields from the least significant bit up
+JOB_FIELDS = [("share_llr", 1), ("bit_ilv", 1), ("pm_gap_min", 10), ("early_stop", 1), ("list_log2", 2),
+              ("rnti", 16), ("crc_ilv", 1), ("crc", 2), ("llr_base", 13), ("e", 14), ("k", 10), ("cand", 6),
+              ("tag", 8), ("id", 4)]
+
+
+def unpack_job(value):
+    fields = {}
+    for name, width in JOB_FIELDS:
+        fields[name] = value & ((1 << width) - 1)
+        value >>= width
+    return fields
+
+
+class TokenMonitor:
+    """Job tokens taken by the core, as (offset, e, share_llr)."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.tokens = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.rst_n.value and dut.u_core.fe_core_job_valid.value and dut.u_core.core_fe_job_ready.value:
+                job = unpack_job(int(dut.u_core.fe_core_job.value))
+                self.tokens.append((job["llr_base"], job["e"], bool(job["share_llr"])))
 
 
 async def pop_record(bus, timeout=20000):
@@ -327,6 +383,66 @@ async def test_reset_mid_packet(dut):
     await bus.send_packet(2, llr_bytes)
     got = await collect(bus, 2)
     check_records(got, expect_search(2, 64, [(108, 8)], llr_bytes, 0))
+
+
+async def run_search(bus, tag, k, cands, llr_bytes, gap_min=0):
+    assert await submit(bus, tag, 1, k, cands) == OKAY
+    cocotb.start_soon(bus.send_packet(tag, llr_bytes))
+    got = []
+    while True:
+        got.append(await pop_record(bus))
+        if got[-1][0] & 0x40000000:
+            break
+    dut = bus.dut
+    dut._log.info("records %s", [[hex(w) for w in r] for r in got])
+    check_records(got, expect_search(tag, k, cands, llr_bytes, gap_min))
+    return got
+
+
+@cocotb.test()
+async def test_duplicate_table(dut):
+    """Twelve hits over five distinct spans: earliest match in dispatch order, DUP_UNCHECKED past
+    eight hits, duplicates of duplicates, and a table that starts empty in the next search."""
+    bus = await start(dut)
+    rng = random.Random(4)
+    llr_bytes = [rng.randint(-30, 30) for _ in range(8 * 200)]
+    for off in (0, 108, 216, 432, 648, 864, 1080):
+        llr_bytes[off] = -9
+    cands = [(216, 216), (108, 324), (216, 0), (216, 216), (108, 108), (216, 216), (216, 0),
+             (324, 0), (216, 216), (108, 324), (216, 0), (216, 648), (216, 864), (216, 216),
+             (216, 1080)]
+    # a payload that matches two kept hits names the earlier one
+    llr_bytes[324:432] = llr_bytes[108:216]
+    await bus.write(CFG, 1 << 4)
+    records = await run_search(bus, 1, 64, cands, llr_bytes)
+    flags = [(r[0] >> 28) & 3 for r in records[:-1]]
+    assert flags.count(1) >= 3 and flags.count(2) >= 3, f"flags {flags} miss a case"
+    assert (records[-1][3] >> 16) & 0x7F == flags.count(2)
+
+    # the next search starts with an empty table
+    await run_search(bus, 2, 64, [(216, 0), (216, 216), (216, 0)], llr_bytes[:432 * 2])
+
+
+@cocotb.test()
+async def test_llr_reuse_rule(dut):
+    """share_llr on a token exactly when the token before it, of the same search, has its span."""
+    bus = await start(dut)
+    monitor = TokenMonitor(dut)
+    rng = random.Random(5)
+    llr_bytes = [rng.randint(-30, 30) for _ in range(8 * 120)]
+    searches = [
+        (1, [(216, 0), (108, 108), (216, 0), (216, 0), (432, 216), (432, 216), (108, 540), (432, 216),
+             (40, 0), (432, 216)]),
+        # the same tag and the same first span as the last token of the search before
+        (1, [(432, 216), (432, 216), (108, 600)]),
+        (2, [(432, 216), (108, 0), (108, 0), (108, 0)]),
+    ]
+    expected = []
+    for tag, cands in searches:
+        await run_search(bus, tag, 64, cands, llr_bytes)
+        expected += expect_shares(64, cands, len(llr_bytes))
+    await ClockCycles(dut.clk, 4)
+    assert monitor.tokens == expected
 
 
 def test_dl_frontend():

@@ -328,6 +328,37 @@ gap is at least ``pm_gap_min``, in dispatch order. The summary record is queued
 after the packet's last beat and after the last candidate's result, so it is
 always the last record of its search. Records of two searches never interleave.
 
+Shared LLRs
+~~~~~~~~~~~
+
+Candidates of one search often cover the same LLRs, for example when software
+lists a candidate twice or two candidates of one aggregation level start at the
+same CCE. A candidate whose offset and E equal those of the candidate dispatched
+just before it, in the same search, reuses that candidate's channel LLRs and
+skips rate recovery. All candidates of a search share K, so equal offset and E
+means the same code and the same channel LLRs. The rule looks only at the
+previous dispatch: with the order c0 (offset 0, E = 216), c1 (offset 108, E =
+108), c2 (offset 0, E = 216), candidate c2 has its own rate recovery. The first
+candidate of a search never reuses anything, even when it equals the last
+candidate of the search before it, because that search had other LLRs. Reuse
+changes no record, only the time the decoder waits for preparation.
+
+Early termination
+~~~~~~~~~~~~~~~~~
+
+With ``early_stop`` = 1 a candidate whose every path has failed a check of the
+interleaved CRC stops at that check. It gives no hit record, it is counted as
+decoded and as early-terminated in the summary, and the decoder goes straight on
+to the next candidate, whose preparation has run during the dropped decode.
+When the drop is in cycle t and the next candidate's channel LLRs and leaf
+schedule are ready by then, that candidate's first decode step is in cycle
+t + 8 at the latest. A next candidate with a larger N than the dropped one can
+wait longer for its leaf schedule, and the first candidate of the next search
+waits for its packet. Inside the block the drop is the cycle in which
+``seq_dp_abort`` of ``lmt_tree_seq`` is high, and the first step is the first
+cycle with ``seq_dp_step_valid_s0`` high from the following ``seq_dp_start``
+on.
+
 The result queue holds 16 records. When it is full the decoder stalls, and no
 record is ever lost. ``RES_WORD0`` to ``RES_WORD7`` show the head record, which
 changes only on ``RES_POP``. A record becomes visible only when it is complete,
@@ -381,9 +412,23 @@ Hit record
        3 + i / 32. Bits past A = K - 24 are 0.
 
 Each of the first eight hits of a search, duplicates included, is kept in the
-duplicate table. A later hit whose payload equals a kept one sets ``DUP`` and
-names the earliest such candidate. The duplicate check is not built yet. Until
-it is, ``DUP`` and ``DUP_UNCHECKED`` read 0.
+duplicate table, which is empty when a search starts. Every hit among the first
+eight is compared with all entries before it in one cycle. A hit whose payload
+equals a kept one sets ``DUP`` and names the candidate of the earliest such
+entry in dispatch order, which need not be the lowest candidate index. A hit
+that matches two kept hits, one of them itself a duplicate, names the first.
+The ninth and later hits are neither compared nor kept. They have
+``DUP_UNCHECKED`` set and ``DUP`` clear, so a repeated DCI past the eighth hit
+is not flagged.
+
+The compare covers the A payload bits, with the bits past A at 0 on both sides.
+The descriptor holds one K for the whole search, so every entry has the same K
+and A as the hit. Hits of two different searches never meet in the table, even
+when they have the same K and payload.
+
+For example, candidates c0 and c1 both with offset 0 and E = 216 decode to the
+same DCI. c0 gives a hit with ``DUP`` clear, and c1 a hit with ``DUP`` set and
+field [13:8] = 0. The summary counts one hit flagged ``DUP``.
 
 Summary record
 ~~~~~~~~~~~~~~
@@ -427,9 +472,10 @@ Summary record
    * - 2
      - [31:0]
      - Search cycles, from the acceptance of the first beat of the packet (or
-       the submit, when the search was closed without one) to the moment the
-       summary is formed, before it waits for room in the result queue;
-       a 32-bit count that wraps
+       the submit, when the search was closed without one) to the first cycle
+       in which the packet has ended and every dispatched candidate has
+       returned its result. Waits for room in the result queue after that
+       cycle are not counted. A 32-bit count that wraps.
    * - 3
      - [6:0]
      - Candidates decoded

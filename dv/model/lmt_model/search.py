@@ -23,8 +23,8 @@ class Features:
 
     @classmethod
     def current(cls):
-        """List size 1 whatever the configuration, early termination as configured, no duplicate check."""
-        return cls(cfg_applied=False, early_stop_applied=True, dup_check=False)
+        """List size 1 whatever the configuration, early termination as configured, duplicate check on."""
+        return cls(cfg_applied=False, early_stop_applied=True, dup_check=True)
 
 
 @dataclass

@@ -47,14 +47,14 @@ def test_hits_in_dispatch_order_with_duplicates():
     assert (summary.invalid, summary.span_errors, summary.early_terminated) == (0, 0, 0)
 
 
-def test_current_features_disable_dup_check():
+def test_current_features_check_duplicates():
     data = payloads(1)
     cands = [search.Candidate(216, 0), search.Candidate(216, 0)]
     llr = packet_with([(0, 216, data[0], RNTI)], 216)
     descriptor = search.SearchDescriptor(tag=2, rnti=RNTI, k_size=K_SIZE, candidates=cands)
     records = search.run(descriptor, llr)
-    assert [record.dup for record in records[:-1]] == [False, False]
-    assert records[-1].hits == 2 and records[-1].duplicates == 0
+    assert [record.dup for record in records[:-1]] == [False, True]
+    assert records[-1].hits == 2 and records[-1].duplicates == 1
 
 
 def test_dup_table_holds_eight_hits():

@@ -155,6 +155,7 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
                 value = f_minsum(left, right)
             state.alpha[t] = np.broadcast_to(value, (frames, list_size, half)).copy()
         alpha = state.alpha[stage]
+        leaf_llr = alpha.copy() if trace else None
         magnitude = np.abs(alpha).astype(np.int32)
         hard = (alpha < 0).astype(np.uint8)
         parent_total = None
@@ -244,7 +245,7 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
                 terminated |= stopping
         record({"leaf": leaf_index, "class": cls, "first": first, "size": size, "fork": None,
                 "pm": state.pm.copy(), "valid": state.valid.copy(), "failed": failed.copy(),
-                "syndrome": syndrome.copy()})
+                "syndrome": syndrome.copy(), "llr": leaf_llr})
 
         # partial sums up the tree
         t = stage

@@ -1,6 +1,8 @@
-"""Bring-up test of lmt_core: job tokens in, leaf decisions and result records checked against lmt_model."""
+"""lmt_core against the model: leaf LLRs, selections, leaf PMs, CRC state and result records."""
 
+import math
 import os
+import re
 import sys
 from pathlib import Path
 
@@ -15,33 +17,56 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 
-from lmt_model import channel, construct, decoder, encode, job, ratemat  # noqa: E402
+from lmt_model import channel, construct, decoder, encode, job  # noqa: E402
+
+# LMT_RTL_ROOT points the build at a copy of the tree, for example a mutant
+RTL_ROOT = Path(os.environ.get("LMT_RTL_ROOT", ROOT))
 
 N_MAX = int(os.environ.get("LMT_N_MAX", "1024"))
+LEAVES = os.environ.get("LMT_LEAVES", "bit")
 LINK = "ul" if N_MAX == 1024 else "dl"
 BANKS = 8
 BANK_DEPTH = 1024
-LLR_CH_W = 6
-PM_W = 10
-L_MAX = 8
-LEAF_MAX = 32
+BUFFER = BANKS * BANK_DEPTH
 RES_DATA_W = 64
 CRC_CODES = {6: 0, 11: 1, 24: 2}
-TIMEOUT = 40000
+TIMEOUT = 200000
+CLASS_CODES = {construct.R0: 0, construct.BIT: 1, construct.REP: 2, construct.SPC: 3, construct.R1: 4}
+CLASS_NAMES = {code: name for name, code in CLASS_CODES.items()}
+
+
+def package_params():
+    text = (RTL_ROOT / "rtl" / "lmt_pkg.sv").read_text()
+    return {name: int(value) for name, value in re.findall(r"localparam\s+int\s+(\w+)\s*=\s*(\d+)\s*;", text)}
+
+
+PKG = package_params()
+L_MAX = PKG["L_MAX"]
+LEAF_MAX = PKG["LEAF_MAX"]
+POS_W = PKG["POS_W"]
+PM_W = PKG["PM_W"]
+SLOT_W = PKG["SLOT_W"]
+CRC_MAX = PKG["CRC_MAX"]
+LLR_CH_W = PKG["LLR_CH_W"]
+LLR_W = PKG["LLR_W"]
+PE_GROUPS = PKG["PE_GROUPS"]
+PE_PER_GROUP = PKG["PE_PER_GROUP"]
+CHUNK_W = POS_W - 4
 
 # packed structs of lmt_pkg, most significant field first
 JOB = [
-    ("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("e", 14), ("llr_base", 13),
-    ("crc", 2), ("crc_ilv", 1), ("rnti", 16), ("list_log2", 2), ("early_stop", 1),
-    ("pm_gap_min", 10), ("bit_ilv", 1), ("share_llr", 1),
+    ("id", 4), ("tag", 8), ("cand", 6), ("k", PKG["K_W"]), ("e", PKG["E_W"]), ("llr_base", PKG["BUF_ADDR_W"]),
+    ("crc", 2), ("crc_ilv", 1), ("rnti", 16), ("list_log2", PKG["LIST_LOG_W"]), ("early_stop", 1),
+    ("pm_gap_min", PM_W), ("bit_ilv", 1), ("share_llr", 1),
 ]
 DEC = [
-    ("slot_valid", 8), ("src_slot", 24), ("bits", L_MAX * LEAF_MAX), ("info_mask", LEAF_MAX),
-    ("first_info", 10), ("first_bit", 10), ("last", 1),
+    ("slot_valid", L_MAX), ("src_slot", SLOT_W * L_MAX), ("bits", L_MAX * LEAF_MAX), ("info_mask", LEAF_MAX),
+    ("first_info", PKG["K_W"]), ("first_bit", POS_W), ("last", 1),
 ]
+LEAF = [("cls", 3), ("size_log2", PKG["LEAF_LOG_W"]), ("first_bit", POS_W), ("last", 1)]
 RES_HDR = [
-    ("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("a_len", 10), ("status", 2),
-    ("pm_gap", 10), ("cycles", 16),
+    ("id", 4), ("tag", 8), ("cand", 6), ("k", PKG["K_W"]), ("a_len", PKG["K_W"]), ("status", 2),
+    ("pm_gap", PM_W), ("cycles", PKG["CYC_W"]),
 ]
 
 
@@ -62,111 +87,360 @@ def unpack(fields, word):
     return values
 
 
-# one (K, E, CRC length) per mother code length: uplink codes at N_MAX = 1024,
-# downlink DCI codes at N_MAX = 512
+def signed(value, width):
+    return value - (1 << width) if value >> (width - 1) else value
+
+
+def find(handle, path):
+    """A signal below handle by dotted path, or None when the design has no such signal."""
+    for name in path.split("."):
+        try:
+            handle = getattr(handle, name)
+        except AttributeError:
+            return None
+    return handle
+
+
+def read_array(handle, count, width):
+    """Entries 0 .. count-1 of a packed or unpacked array."""
+    try:
+        value = int(handle.value)
+    except (TypeError, ValueError):
+        return [int(handle[index].value) for index in range(count)]
+    return [(value >> (width * index)) & ((1 << width) - 1) for index in range(count)]
+
+
+# codes
+# one (K, E, CRC length) per mother code length for the bring-up cases
 CODES = {
-    "ul": {
-        32: (18, 30, 6),
-        64: (25, 60, 6),
-        128: (40, 120, 11),
-        256: (60, 240, 11),
-        512: (120, 500, 11),
-        1024: (200, 1000, 11),
-    },
-    "dl": {
-        64: (36, 48, 24),
-        128: (40, 108, 24),
-        256: (64, 216, 24),
-        512: (64, 432, 24),
-    },
+    "ul": {32: (18, 30, 6), 64: (25, 60, 6), 128: (40, 120, 11), 256: (60, 240, 11), 512: (120, 500, 11),
+           1024: (200, 1000, 11)},
+    "dl": {64: (36, 48, 24), 128: (40, 108, 24), 256: (64, 216, 24), 512: (64, 432, 24)},
 }
 SIZES = sorted(CODES[LINK])
 
+# Between them these bring every leaf class at every size the link reaches and every reachable N and
+# rate-matching mode; special_cover checks that against the model.
+COVER = {
+    "ul": [(18, 28), (21, 33), (19, 35), (18, 49), (36, 65), (62, 70), (23, 85), (36, 131), (89, 132),
+           (49, 145), (201, 258), (106, 260), (95, 292), (249, 512), (364, 515), (68, 579), (343, 1025)],
+    "dl": [(38, 40), (44, 64), (41, 65), (36, 83), (63, 128), (36, 145), (144, 185), (78, 256), (158, 261),
+           (100, 291), (158, 513)],
+}
 
-def leaf_llrs(d, u):
-    """Leaf LLRs of successive cancellation along the decided u, from the model's f and g."""
-    out = np.zeros(len(d), dtype=np.int64)
+# K near N (a rate-1 or single-parity-check root), E at N - 1, N and N + 1
+CORNERS = {
+    "ul": [(32, 32), (31, 32), (32, 255), (32, 256), (32, 257), (64, 511), (64, 512), (64, 513),
+           (128, 1023), (128, 1024), (128, 1025), (300, 1024)],
+    "dl": [(64, 64), (60, 64), (36, 63), (36, 64), (36, 65), (64, 255), (64, 256), (64, 257), (64, 511),
+           (64, 512), (64, 513), (164, 256)],
+}
 
-    def node(alpha, first):
-        size = len(alpha)
-        if size == 1:
-            out[first] = int(alpha[0])
-            return np.array([u[first]], dtype=np.uint8)
-        a, b = alpha[: size // 2], alpha[size // 2 :]
-        left = node(decoder.f_minsum(a, b), first)
-        right = node(decoder.g_sat(a, b, left), first + size // 2)
-        return np.concatenate([left ^ right, right])
-
-    node(np.asarray(d, dtype=np.int16), 0)
-    return out
+# repetition deep enough that combined LLRs saturate at +-127
+DEEP_REPETITION = {"ul": [(200, 5200), (40, 6000)], "dl": [(100, 2700), (48, 3000)]}
 
 
-def ideal_cycles(n_size):
-    """Budget: ceil(M/64) cycles a step, one bubble before an F step that reads a RAM stage."""
-    n_log = n_size.bit_length() - 1
+def crc_length_for(k_size):
+    if LINK == "dl":
+        return 24
+    return 6 if k_size <= 25 else 11
+
+
+def in_subset(k_size, e_size):
+    if e_size < k_size or e_size > BUFFER:
+        return False
+    if LINK == "dl":
+        return 36 <= k_size <= 164
+    a_size = k_size - crc_length_for(k_size)
+    if not (18 <= k_size <= 25 or (k_size >= 31 and a_size <= 1012)):
+        return False
+    return not (a_size >= 360 and e_size >= 1088)
+
+
+def reachable():
+    """(N, mode) pairs that the link can reach."""
+    pairs = set()
+    for k_size, e_size in COVER[LINK]:
+        code = job.code_for(LINK, k_size, e_size, crc_length_for(k_size))
+        pairs.add((code.n_size, code.mode))
+    return sorted(pairs)
+
+
+def random_code(rng, n_size, mode):
+    """A random (K, E) whose code has mother length n_size in the given mode."""
+    n_max_log = construct.N_MAX_LOG[LINK]
+    k_low, k_high = (36, 165) if LINK == "dl" else (18, min(n_size, 420))
+    for _ in range(20000):
+        k_size = int(rng.integers(k_low, k_high))
+        if mode == construct.REPETITION:
+            e_size = int(rng.integers(n_size, min(3 * n_size, 3000) + 1))
+        else:
+            e_size = int(rng.integers(k_size, n_size))
+        if not in_subset(k_size, e_size):
+            continue
+        if 1 << construct.mother_length_log(k_size, e_size, n_max_log) != n_size:
+            continue
+        if construct.rate_matching_mode(k_size, e_size, n_size) == mode:
+            return k_size, e_size, crc_length_for(k_size)
+    raise AssertionError(f"no code found for N = {n_size}, {mode}")
+
+
+# budgets
+def step_cycles(code, leaves, list_size, bubbles):
+    """Sum over the F and G steps of ceil(a M / 64), with a the active paths (a = 1 gives the PE bound of one path)."""
+    n_log = code.n_log
     total = 0
-    for first in range(n_size):
+    forks = 0
+    for cls, first, size in code.schedule(leaves):
+        stage = size.bit_length() - 1
         top = n_log - 1 if first == 0 else min((first & -first).bit_length() - 1, n_log - 1)
-        for t in range(top, -1, -1):
-            total += max(1, (1 << t) // 64)
-            if t + 1 < n_log and t + 1 >= 5 and not (first >> t) & 1:
+        paths = min(list_size, 1 << forks)
+        for t in range(top, stage - 1, -1):
+            total += math.ceil(paths * (1 << t) / (PE_GROUPS * PE_PER_GROUP))
+            if bubbles and t + 1 < n_log and t + 1 >= 5 and not (first >> t) & 1:
                 total += 1
+        forks += {construct.R0: 0, construct.BIT: 1, construct.REP: 1}.get(cls, 2)
     return total
 
 
+# jobs
 class Job:
-    def __init__(self, index, n_size, rng, base, noisy=True, early_stop=False, code=None):
-        k_size, e_size, crc_length = code if code is not None else CODES[LINK][n_size]
+    def __init__(self, index, rng, seed, code, list_size=1, llr=None, noisy=True, early_stop=False, snr_db=1.0):
+        k_size, e_size, crc_length = code
         self.index = index
+        self.seed = seed
+        self.list_size = list_size
         self.code = job.code_for(LINK, k_size, e_size, crc_length)
-        assert code is not None or self.code.n_size == n_size, (n_size, self.code.n_size)
         rnti = int(rng.integers(1, 1 << 16)) if LINK == "dl" else 0
-        payload = channel.random_payloads(rng, 1, self.code.a_size)
-        if noisy and LINK == "dl":
-            bits, _ = encode.dci_encode(payload, rnti, e_size)
-        elif noisy:
-            bits, _ = encode.uci_encode(payload, e_size, crc_length)
-        if noisy:
-            llr = channel.quantize(channel.awgn_llr(rng, bits[0], 1.0))
-        else:
-            llr = rng.integers(-31, 32, size=e_size)
+        if llr is None:
+            payload = channel.random_payloads(rng, 1, self.code.a_size)
+            if noisy and LINK == "dl":
+                bits, _ = encode.dci_encode(payload, rnti, e_size)
+            elif noisy:
+                bits, _ = encode.uci_encode(payload, e_size, crc_length)
+            if noisy:
+                llr = channel.quantize(channel.awgn_llr(rng, bits[0], snr_db))
+            else:
+                llr = rng.integers(-31, 32, size=e_size)
         self.llr = np.asarray(llr, dtype=np.int64)
-        self.base = base
-        self.model = job.run(LINK, k_size, e_size, crc_length, self.llr, list_size=1,
+        self.base = None
+        self.model = job.run(LINK, k_size, e_size, crc_length, self.llr, list_size=list_size,
                              early_stop=early_stop, mask=construct.rnti_mask(rnti, crc_length),
-                             leaves="bit", trace=True)
+                             leaves=LEAVES, trace=True)
         self.u = self.model.decode.u[0]
-        self.d = ratemat.recover(self.code, self.llr[None, :])[0]
-        self.leaf_llr = leaf_llrs(self.d, self.u)
-        self.pm = [int(entry["pm"][0][0]) for entry in self.model.decode.trace if entry["fork"] is None]
-        self.token = pack(JOB, {
+        self.token = {
             "id": index % 16, "tag": index % 256, "cand": index % 64, "k": k_size, "e": e_size,
-            "llr_base": base, "crc": CRC_CODES[crc_length], "crc_ilv": int(LINK == "dl"),
-            "rnti": rnti, "early_stop": int(early_stop),
-        })
-        self.commits = []
+            "crc": CRC_CODES[crc_length], "crc_ilv": int(LINK == "dl"), "rnti": rnti,
+            "list_log2": list_size.bit_length() - 1, "early_stop": int(early_stop),
+        }
         self.cycles = None
-        self.start_cycle = None
-        self.end_cycle = None
+        self.waits = None
+        self.expected = self._expected()
+
+    def describe(self):
+        code = self.code
+        return (f"job {self.index} (K={code.k_size}, E={code.e_size}, CRC={code.crc_length}, L={self.list_size}, "
+                f"N={code.n_size} {code.mode}, seed={self.seed}, leaves={LEAVES})")
 
     @property
     def terminated(self):
         return self.model.status == decoder.EARLY_TERMINATED
 
+    def _expected(self):
+        """Events of every stream in order, and for each the count an early-terminated job must reach."""
+        trace = self.model.decode.trace
+        schedule = self.code.schedule(LEAVES)
+        list_size = self.list_size
+        streams = {"sel": [], "leaf": [], "crc": [], "llr": [], "commit": []}
+        needed = {}
+        stop_bit = int(self.model.decode.stop_bit[0])
+        valid = [True] + [False] * (list_size - 1)
+
+        def pad(values, fill=0):
+            return list(values) + [fill] * (L_MAX - list_size)
+
+        for entry in trace:
+            cls, first, size = entry["class"], entry["first"], entry["size"]
+            if entry["fork"] is not None:
+                streams["sel"].append({
+                    "first": first, "step": entry["fork"], "cls": cls, "size": size,
+                    "parent": pad(entry["parent"][0].tolist()), "alt": pad(entry["kind"][0].tolist()),
+                    "pm": pad(entry["pm"][0].tolist()), "valid": pad(entry["valid"][0].tolist(), False)})
+                continue
+            streams["llr"].append({"first": first, "size": size, "cls": cls, "valid": list(valid),
+                                   "llr": entry["llr"][0].tolist()})
+            streams["leaf"].append({"first": first, "size": size, "cls": cls, "pm": pad(entry["pm"][0].tolist()),
+                                    "valid": pad(entry["valid"][0].tolist(), False)})
+            if cls != construct.R0 or entry["leaf"] == len(schedule) - 1:
+                streams["crc"].append({"first": first, "size": size, "cls": cls,
+                                       "valid": entry["valid"][0].tolist(), "failed": entry["failed"][0].tolist(),
+                                       "syndrome": entry["syndrome"][0].tolist()})
+            if LEAVES == "bit" and list_size == 1:
+                streams["commit"].append({"first": first, "size": size, "cls": cls, "bit": int(self.u[first]),
+                                          "fork": int(cls != construct.R0),
+                                          "last": int(first == self.code.n_size - 1),
+                                          "pm": int(entry["pm"][0][0])})
+            valid = entry["valid"][0].tolist()
+            if self.terminated and first <= stop_bit < first + size:
+                needed = {name: len(events) for name, events in streams.items()}
+        if not self.terminated:
+            needed = {name: len(events) for name, events in streams.items()}
+        self.needed = needed
+        return streams
+
+
+# checks of one event against its expectation
+def check_sel(item, want, got):
+    if got["step"] != want["step"]:
+        return f"fork step expected {want['step']} observed {got['step']}"
+    if got["valid"] != [bool(v) for v in want["valid"]]:
+        return f"valid positions expected {want['valid']} observed {got['valid']}"
+    for name in ("parent", "alt", "pm"):
+        expected = [value for value, ok in zip(want[name], want["valid"]) if ok]
+        observed = [value for value, ok in zip(got[name], want["valid"]) if ok]
+        if expected != observed:
+            return f"{name} by list position expected {expected} observed {observed}"
+    return None
+
+
+def check_leaf(item, want, got):
+    if got["valid"] != [bool(v) for v in want["valid"]]:
+        return f"valid positions expected {want['valid']} observed {got['valid']}"
+    expected = [value for value, ok in zip(want["pm"], want["valid"]) if ok]
+    observed = [value for value, ok in zip(got["pm"], want["valid"]) if ok]
+    if expected != observed:
+        return f"PM by list position expected {expected} observed {observed}"
+    return None
+
+
+def check_crc(item, want, got):
+    positions = [got["list_pos"][slot] for slot in range(L_MAX) if got["slot_valid"][slot]]
+    expected_positions = [p for p, ok in enumerate(want["valid"]) if ok]
+    if sorted(positions) != expected_positions:
+        return f"list positions of valid slots expected {expected_positions} observed {sorted(positions)}"
+    failed = {}
+    syndrome = {}
+    for slot in range(L_MAX):
+        if got["slot_valid"][slot]:
+            failed[got["list_pos"][slot]] = got["failed"][slot]
+            syndrome[got["list_pos"][slot]] = got["syndrome"][slot]
+    expected_failed = {p: int(want["failed"][p]) for p in expected_positions}
+    expected_syndrome = {p: int(want["syndrome"][p]) for p in expected_positions}
+    if failed != expected_failed:
+        return f"failed marks by list position expected {expected_failed} observed {failed}"
+    if syndrome != expected_syndrome:
+        return (f"syndromes by list position expected { {p: hex(v) for p, v in expected_syndrome.items()} } "
+                f"observed { {p: hex(v) for p, v in syndrome.items()} }")
+    return None
+
+
+def check_llr(item, want, got):
+    if got["size"] != want["size"] or got["cls"] != want["cls"]:
+        return f"leaf expected {want['cls']} of {want['size']} observed {got['cls']} of {got['size']}"
+    for position, ok in enumerate(want["valid"]):
+        if not ok:
+            continue
+        observed = [got["llr"].get((position, index)) for index in range(want["size"])]
+        expected = want["llr"][position]
+        if observed != expected:
+            return f"leaf LLRs of list position {position} expected {expected} observed {observed}"
+    return None
+
+
+def check_commit(item, want, got):
+    names = ("bit", "fork", "last", "pm") if "pm" in got else ("bit", "fork", "last")
+    observed = {name: got[name] for name in names}
+    expected = {name: want[name] for name in names}
+    if observed != expected:
+        return f"commit expected {expected} observed {observed}"
+    return None
+
+
+STREAMS = {
+    # name: (check, owner)
+    "llr": (check_llr, "leaves"),
+    "sel": (check_sel, "list"),
+    "leaf": (check_leaf, "list"),
+    "crc": (check_crc, "results"),
+    "commit": (check_commit, "list"),
+}
+
+
+def match_stream(name, items, starts, events):
+    """Assigns the events of one stream to jobs in order and checks each; returns error lines."""
+    check, owner = STREAMS[name]
+    errors = []
+    failed_jobs = set()
+    counts = [0] * len(items)
+    j = 0
+    for cycle, got in events:
+        while j < len(items):
+            item = items[j]
+            expected = item.expected[name]
+            i = counts[j]
+            if i >= len(expected):
+                j += 1
+                continue
+            # an early-terminated job may stop anywhere after its stopping leaf
+            if (item.terminated and i >= item.needed[name] and j + 1 < len(items) and j + 1 < len(starts)
+                    and cycle >= starts[j + 1] and items[j + 1].expected[name]
+                    and items[j + 1].expected[name][0]["first"] == got["first"]):
+                j += 1
+                continue
+            break
+        if j >= len(items):
+            errors.append(f"{name}: event at cycle {cycle} after the last job: {got}")
+            break
+        item = items[j]
+        want = item.expected[name][counts[j]]
+        counts[j] += 1
+        if j in failed_jobs:
+            continue
+        problem = None
+        if got["first"] != want["first"]:
+            problem = f"first bit expected {want['first']} observed {got['first']}"
+        else:
+            problem = check(item, want, got)
+        if problem:
+            failed_jobs.add(j)
+            step = f" step {want['step']}" if "step" in want else ""
+            errors.append(f"[{owner}] {item.describe()}: {name} at leaf {want['cls']} bits {want['first']}.."
+                          f"{want['first'] + want['size'] - 1}{step}: {problem}")
+    for j, item in enumerate(items):
+        if j in failed_jobs:
+            continue
+        expected = item.expected[name]
+        least = item.needed[name] if item.terminated else len(expected)
+        if counts[j] < least:
+            missing = expected[counts[j]]
+            errors.append(f"[{owner}] {item.describe()}: {name} stream ends after {counts[j]} of {least} "
+                          f"events, missing leaf {missing['cls']} at bit {missing['first']}")
+    return errors
+
 
 class Bench:
-    def __init__(self, dut):
+    def __init__(self, dut, items):
         self.dut = dut
+        self.items = items
         self.banks = np.zeros((BANKS, BANK_DEPTH), dtype=np.int64)
-        self.started = []
+        self.starts = []
         self.ended = []
         self.records = []
+        self.events = {name: [] for name in STREAMS}
+        self.done_ids = []
         self.tasks = []
-
-    def load(self, item):
-        for t, value in enumerate(item.llr.tolist()):
-            p = item.base + t
-            self.banks[p % BANKS, p // BANKS] = int(value) & ((1 << LLR_CH_W) - 1)
+        self.cycle = 0
+        pm_unit = find(dut, "u_pm_unit")
+        crc_unit = find(dut, "u_crc_unit")
+        self.sel = {name: find(pm_unit, f"sel_{name}") for name in
+                    ("valid", "first_bit", "step", "parent", "alt", "pm", "pos_valid")}
+        self.leaf = {name: find(pm_unit, f"leaf_{name}") for name in ("valid", "first_bit", "pm", "pos_valid")}
+        self.crc = {name: find(crc_unit, f"trace_{name}") for name in
+                    ("valid", "first_bit", "failed", "syndrome", "list_pos", "slot_valid")}
+        self.has_trace = all(h is not None for group in (self.sel, self.leaf, self.crc) for h in group.values())
+        self.pm_q = find(pm_unit, "pm_q")
+        self.wait_counter = find(dut, "u_tree_seq.sched_wait_cycles_q")
+        self.llr_loaded = find(dut, "fe_core_llr_loaded")
 
     async def reset(self):
         dut = self.dut
@@ -175,9 +449,16 @@ class Bench:
         dut.fe_core_job.value = 0
         dut.fe_core_res_ready.value = 1
         dut.buf_core_rd_llr.value = 0
+        if self.llr_loaded is not None:
+            self.llr_loaded.value = 1
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)
+
+    def load(self, item):
+        for t, value in enumerate(item.llr.tolist()):
+            p = item.base + t
+            self.banks[p % BANKS, p // BANKS] = int(value) & ((1 << LLR_CH_W) - 1)
 
     async def buffer(self):
         """Answers every bank read one cycle later."""
@@ -192,14 +473,30 @@ class Bench:
             dut.buf_core_rd_llr.value = word
             enable = int(dut.core_buf_rd_en.value)
             addresses = int(dut.core_buf_rd_addr.value)
-            pending = [(bank, ((addresses >> (bank * 11)) & 0x7FF) % BANK_DEPTH)
+            pending = [(bank, ((addresses >> (bank * PKG["BUF_BANK_ADDR_W"])) & 0x7FF) % BANK_DEPTH)
                        for bank in range(BANKS) if (enable >> bank) & 1]
 
-    async def submit(self, items):
-        """Presents each token from the current cycle on, holding it until taken."""
+    async def submit(self):
+        """Loads each job into a ring of LLR buffer space once its span is free, then presents the token."""
         dut = self.dut
-        for item in items:
-            dut.fe_core_job.value = item.token
+        base = 0
+        outstanding = []
+        for item in self.items:
+            e_size = item.code.e_size
+            if base + e_size > BUFFER:
+                base = 0
+            item.base = base
+            while True:
+                done = set(self.done_ids)
+                outstanding = [other for other in outstanding if other.index not in done]
+                if not any(other.base < base + e_size and base < other.base + other.code.e_size
+                           for other in outstanding):
+                    break
+                await FallingEdge(dut.clk)
+            self.load(item)
+            outstanding.append(item)
+            base = (base + e_size + 7) // 8 * 8
+            dut.fe_core_job.value = pack(JOB, dict(item.token, llr_base=item.base))
             dut.fe_core_job_valid.value = 1
             while True:
                 await RisingEdge(dut.clk)
@@ -208,33 +505,85 @@ class Bench:
             await FallingEdge(dut.clk)
             dut.fe_core_job_valid.value = 0
 
-    async def monitor(self, items):
-        """Leaf commits, PMs and job ends, seen inside the core."""
+    def sample_trace(self):
+        if int(self.sel["valid"].value):
+            self.events["sel"].append((self.cycle, {
+                "first": int(self.sel["first_bit"].value), "step": int(self.sel["step"].value),
+                "parent": read_array(self.sel["parent"], L_MAX, SLOT_W),
+                "alt": read_array(self.sel["alt"], L_MAX, 1),
+                "pm": read_array(self.sel["pm"], L_MAX, PM_W),
+                "valid": [bool(v) for v in read_array(self.sel["pos_valid"], L_MAX, 1)]}))
+        if int(self.leaf["valid"].value):
+            self.events["leaf"].append((self.cycle, {
+                "first": int(self.leaf["first_bit"].value), "pm": read_array(self.leaf["pm"], L_MAX, PM_W),
+                "valid": [bool(v) for v in read_array(self.leaf["pos_valid"], L_MAX, 1)]}))
+        if int(self.crc["valid"].value):
+            self.events["crc"].append((self.cycle, {
+                "first": int(self.crc["first_bit"].value),
+                "failed": read_array(self.crc["failed"], L_MAX, 1),
+                "syndrome": read_array(self.crc["syndrome"], L_MAX, CRC_MAX),
+                "list_pos": read_array(self.crc["list_pos"], L_MAX, SLOT_W),
+                "slot_valid": read_array(self.crc["slot_valid"], L_MAX, 1)}))
+
+    async def monitor(self):
+        """Job starts and ends, leaf LLRs at s1, commits and the trace signals, one sample a cycle."""
         dut = self.dut
-        current = None
-        pm_pending = False
-        cycle = 0
+        leaf_llr = {}
+        pm_pending = None
+        waits_before = 0
         while True:
             await FallingEdge(dut.clk)
-            cycle += 1
-            if pm_pending:
-                current.commits[-1]["pm"] = int(dut.u_pm_unit.pm_q.value) & ((1 << PM_W) - 1)
-                pm_pending = False
+            self.cycle += 1
+            if pm_pending is not None:
+                # the PM of a bit leaf shows on pm_q the cycle after its commit
+                pm_pending["pm"] = int(self.pm_q.value) & ((1 << PM_W) - 1)
+                pm_pending = None
             if int(dut.seq_dp_start.value):
-                current = items[len(self.started)]
-                current.start_cycle = cycle
-                self.started.append(current)
+                self.starts.append(self.cycle)
+            if int(dut.core_fe_llr_done.value):
+                done = int(dut.core_fe_llr_done_id.value)
+                waiting = [item.index for item in self.items
+                           if item.index % 16 == done and item.index not in self.done_ids and item.base is not None]
+                if waiting:
+                    self.done_ids.append(waiting[0])
+
+            # leaf LLRs by list position and index, over the blocks of the leaf step
+            if int(dut.seq_dp_step_valid_s1.value) and int(dut.seq_dp_step_leaf_s1.value):
+                path_log2 = int(dut.pm_seq_path_log2.value)
+                groups = int(dut.seq_dp_grp_valid_s1.value)
+                chunks = read_array(dut.seq_dp_grp_chunk_s1, PE_GROUPS, CHUNK_W)
+                llrs = read_array(dut.pe_dp_llr, PE_GROUPS * PE_PER_GROUP, LLR_W)
+                for group in range(PE_GROUPS):
+                    if (groups >> group) & 1:
+                        position = group >> (3 - path_log2)
+                        for lane in range(PE_PER_GROUP):
+                            leaf_llr[(position, chunks[group] * PE_PER_GROUP + lane)] = \
+                                signed(llrs[group * PE_PER_GROUP + lane], LLR_W)
+                if int(dut.seq_dp_step_last_s1.value):
+                    leaf = unpack(LEAF, int(dut.seq_dp_leaf_s1.value))
+                    self.events["llr"].append((self.cycle, {
+                        "first": leaf["first_bit"], "size": 1 << leaf["size_log2"],
+                        "cls": CLASS_NAMES.get(leaf["cls"], leaf["cls"]), "llr": leaf_llr}))
+                    leaf_llr = {}
+
             if int(dut.pm_dp_commit_valid.value):
                 dec = unpack(DEC, int(dut.pm_dp_commit.value))
-                llr = int(dut.pe_dp_llr.value) & 0xFF
-                current.commits.append({"first": dec["first_bit"], "bit": dec["bits"] & 1,
-                                        "llr": llr - 256 if llr > 127 else llr,
-                                        "fork": int(dut.pm_dp_commit_fork.value), "last": dec["last"]})
-                pm_pending = True
+                event = {"first": dec["first_bit"], "bit": dec["bits"] & 1,
+                         "fork": int(dut.pm_dp_commit_fork.value), "last": dec["last"]}
+                self.events["commit"].append((self.cycle, event))
+                if not self.has_trace and self.pm_q is not None:
+                    pm_pending = event
+            if self.has_trace:
+                self.sample_trace()
+
             if int(dut.seq_crc_end.value):
-                current.cycles = int(dut.seq_crc_cycles.value)
-                current.end_cycle = cycle
-                self.ended.append(current)
+                item = self.items[len(self.ended)]
+                item.cycles = int(dut.seq_crc_cycles.value)
+                if self.wait_counter is not None:
+                    waits = int(self.wait_counter.value)
+                    item.waits = waits - waits_before
+                    waits_before = waits
+                self.ended.append(item)
 
     async def backpressure(self, seed, ready_share):
         """Holds the result port not ready for a random share of cycles."""
@@ -254,36 +603,133 @@ class Bench:
                     self.records.append((unpack(RES_HDR, int(dut.core_fe_res_hdr.value)), beats))
                     beats = []
 
+    def start(self, ready_share=1.0):
+        self.tasks = [cocotb.start_soon(self.buffer()), cocotb.start_soon(self.monitor()),
+                      cocotb.start_soon(self.results()), cocotb.start_soon(self.submit())]
+        if ready_share < 1.0:
+            self.tasks.append(cocotb.start_soon(self.backpressure(7, ready_share)))
 
-def check_decisions(item):
-    """Every leaf of the job committed in order with the model's bit and PM."""
-    n_size = item.code.n_size
-    errors = []
-    # an early-terminated job stops committing where the CRC unit aborts it
-    expected = list(range(len(item.commits))) if item.terminated else list(range(n_size))
-    if [c["first"] for c in item.commits] != expected:
-        errors.append(f"job {item.index}: leaves {len(item.commits)} of {n_size} or out of order")
+    async def wait(self, wait_records=True):
+        for _ in range(TIMEOUT):
+            await RisingEdge(self.dut.clk)
+            done = len(self.ended) == len(self.items)
+            if wait_records:
+                done = done and len(self.records) == len(self.items)
+            if done:
+                break
+        for _ in range(8):
+            await RisingEdge(self.dut.clk)
+        for task in self.tasks:
+            task.cancel()
+
+    def stream_errors(self, require_trace):
+        """Errors of every stream; the trace streams only when the design has them or they are required."""
+        errors = []
+        if require_trace and not self.has_trace:
+            missing = [f"{unit}.{prefix}{name}" for unit, prefix, group in
+                       (("u_pm_unit", "sel_", self.sel), ("u_pm_unit", "leaf_", self.leaf),
+                        ("u_crc_unit", "trace_", self.crc)) for name, h in group.items() if h is None]
+            errors.append(f"trace signals missing: {missing}")
+        names = ["llr"]
+        if self.has_trace:
+            names += ["sel", "leaf", "crc"]
+        if LEAVES == "bit" and all(item.list_size == 1 for item in self.items):
+            names.append("commit")
+        for name in names:
+            errors += match_stream(name, self.items, self.starts, self.events[name])
         return errors
-    for commit in item.commits:
-        p = commit["first"]
-        frozen = bool(item.code.frozen[p])
-        if commit["fork"] == frozen:
-            errors.append(f"job {item.index} bit {p}: fork {commit['fork']} on frozen={frozen}")
-        if commit["llr"] != item.leaf_llr[p]:
-            errors.append(f"job {item.index} bit {p}: leaf LLR {commit['llr']}, model {item.leaf_llr[p]}")
-        if commit["bit"] != int(item.u[p]):
-            errors.append(f"job {item.index} bit {p}: decision {commit['bit']}, model {item.u[p]}")
-        if commit["pm"] != item.pm[p]:
-            errors.append(f"job {item.index} bit {p}: PM {commit['pm']}, model {item.pm[p]}")
-        if commit["last"] != int(p == n_size - 1) or commit["pm"] is None:
-            errors.append(f"job {item.index} bit {p}: last flag {commit['last']}")
-        if len(errors) > 8:
+
+
+def record_errors(dut, items, records):
+    errors = []
+    if len(records) != len(items):
+        errors.append(f"[results] {len(records)} of {len(items)} records")
+    statuses = [header["status"] for header, _ in records]
+    dut._log.info(f"record status counts (ok, fail, early): {[statuses.count(s) for s in range(3)]}")
+    for item, (header, beats) in zip(items, records):
+        model = item.model
+        where = f"[results] {item.describe()}: record"
+        if header["id"] != item.index % 16:
+            errors.append(f"{where} id expected {item.index % 16} observed {header['id']}")
             break
+        if header["status"] != model.status:
+            errors.append(f"{where} status expected {model.status} observed {header['status']}")
+            continue
+        if header["cycles"] != item.cycles:
+            errors.append(f"{where} cycles {header['cycles']}, decode ended after {item.cycles}")
+        if item.terminated:
+            continue
+        if LEAVES == "bit" and item.list_size == 1:
+            bound = step_cycles(item.code, "bit", 1, bubbles=True)
+        else:
+            bound = step_cycles(item.code, LEAVES, 1, bubbles=False)
+        if header["cycles"] < bound:
+            errors.append(f"{where} {header['cycles']} cycles, below the PE bound {bound}")
+        if header["pm_gap"] != model.pm_gap:
+            errors.append(f"{where} PM gap expected {model.pm_gap} observed {header['pm_gap']}")
+        words = (len(model.payload) + RES_DATA_W - 1) // RES_DATA_W
+        if beats[:words] != job.pack_bits(model.payload, RES_DATA_W, words):
+            errors.append(f"{where} payload expected {job.pack_bits(model.payload, RES_DATA_W, words)} "
+                          f"observed {beats[:words]}")
     return errors
 
 
-def random_code(rng):
-    """(K, E, CRC length) drawn across sizes and rate-matching modes."""
+async def run_items(dut, items, ready_share=1.0, require_trace=True, wait_records=True):
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    bench = Bench(dut, items)
+    await bench.reset()
+    bench.start(ready_share)
+    await bench.wait(wait_records)
+    errors = []
+    if len(bench.ended) != len(items):
+        errors.append(f"{len(bench.ended)} of {len(items)} jobs ended within {TIMEOUT} cycles")
+    errors += bench.stream_errors(require_trace)
+    if wait_records:
+        errors += record_errors(dut, items, bench.records)
+    return bench, errors
+
+
+def report(dut, errors):
+    for line in errors[:40]:
+        dut._log.error(line)
+    assert not errors, f"{len(errors)} errors, the first: {errors[0]}"
+
+
+def make_items(seed, codes, list_size=1, early_stop=False, noisy=(True, False), llrs=None):
+    rng = np.random.default_rng(seed)
+    items = []
+    for index, code in enumerate(codes):
+        if len(code) == 2:
+            code = (code[0], code[1], crc_length_for(code[0]))
+        llr = None if llrs is None else llrs(rng, index, code)
+        items.append(Job(index, rng, seed, code, list_size=list_size, llr=llr,
+                         noisy=noisy[index % len(noisy)], early_stop=early_stop))
+    return items
+
+
+# bring-up cases at L = 1
+@cocotb.test()
+async def core_decisions(dut):
+    """Bit-leaf decisions and PMs at L = 1 for N = 32 .. N_MAX, and decode cycles."""
+    codes = [CODES[LINK][n] for n in SIZES + SIZES[::-1]]
+    items = make_items(1, codes)
+    bench, errors = await run_items(dut, items, require_trace=False, wait_records=False)
+    for item in items[: len(SIZES)]:
+        dut._log.info(f"N = {item.code.n_size:4d}: {item.cycles} decode cycles, budget "
+                      f"{step_cycles(item.code, LEAVES, 1, bubbles=True)}")
+    report(dut, errors)
+
+
+@cocotb.test()
+async def core_records(dut):
+    """Result records against the model under result backpressure, with early termination on the downlink."""
+    codes = [CODES[LINK][n] for n in SIZES + SIZES[::-1]]
+    items = make_items(2, codes, early_stop=LINK == "dl", noisy=(True, False, True))
+    bench, errors = await run_items(dut, items, ready_share=0.3, require_trace=False)
+    report(dut, errors)
+
+
+def legacy_random_code(rng):
     if LINK == "dl":
         k_size = int(rng.integers(36, 125))
         return k_size, int(rng.integers(max(k_size + 8, 48), 800)), 24
@@ -291,155 +737,210 @@ def random_code(rng):
     return k_size, int(rng.integers(k_size + 8, 800)), 6 if k_size < 26 else 11
 
 
-def make_jobs(seed, sizes, noisy_pattern, early_stop=False, codes=None):
-    rng = np.random.default_rng(seed)
-    items = []
-    base = 0
-    for index, n_size in enumerate(sizes):
-        item = Job(index, n_size, rng, base, noisy=noisy_pattern[index % len(noisy_pattern)],
-                   early_stop=early_stop, code=None if codes is None else codes[index])
-        base = (base + item.code.e_size + 7) // 8 * 8
-        items.append(item)
-    assert base <= BANKS * BANK_DEPTH
-    return items
-
-
-def start_bench(dut, items, ready_share=1.0):
-    bench = Bench(dut)
-    for item in items:
-        bench.load(item)
-    bench.tasks = [cocotb.start_soon(bench.buffer()), cocotb.start_soon(bench.monitor(items)),
-                   cocotb.start_soon(bench.results()), cocotb.start_soon(bench.submit(items))]
-    if ready_share < 1.0:
-        bench.tasks.append(cocotb.start_soon(bench.backpressure(7, ready_share)))
-    return bench
-
-
-async def wait_jobs(dut, bench, items, wait_records):
-    for _ in range(TIMEOUT):
-        await RisingEdge(dut.clk)
-        done = len(bench.ended) == len(items)
-        if wait_records:
-            done = done and len(bench.records) == len(items)
-        if done:
-            break
-    for task in bench.tasks:
-        task.cancel()
-
-
-async def run_jobs(dut, items, wait_records, ready_share=1.0):
-    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    bench = Bench(dut)
-    await bench.reset()
-    bench = start_bench(dut, items, ready_share)
-    await wait_jobs(dut, bench, items, wait_records)
-    return bench
-
-
-def check_records(dut, items, records):
-    assert len(records) == len(items), f"{len(records)} of {len(items)} records"
-    statuses = [header["status"] for header, _ in records]
-    dut._log.info(f"record status counts (ok, fail, early): {[statuses.count(s) for s in range(3)]}")
-    for item, (header, beats) in zip(items, records):
-        model = item.model
-        assert header["id"] == item.index % 16
-        assert header["status"] == model.status, (item.index, header, model.status)
-        assert header["cycles"] == item.cycles, (item.index, header, item.cycles)
-        if item.terminated:
-            continue
-        ideal = ideal_cycles(item.code.n_size)
-        assert header["cycles"] >= ideal, f"{item.index}: {header['cycles']} cycles, below the ideal {ideal}"
-        assert header["pm_gap"] == model.pm_gap, (item.index, header, model.pm_gap)
-        words = (len(model.payload) + RES_DATA_W - 1) // RES_DATA_W
-        assert beats[:words] == job.pack_bits(model.payload, RES_DATA_W, words), item.index
-
-
-@cocotb.test()
-async def core_decisions(dut):
-    """Bit-leaf decisions and PMs at L = 1 for N = 32 .. N_MAX, and decode cycles."""
-    sizes = SIZES
-    items = make_jobs(1, sizes + sizes[::-1], [True, False])
-    bench = await run_jobs(dut, items, wait_records=False)
-
-    assert len(bench.ended) == len(items), f"{len(bench.ended)} of {len(items)} jobs ended"
-    errors = []
-    for item in items:
-        errors += check_decisions(item)
-    for item in items[: len(sizes)]:
-        n_size = item.code.n_size
-        dut._log.info(f"N = {n_size:4d}: {item.cycles:5d} decode cycles, budget "
-                      f"{ideal_cycles(n_size):5d}")
-    gaps = [after.start_cycle - before.end_cycle for before, after in zip(items, items[1:])]
-    dut._log.info(f"cycles from a job's end to the next job's start: {gaps}")
-    assert not errors, "\n".join(errors[:20])
-
-
-@cocotb.test()
-async def core_records(dut):
-    """Result records against the model under result backpressure, with early termination on the downlink."""
-    items = make_jobs(2, SIZES + SIZES[::-1], [True, False, True], early_stop=LINK == "dl")
-    bench = await run_jobs(dut, items, wait_records=True, ready_share=0.3)
-    check_records(dut, items, bench.records)
-
-
 @cocotb.test()
 async def core_random(dut):
     """Random codes over every rate-matching mode, decisions and records."""
     rng = np.random.default_rng(5)
-    codes = [random_code(rng) for _ in range(10)]
-    items = make_jobs(6, [None] * len(codes), [True, False], early_stop=LINK == "dl", codes=codes)
-    modes = sorted({item.code.mode for item in items})
-    dut._log.info(f"codes (K, E, N): {[(c[0], c[1], i.code.n_size) for c, i in zip(codes, items)]}, {modes}")
-    bench = await run_jobs(dut, items, wait_records=True, ready_share=0.5)
-
-    errors = []
-    for item in items:
-        errors += check_decisions(item)
-    assert not errors, "\n".join(errors[:20])
-    check_records(dut, items, bench.records)
+    codes = [legacy_random_code(rng) for _ in range(10)]
+    items = make_items(6, codes, early_stop=LINK == "dl")
+    bench, errors = await run_items(dut, items, ready_share=0.5, require_trace=False)
+    report(dut, errors)
 
 
 @cocotb.test()
 async def core_reset(dut):
     """Reset in the middle of a decode, then new jobs from the first cycle after reset."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    first = make_jobs(3, [SIZES[-1], SIZES[-2], SIZES[-1]], [True])
-    bench = Bench(dut)
+    first = make_items(3, [CODES[LINK][n] for n in (SIZES[-1], SIZES[-2], SIZES[-1])], noisy=(True,))
+    bench = Bench(dut, first)
     await bench.reset()
-    bench = start_bench(dut, first)
-    while len(bench.started) < 2:
+    bench.start()
+    while len(bench.starts) < 2:
         await RisingEdge(dut.clk)
     await ClockCycles(dut.clk, 100)
     for task in bench.tasks:
         task.cancel()
 
-    # the second set overlaps the first set's buffer space, so stale LLRs would show
-    second = make_jobs(4, [SIZES[-2], SIZES[0], SIZES[-1]], [False, True])
+    # the second set reuses the first set's buffer space, so stale LLRs would show
+    second = make_items(4, [CODES[LINK][n] for n in (SIZES[-2], SIZES[0], SIZES[-1])], noisy=(False, True))
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
     dut.fe_core_job_valid.value = 0
     await ClockCycles(dut.clk, 3)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
-    bench = start_bench(dut, second)
-    await wait_jobs(dut, bench, second, wait_records=True)
-
-    errors = []
-    for item in second:
-        errors += check_decisions(item)
-    assert not errors, "\n".join(errors[:20])
-    check_records(dut, second, bench.records)
+    bench = Bench(dut, second)
+    bench.start()
+    await bench.wait()
+    errors = bench.stream_errors(require_trace=False) + record_errors(dut, second, bench.records)
+    report(dut, errors)
 
 
+# every list size
+def list_random_codes(seed):
+    rng = np.random.default_rng(seed)
+    pairs = reachable()
+    codes = [random_code(rng, n_size, mode) for n_size, mode in pairs]
+    codes += [random_code(rng, n_size, mode) for n_size, mode in
+              (pairs[int(i)] for i in rng.integers(0, len(pairs), 4))]
+    return codes
+
+
+async def list_random(dut, list_size):
+    """Random codes at every reachable N and rate-matching mode, AWGN and noise LLRs, result backpressure."""
+    seed = 10 + list_size
+    codes = list_random_codes(seed)
+    items = make_items(seed, codes, list_size=list_size, early_stop=LINK == "dl", noisy=(True, True, False))
+    dut._log.info(f"codes (K, E, N, mode): {[(c[0], c[1], i.code.n_size, i.code.mode) for c, i in zip(codes, items)]}")
+    bench, errors = await run_items(dut, items, ready_share=0.4)
+    report(dut, errors)
+
+
+def saturated_llrs(rng, index, code):
+    """Every byte at +31 or -31: a saturated codeword, all +31, random signs, or a codeword with a few flips."""
+    k_size, e_size, crc_length = code
+    style = index % 4
+    if style == 1:
+        return np.full(e_size, 31)
+    if style == 2:
+        return rng.choice([-31, 31], size=e_size)
+    built = job.code_for(LINK, k_size, e_size, crc_length)
+    payload = channel.random_payloads(rng, 1, built.a_size)
+    if LINK == "dl":
+        bits, _ = encode.dci_encode(payload, int(rng.integers(1, 1 << 16)), e_size)
+    else:
+        bits, _ = encode.uci_encode(payload, e_size, crc_length)
+    llr = np.where(bits[0] == 0, 31, -31)
+    if style == 3:
+        flips = rng.choice(e_size, size=max(1, e_size // 16), replace=False)
+        llr[flips] = -llr[flips]
+    return llr
+
+
+async def list_corners(dut, list_size):
+    """Saturated LLRs that force ties, K near N, E at N - 1, N and N + 1, deep repetition."""
+    seed = 20 + list_size
+    codes = CORNERS[LINK] + DEEP_REPETITION[LINK] + [CODES[LINK][n] for n in SIZES]
+    items = make_items(seed, codes, list_size=list_size, early_stop=LINK == "dl", llrs=saturated_llrs)
+    noisy = make_items(seed + 100, CORNERS[LINK], list_size=list_size, early_stop=LINK == "dl", noisy=(True, False))
+    for offset, item in enumerate(noisy):
+        item.index = len(items) + offset
+        item.token.update(id=item.index % 16, tag=item.index % 256, cand=item.index % 64)
+    items += noisy
+    bench, errors = await run_items(dut, items, ready_share=0.6)
+    report(dut, errors)
+
+
+def special_codes():
+    """The cover codes, with the (class, size) pairs they bring and those the link can reach."""
+    brought = set()
+    for k_size, e_size in COVER[LINK]:
+        code = job.code_for(LINK, k_size, e_size, crc_length_for(k_size))
+        brought |= {(cls, size) for cls, _, size in code.schedule("special")}
+    return COVER[LINK], brought
+
+
+def coverage_notes(items):
+    """Leaf events the special-leaf cases must see: SPC parity both ways and equal smallest magnitudes."""
+    seen = set()
+    for item in items:
+        for want in item.expected["llr"]:
+            if want["cls"] not in (construct.SPC, construct.R1):
+                continue
+            for position, ok in enumerate(want["valid"]):
+                if not ok:
+                    continue
+                llr = np.asarray(want["llr"][position])
+                magnitude = np.sort(np.abs(llr))
+                if want["cls"] == construct.SPC:
+                    seen.add(("spc parity", int((llr < 0).sum() & 1)))
+                if magnitude[0] == magnitude[1] or magnitude[1] == magnitude[2]:
+                    seen.add((want["cls"], "equal smallest"))
+    return seen
+
+
+async def special_leaves(dut, list_size):
+    """Every leaf class at every size the link reaches, noisy and saturated, and the corner codes."""
+    seed = 30 + list_size
+    codes, brought = special_codes()
+    sizes = [1 << s for s in range(1, 6)]
+    wanted = {(construct.R0, s) for s in [1] + sizes + [64, 128] + ([256] if LINK == "ul" else [])}
+    wanted |= {(construct.REP, s) for s in sizes} | {(construct.R1, s) for s in sizes}
+    wanted |= {(construct.SPC, s) for s in sizes[1:]}
+    assert wanted <= brought, f"cover codes miss {sorted(wanted - brought)}"
+
+    items = make_items(seed, codes, list_size=list_size, early_stop=LINK == "dl", noisy=(True, True, False))
+    saturated = make_items(seed + 100, codes + CORNERS[LINK], list_size=list_size, early_stop=LINK == "dl",
+                           llrs=saturated_llrs)
+    for offset, item in enumerate(saturated):
+        item.index = len(items) + offset
+        item.token.update(id=item.index % 16, tag=item.index % 256, cand=item.index % 64)
+    items += saturated
+    seen = coverage_notes(items) if LEAVES == "special" else set()
+    dut._log.info(f"leaf coverage: {sorted(map(str, seen))}")
+    bench, errors = await run_items(dut, items, ready_share=0.5)
+    if LEAVES == "special":
+        for point in (("spc parity", 0), ("spc parity", 1), (construct.SPC, "equal smallest"),
+                      (construct.R1, "equal smallest")):
+            if point not in seen:
+                errors.append(f"cover point not reached: {point}")
+    report(dut, errors)
+
+
+async def perf_cycles(dut):
+    """Decode cycles per codeword for N = 32 .. N_MAX at L = 1, 2, 4 and 8, and schedule waits."""
+    codes = [CODES[LINK][n] for n in SIZES]
+    items = []
+    for list_size in (1, 2, 4, 8):
+        batch = make_items(40 + list_size, codes, list_size=list_size, noisy=(True,))
+        for item in batch:
+            item.index = len(items)
+            item.token.update(id=item.index % 16, tag=item.index % 256, cand=item.index % 64)
+            items.append(item)
+    bench, errors = await run_items(dut, items)
+    lines = [f"decode cycles per codeword, {LEAVES} leaves, N_MAX = {N_MAX}",
+             "   N     L  cycles  PE budget  schedule waits"]
+    for item in items:
+        budget = step_cycles(item.code, LEAVES, item.list_size, bubbles=True)
+        lines.append(f"{item.code.n_size:4d}  {item.list_size:4d}  {item.cycles!s:>6}  {budget:9d}  "
+                     f"{item.waits if item.waits is not None else 'n/a':>14}")
+    if bench.wait_counter is None:
+        errors.append("schedule wait counter u_tree_seq.sched_wait_cycles_q missing")
+    for line in lines:
+        dut._log.info(line)
+    (Path(os.environ.get("LMT_PERF_DIR", ".")) / f"perf_{LEAVES}.txt").write_text("\n".join(lines) + "\n")
+    report(dut, errors)
+
+
+def _register(name, function, **arguments):
+    async def case(dut):
+        await function(dut, **arguments)
+
+    case.__doc__ = function.__doc__
+    globals()[name] = cocotb.test(name=name)(case)
+
+
+for _size in (1, 2, 4, 8):
+    _register(f"list_random_l{_size}", list_random, list_size=_size)
+    _register(f"list_corners_l{_size}", list_corners, list_size=_size)
+    _register(f"special_leaves_l{_size}", special_leaves, list_size=_size)
+_register("perf_cycles", perf_cycles)
+
+
+# pytest entry
 UNITS = ["fifo", "core", "tree_seq", "llr_mem", "psum", "pm_unit", "code_ctor", "rate_recovery",
-         "crc_unit", "result_writer"]
+         "crc_unit", "result_writer", "leaf_reduce", "leaf_eval", "child_sort", "survivor_sel", "path_mgr",
+         "pe_array", "crc_min_tree"]
 
 
-# LMT_RTL_ROOT points the build at a copy of the tree, for example a mutant
-RTL_ROOT = Path(os.environ.get("LMT_RTL_ROOT", ROOT))
+def core_parameters():
+    """The parameter list of lmt_core, from its header."""
+    text = (RTL_ROOT / "rtl" / "lmt_core.sv").read_text()
+    header = text[text.index("module lmt_core"): text.index(");")]
+    return set(re.findall(r"parameter\s+\w+(?:\s+\w+)?\s+(\w+)\s*=", header))
 
 
-def _runner(n_max):
+def _runner(n_max, leaves):
     from cocotb_tools.runner import get_runner
 
     sources = [RTL_ROOT / line.strip()
@@ -447,12 +948,17 @@ def _runner(n_max):
                if line.strip() and not line.startswith("//")]
     sources += [path for path in (RTL_ROOT / "rtl" / "chk" / f"lmt_{unit}_chk.sv" for unit in UNITS)
                 if path.exists()]
-    build_dir = ROOT / "build" / "unit_core" / (f"n{n_max}" if RTL_ROOT == ROOT else f"n{n_max}_copy")
+    parameters = {"N_MAX": n_max}
+    if leaves == "special":
+        assert "SPECIAL_LEAVES" in core_parameters(), "lmt_core has no SPECIAL_LEAVES parameter"
+        parameters["SPECIAL_LEAVES"] = 1
+    folder = f"n{n_max}" + ("_special" if leaves == "special" else "")
+    build_dir = ROOT / "build" / "unit_core" / (folder if RTL_ROOT == ROOT else f"{folder}_copy")
     runner = get_runner("verilator")
     runner.build(
         sources=sources,
         hdl_toplevel="lmt_core",
-        parameters={"N_MAX": n_max},
+        parameters=parameters,
         build_dir=build_dir,
         build_args=["--assert", "-Wno-fatal", "-O2", "-y", str(RTL_ROOT / "rtl"),
                     str(ROOT / "syn" / "verilator_waivers.vlt")],
@@ -461,10 +967,10 @@ def _runner(n_max):
     return runner, build_dir
 
 
-def _run(testcase, n_max):
+def _run(testcase, n_max, leaves="bit"):
     from cocotb_tools.runner import get_results
 
-    runner, build_dir = _runner(n_max)
+    runner, build_dir = _runner(n_max, leaves)
     results = runner.test(
         hdl_toplevel="lmt_core",
         test_module="test_core",
@@ -472,7 +978,8 @@ def _run(testcase, n_max):
         build_dir=build_dir,
         test_dir=build_dir,
         results_xml=str(build_dir / f"{testcase}.xml"),
-        extra_env={"PYTHONPATH": str(HERE), "LMT_N_MAX": str(n_max)},
+        extra_env={"PYTHONPATH": str(HERE), "LMT_N_MAX": str(n_max), "LMT_LEAVES": leaves,
+                   "LMT_PERF_DIR": str(build_dir)},
     )
     total, failed = get_results(results)
     assert total > 0 and failed == 0, f"{testcase}: {failed} of {total} failed"
@@ -496,3 +1003,36 @@ def test_core_random(n_max):
 @pytest.mark.parametrize("n_max", [1024, 512])
 def test_core_reset(n_max):
     _run("core_reset", n_max)
+
+
+TRACE_MISSING = "the trace signals of the PM and CRC units are not in the RTL yet"
+LIST_NOT_BUILT = "list sizes above 1 are not built yet"
+SPECIAL_NOT_BUILT = "the RTL does not emit special leaves yet"
+
+
+def _marks(list_size, leaves):
+    reasons = [TRACE_MISSING]
+    if list_size > 1:
+        reasons.append(LIST_NOT_BUILT)
+    if leaves == "special":
+        reasons.append(SPECIAL_NOT_BUILT)
+    return [pytest.mark.xfail(reason="; ".join(reasons), strict=False)]
+
+
+LIST_CASES = [pytest.param(f"{kind}_l{size}", n_max, leaves, marks=_marks(size, leaves),
+                           id=f"{kind}_l{size}-{n_max}-{leaves}")
+              for kind, leaves in (("list_random", "bit"), ("list_corners", "bit"), ("special_leaves", "special"))
+              for size in (1, 2, 4, 8) for n_max in (1024, 512)]
+
+
+@pytest.mark.parametrize("testcase,n_max,leaves", LIST_CASES)
+def test_core_list(testcase, n_max, leaves):
+    _run(testcase, n_max, leaves)
+
+
+@pytest.mark.perf
+@pytest.mark.parametrize("n_max,leaves", [
+    pytest.param(n_max, leaves, marks=_marks(8, leaves), id=f"{n_max}-{leaves}")
+    for leaves in ("bit", "special") for n_max in (1024, 512)])
+def test_core_perf(n_max, leaves):
+    _run("perf_cycles", n_max, leaves)

@@ -174,8 +174,10 @@ def random_code(rng, n_size, mode):
         k_size = int(rng.integers(k_low, k_high))
         if mode == construct.REPETITION:
             e_size = int(rng.integers(n_size, min(3 * n_size, 3000) + 1))
-        else:
+        elif k_size < n_size:
             e_size = int(rng.integers(k_size, n_size))
+        else:
+            continue
         if not in_subset(k_size, e_size):
             continue
         if 1 << construct.mother_length_log(k_size, e_size, n_max_log) != n_size:
@@ -320,7 +322,7 @@ def check_crc(item, want, got):
         return f"list positions of valid slots expected {expected_positions} observed {sorted(positions)}"
     failed = {}
     syndrome = {}
-    for slot in range(L_MAX):
+    for slot in sorted(range(L_MAX), key=lambda slot: got["list_pos"][slot]):
         if got["slot_valid"][slot]:
             failed[got["list_pos"][slot]] = got["failed"][slot]
             syndrome[got["list_pos"][slot]] = got["syndrome"][slot]
@@ -1035,4 +1037,10 @@ def test_core_list(testcase, n_max, leaves):
     pytest.param(n_max, leaves, marks=_marks(8, leaves), id=f"{n_max}-{leaves}")
     for leaves in ("bit", "special") for n_max in (1024, 512)])
 def test_core_perf(n_max, leaves):
-    _run("perf_cycles", n_max, leaves)
+    try:
+        _run("perf_cycles", n_max, leaves)
+    finally:
+        table = ROOT / "build" / "unit_core" / (f"n{n_max}" + ("_special" if leaves == "special" else "")) / \
+            f"perf_{leaves}.txt"
+        if table.exists():
+            print(table.read_text())

@@ -14,6 +14,7 @@ The tests in dv/model/tests check the model against independent references befor
 - Code construction, including the puncturing frozen prefix of 38.212 section 5.4.1.1, against an encoder that is built independently of the construction code.
 - Decoding at high SNR against py3gpp's nrPolarDecode for repetition cases at N = 512 and 1024, and against a plain scalar SC and SCL decoder on the same inputs.
 - Blind search and uplink job handling on short directed cases.
+- Repetition combining in both orders against a scalar reference (test_uplink.py). The case (K = 64, E = 3,000, ilv = 1) has 440 positions with six copies, and with five copies of +31 and a last copy of -31 those positions must read 124 with the interleaver and 96 without it.
 - BLER of the fixed-point model against floating-point CA-SCL (marked ``bler``, run by ``make bler`` outside CI).
 
 Unit testbenches
@@ -36,11 +37,54 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
    * - dv/unit/leaf
      - lmt_leaf_reduce against the reductions computed from the rules, for every class and size at every list split, with gaps, dropped paths, aborts, job starts and a reset, and one-block leaves on consecutive cycles. lmt_leaf_eval for both steps of every class and size, SPC leaves of odd and even parity, and equal magnitudes among the three smallest.
    * - dv/unit/core
-     - lmt_core with a behavioral LLR buffer: every leaf decision and PM, and every result record, against the model at N_MAX = 512 and 1024, with backpressure and a reset in mid-decode. It also prints the decode cycles per N.
+     - lmt_core with a behavioral LLR buffer, against the model's trace at N_MAX = 512 and 1024. See below.
+   * - dv/unit/survivor_sel
+     - Two lmt_child_sort instances (kept and alternative list) feeding lmt_survivor_sel in a small harness, against a Python sort by the total key. Every input over PMs 0 to 2 with invalid children at L = 1, 2 and 4 (65,808 inputs, one a cycle), random inputs at L = 8, 4 and 2 back to back and with idle cycles, and a reset with children in flight. Each sorter must deliver its valid children in key order one cycle later, ``set_child`` must hold the first L children in any order one cycle after that, and ``out_child`` the same children in key order, renormalized to the first, one cycle later still.
    * - dv/unit/dl_frontend, dv/unit/ul_frontend
      - Bring-up of each front end around a stand-in core: registers, error paths and resets.
    * - dv/unit/ram_wrappers
      - The behavioral and the SG13G2 macro paths of the RAM wrappers against each other on random traffic, using the project's own models of the macros.
+
+Core testbench
+--------------
+
+The core testbench drives job tokens into lmt_core and answers the LLR buffer reads from a model of the buffer. Each job's LLRs are written into the buffer only when the span they need has been read by earlier jobs, so a test can hold any number of jobs. The result port sees random backpressure. The monitor samples five streams and matches each, job by job, with the model run with ``trace=True`` at the job's list size:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stream
+     - Checked against the model
+   * - Leaf LLRs
+     - The PE outputs of every leaf step at s1, gathered by list position from ``seq_dp_grp_valid_s1``, ``seq_dp_grp_chunk_s1`` and ``pm_seq_path_log2``, against the model's leaf LLRs of every valid list position.
+   * - Selections
+     - After every fork step, each list position's parent, kind, renormalized PM and validity (``sel_*`` of the PM unit).
+   * - Leaf PMs
+     - After every leaf, R0 leaves included, the PM and validity of each list position (``leaf_*`` of the PM unit).
+   * - CRC state
+     - After every decision the CRC unit applies, the failed mark and syndrome of each valid slot, mapped to its list position by ``trace_list_pos``. The list positions of the valid slots must be exactly the model's valid positions, which checks that the slot map is a permutation.
+   * - Commits
+     - At L = 1 with bit leaves, the bit, fork flag and last flag of every commit.
+
+Every result record must carry the model's status, PM gap and payload, and the cycle count that the sequencer reported at the job's end, which may not be below the PE bound (one cycle per 64 LLRs of every F and G step). A job that ends by early termination must produce every event up to its stopping leaf and may stop anywhere after it. A failure names the unit owner, the job (K, E, CRC, L, N, mode, seed and leaf kind), the leaf and step, and the expected and observed values.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Case
+   * - test_core_decisions, test_core_records, test_core_random, test_core_reset
+     - The bring-up cases at L = 1 with bit leaves: every N, result backpressure, early termination on the downlink, random codes and a reset in mid-decode.
+   * - test_core_list[list_random_lL]
+     - At L = 1, 2, 4 and 8: a random code at every N and rate-matching mode the variant reaches, plus four more, with AWGN and noise LLRs.
+   * - test_core_list[list_corners_lL]
+     - At every list size: every LLR byte at +31 or -31 (a saturated codeword, all +31, random signs, and a codeword with one sign in 16 flipped), which forces ties in the sort and the merge, repetition deep enough to saturate the channel LLRs at 127, K near N (the rate-1 and single-parity-check roots at N = 32, K = N = 64 on the downlink) and E at N - 1, N and N + 1 for several N.
+   * - test_core_list[special_leaves_lL]
+     - Built with ``SPECIAL_LEAVES = 1`` and checked against the model with special leaves. A fixed set of codes brings every leaf class at every size the variant reaches (REP and R1 from 2 to 32, SPC from 4 to 32, R0 up to 128 on the downlink and 256 on the uplink, the largest that any code reaches), and the test checks that against the model's schedules. Each code runs with AWGN, noise and saturated LLRs, with the corner codes, and the test requires SPC leaves of odd and even parity and equal magnitudes among the three smallest of SPC and R1 leaves.
+   * - test_core_perf
+     - Marked ``perf``. Decode cycles per codeword for every N at L = 1, 2, 4 and 8 with bit and with special leaves, next to the PE budget (the sum of ceil(a M / 64) over the steps, with a the active paths, plus one cycle before an F step that reads RAM) and the sequencer's schedule waits (``sched_wait_cycles_q``). The table is printed and written to build/unit_core. Nothing is asserted beyond the records, because the specification states no cycle figure per codeword.
 
 Top-level tests
 ---------------
@@ -102,7 +146,7 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
    * - test_ul_control[reset_mid_traffic]
      - Reset mid-fetch and mid-job with the memory model reset alongside.
 
-These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[ilv_decode], [list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv].
+These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[ilv_decode], [list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv]. The same holds in the unit testbenches for test_survivor_sel (until the child sorter and survivor selection are delivered), test_core_list at every list size (until the PM and CRC units have their trace signals, and above L = 1 until list decoding is built), and test_core_list[special_leaves_lL] and test_core_perf with special leaves (until the sequencer emits special leaves).
 
 Targets
 -------
@@ -156,11 +200,11 @@ Invariants
    * - Invariant
      - Checked in
    * - After each selection the survivors are distinct (parent, bit) pairs.
-     - The model checks it under its debug flag. The RTL assertion belongs to survivor selection, which is not built yet.
+     - The model checks it under its debug flag, dv/unit/survivor_sel checks the selected set against the key order, and dv/unit/core compares every selection with the model.
    * - The path pointer map is a permutation of the list after every step.
-     - rtl/chk/lmt_pm_unit_chk.sv and lmt_core_chk.sv assert that valid list positions map to distinct slots. At L = 1 this is trivial.
+     - rtl/chk/lmt_pm_unit_chk.sv and lmt_core_chk.sv assert that valid list positions map to distinct slots, and dv/unit/core checks after every CRC decision that the valid slots hold exactly the model's list positions.
    * - Renormalization never reorders metrics.
-     - The model checks it under its debug flag. The RTL assertion belongs to survivor selection.
+     - The model checks it under its debug flag, and dv/unit/survivor_sel checks every output list in key order after renormalization.
    * - Exactly one summary per descriptor (or one result per uplink descriptor), within the stated cycle bound.
      - rtl/chk/lmt_dl_chk.sv counts one summary per queued search, and the testbench scoreboards count records per descriptor and check each cycle count against its bound, with a watchdog on every test.
 

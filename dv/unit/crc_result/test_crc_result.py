@@ -18,7 +18,7 @@ sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "unit" / "rate_recovery"))
 
 import lmt_structs as fields  # noqa: E402
-from lmt_model import construct, crc  # noqa: E402
+from lmt_model import channel, construct, crc, decoder, encode, job as model_job  # noqa: E402
 
 L_MAX = 8
 SLOT_ORDER = [0, 4, 2, 6, 1, 5, 3, 7]
@@ -249,6 +249,122 @@ class Job:
         self.cycles = rng.randrange(1 << 16)
         self.hdr = {"id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": k_size,
                     "a_len": a_size, "status": status, "pm_gap": gap, "cycles": self.cycles}
+
+
+class ModelJob:
+    """A job decoded by the model at L = 2, 4 or 8 with bit leaves: its fork steps become slot
+    decisions through the path manager's slot rule, and the model's result is the expected record."""
+
+    def __init__(self, seq, rng, link, k_size, e_size, list_size, early_stop, snr_db):
+        self.seq = seq
+        crc_length = 24 if link == "dl" else (11 if k_size - 11 >= 20 else 6)
+        code = model_job.code_for(link, k_size, e_size, crc_length)
+        self.code = code
+        generator = np.random.default_rng(rng.randrange(1 << 30))
+        rnti = rng.randrange(1, 1 << 16) if link == "dl" else 0
+        payload = channel.random_payloads(generator, 1, code.a_size)
+        if link == "dl":
+            bits, _ = encode.dci_encode(payload, rnti, e_size)
+        else:
+            bits, _ = encode.uci_encode(payload, e_size, crc_length)
+        llr = channel.quantize(channel.awgn_llr(generator, bits[0], snr_db))
+        mask = construct.rnti_mask(rnti, crc_length)
+        early = link == "dl" and early_stop
+        result = model_job.run(link, k_size, e_size, crc_length, llr, list_size=list_size,
+                               early_stop=early, mask=mask, leaves="bit", trace=True)
+        decode = result.decode
+
+        self.columns = []
+        for index, column in enumerate(code.columns):
+            final = int(code.final_mask[index])
+            check_bit = final.bit_length() - 1 if final else 0
+            self.columns.append((int(column), int(final != 0 and final & (final - 1) == 0), check_bit))
+
+        # The first child of a parent in list order keeps its slot, the others take free
+        # slots in the path manager's order.
+        pos_slot = [0] * list_size
+        slot_valid = 1
+        self.decisions = []
+        self.log = []
+        self.rows = np.array([[rng.randrange(2) for _ in range(N_MAX)] for _ in range(L_MAX)],
+                             dtype=np.uint8)
+        self.aborted = result.status == decoder.EARLY_TERMINATED
+        self.abort_at = None
+        stop_bit = int(decode.stop_bit[0])
+        rank = 0
+        schedule = code.schedule("bit")
+        for step in decode.trace:
+            if step["fork"] is None:
+                continue
+            parent = step["parent"][0].tolist()
+            valid = step["valid"][0].tolist()
+            bit = step["bit"][0].tolist()
+            keeper = {}
+            for position in range(list_size):
+                if valid[position] and parent[position] not in keeper:
+                    keeper[parent[position]] = position
+            new_slot = [None] * list_size
+            for old, position in keeper.items():
+                new_slot[position] = pos_slot[old]
+            free = [slot for slot in SLOT_ORDER[:list_size] if slot not in new_slot]
+            src = list(range(L_MAX))
+            word = [rng.getrandbits(LEAF_MAX) for _ in range(L_MAX)]
+            slot_valid = 0
+            for position in range(list_size):
+                if not valid[position]:
+                    continue
+                if new_slot[position] is None:
+                    new_slot[position] = free.pop(0)
+                slot = new_slot[position]
+                src[slot] = pos_slot[parent[position]]
+                word[slot] = (word[slot] & ~1) | int(bit[position])
+                slot_valid |= 1 << slot
+                self.rows[slot, step["first"]] = bit[position]
+            pos_slot = [slot if slot is not None else 0 for slot in new_slot]
+            first = step["first"]
+            self.decisions.append({
+                "slot_valid": slot_valid, "src_slot": join(src, 3), "bits": join(word, LEAF_MAX),
+                "info_mask": 1, "first_info": rank, "first_bit": first,
+                "last": int(first == schedule[-1][1]),
+            })
+            self.log.append((first, src))
+            rank += 1
+            if self.aborted and first == stop_bit:
+                self.abort_at = len(self.decisions) - 1
+                break
+        if not self.aborted and schedule[-1][0] == construct.R0:
+            self.decisions.append({"slot_valid": slot_valid, "src_slot": join(range(L_MAX), 3),
+                                   "first_info": k_size, "first_bit": schedule[-1][1], "last": 1})
+
+        # end of job by slot
+        self.pm = [0] * L_MAX
+        self.list_pos = [0] * L_MAX
+        self.slot_valid = 0
+        for position in range(list_size):
+            if decode.valid[0][position]:
+                slot = pos_slot[position]
+                self.pm[slot] = int(decode.pm[0][position])
+                self.list_pos[slot] = position
+                self.slot_valid |= 1 << slot
+        self.map = [int(p) for p in code.payload_map]
+        a_size = code.a_size
+        payload_bits = [int(b) for b in result.payload]
+        beats = max(1, -(-a_size // 64))
+        self.beats = [sum(b << i for i, b in enumerate(payload_bits[64 * n : 64 * n + 64]))
+                      for n in range(beats)]
+        self.tbl_half = self.msg_half = seq % 2
+        self.prep = {
+            "job": {"id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": k_size,
+                    "e": e_size, "crc": CRC_CODE[crc_length], "crc_ilv": int(link == "dl"),
+                    "rnti": rnti, "early_stop": int(early_stop)},
+            "code": {"n_log2": code.n_log, "crc_init": int(code.init_syndrome),
+                     "crc_mask": int(mask), "a_len": a_size},
+            "tbl_half": self.tbl_half, "msg_half": self.msg_half,
+        }
+        self.cycles = rng.randrange(1 << 16)
+        self.hdr = {"id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": k_size,
+                    "a_len": a_size, "status": result.status, "pm_gap": result.pm_gap,
+                    "cycles": self.cycles}
 
 
 class Bench:
@@ -562,6 +678,31 @@ async def list_sizes_synthetic(dut):
     statuses = [job.hdr["status"] for job in jobs]
     dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}")
     assert all(statuses.count(s) for s in (RES_OK, RES_FAIL, RES_EARLY)), "a status was not covered"
+
+
+@cocotb.test()
+async def model_lists(dut):
+    """L = 2, 4 and 8 against the model: its fork steps as slot decisions, its record as the result."""
+    await start(dut)
+    rng = random.Random(15)
+    jobs = []
+    for seq in range(36):
+        list_size = [2, 4, 8][seq % 3]
+        link = rng.choice(["dl", "dl", "ul"])
+        if link == "dl":
+            k_size, e_size = rng.choice([(64, 108), (64, 216), (40, 108), (100, 432)])
+        else:
+            k_size, e_size = rng.choice([(40, 200), (120, 1600), (60, 120)])
+        jobs.append(ModelJob(seq, rng, link, k_size, e_size, list_size, rng.random() < 0.6,
+                             rng.choice([-2.0, 0.0, 1.0, 2.0, 4.0])))
+    bench = Bench(dut, rng, jobs, ready_rate=0.7, dec_rate=0.9)
+    await bench.run(len(jobs), 400_000)
+    statuses = [job.hdr["status"] for job in jobs]
+    gaps = [job.hdr["pm_gap"] for job in jobs if job.hdr["status"] == RES_OK]
+    dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}, "
+                  f"gaps of hits: {sorted(gaps)}")
+    assert all(statuses.count(s) for s in (RES_OK, RES_FAIL, RES_EARLY)), "a status was not covered"
+    assert any(gap < PM_MAX for gap in gaps), "no hit with a finite PM gap"
 
 
 @cocotb.test()

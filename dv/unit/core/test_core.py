@@ -542,6 +542,7 @@ class Bench:
                 pm_pending = None
             if int(dut.seq_dp_start.value):
                 self.starts.append(self.cycle)
+                leaf_llr = {}
             if int(dut.core_fe_llr_done.value):
                 done = int(dut.core_fe_llr_done_id.value)
                 waiting = [item.index for item in self.items

@@ -439,7 +439,9 @@ class Bench:
         self.leaf = {name: find(pm_unit, f"leaf_{name}") for name in ("valid", "first_bit", "pm", "pos_valid")}
         self.crc = {name: find(crc_unit, f"trace_{name}") for name in
                     ("valid", "first_bit", "failed", "syndrome", "list_pos", "slot_valid")}
-        self.has_trace = all(h is not None for group in (self.sel, self.leaf, self.crc) for h in group.values())
+        self.present = {name: all(h is not None for h in group.values())
+                        for name, group in (("sel", self.sel), ("leaf", self.leaf), ("crc", self.crc))}
+        self.has_trace = all(self.present.values())
         self.pm_q = find(pm_unit, "pm_q")
         self.wait_counter = find(dut, "u_tree_seq.sched_wait_cycles_q")
         self.llr_loaded = find(dut, "fe_core_llr_loaded")
@@ -508,18 +510,18 @@ class Bench:
             dut.fe_core_job_valid.value = 0
 
     def sample_trace(self):
-        if int(self.sel["valid"].value):
+        if self.present["sel"] and int(self.sel["valid"].value):
             self.events["sel"].append((self.cycle, {
                 "first": int(self.sel["first_bit"].value), "step": int(self.sel["step"].value),
                 "parent": read_array(self.sel["parent"], L_MAX, SLOT_W),
                 "alt": read_array(self.sel["alt"], L_MAX, 1),
                 "pm": read_array(self.sel["pm"], L_MAX, PM_W),
                 "valid": [bool(v) for v in read_array(self.sel["pos_valid"], L_MAX, 1)]}))
-        if int(self.leaf["valid"].value):
+        if self.present["leaf"] and int(self.leaf["valid"].value):
             self.events["leaf"].append((self.cycle, {
                 "first": int(self.leaf["first_bit"].value), "pm": read_array(self.leaf["pm"], L_MAX, PM_W),
                 "valid": [bool(v) for v in read_array(self.leaf["pos_valid"], L_MAX, 1)]}))
-        if int(self.crc["valid"].value):
+        if self.present["crc"] and int(self.crc["valid"].value):
             self.events["crc"].append((self.cycle, {
                 "first": int(self.crc["first_bit"].value),
                 "failed": read_array(self.crc["failed"], L_MAX, 1),
@@ -574,10 +576,9 @@ class Bench:
                 event = {"first": dec["first_bit"], "bit": dec["bits"] & 1,
                          "fork": int(dut.pm_dp_commit_fork.value), "last": dec["last"]}
                 self.events["commit"].append((self.cycle, event))
-                if not self.has_trace and self.pm_q is not None:
+                if not self.present["leaf"] and self.pm_q is not None:
                     pm_pending = event
-            if self.has_trace:
-                self.sample_trace()
+            self.sample_trace()
 
             if int(dut.seq_crc_end.value):
                 item = self.items[len(self.ended)]
@@ -633,9 +634,7 @@ class Bench:
                        (("u_pm_unit", "sel_", self.sel), ("u_pm_unit", "leaf_", self.leaf),
                         ("u_crc_unit", "trace_", self.crc)) for name, h in group.items() if h is None]
             errors.append(f"trace signals missing: {missing}")
-        names = ["llr"]
-        if self.has_trace:
-            names += ["sel", "leaf", "crc"]
+        names = ["llr"] + [name for name, present in self.present.items() if present]
         if LEAVES == "bit" and all(item.list_size == 1 for item in self.items):
             names.append("commit")
         for name in names:

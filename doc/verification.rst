@@ -63,7 +63,7 @@ The core testbench drives job tokens into lmt_core and answers the LLR buffer re
    * - Leaf PMs
      - After every leaf, R0 leaves included, the PM and validity of each list position (``leaf_*`` of the PM unit).
    * - CRC state
-     - After every decision the CRC unit applies, the failed mark and syndrome of each valid slot, mapped to its list position by ``trace_list_pos``. The list positions of the valid slots must be exactly the model's valid positions, which checks that the slot map is a permutation.
+     - After every decision the CRC unit applies, the failed marks and syndromes of the valid slots against those of the model's valid paths, compared as a set. We do not map slots to list positions here, because a decision can wait in the PM unit while later fork steps reorder the list, so ``trace_list_pos`` can be newer than the decision. The number of valid slots must match and their list positions must be distinct.
    * - Commits
      - At L = 1 with bit leaves, the bit, fork flag and last flag of every commit.
 

@@ -316,23 +316,18 @@ def check_leaf(item, want, got):
 
 
 def check_crc(item, want, got):
-    positions = [got["list_pos"][slot] for slot in range(L_MAX) if got["slot_valid"][slot]]
+    # trace_list_pos is sampled when the decision is applied, and decisions can wait behind later fork
+    # steps, so we compare the valid slots' state as a multiset and only require distinct positions
+    slots = [slot for slot in range(L_MAX) if got["slot_valid"][slot]]
+    positions = [got["list_pos"][slot] for slot in slots]
     expected_positions = [p for p, ok in enumerate(want["valid"]) if ok]
-    if sorted(positions) != expected_positions:
-        return f"list positions of valid slots expected {expected_positions} observed {sorted(positions)}"
-    failed = {}
-    syndrome = {}
-    for slot in sorted(range(L_MAX), key=lambda slot: got["list_pos"][slot]):
-        if got["slot_valid"][slot]:
-            failed[got["list_pos"][slot]] = got["failed"][slot]
-            syndrome[got["list_pos"][slot]] = got["syndrome"][slot]
-    expected_failed = {p: int(want["failed"][p]) for p in expected_positions}
-    expected_syndrome = {p: int(want["syndrome"][p]) for p in expected_positions}
-    if failed != expected_failed:
-        return f"failed marks by list position expected {expected_failed} observed {failed}"
-    if syndrome != expected_syndrome:
-        return (f"syndromes by list position expected { {p: hex(v) for p, v in expected_syndrome.items()} } "
-                f"observed { {p: hex(v) for p, v in syndrome.items()} }")
+    if len(slots) != len(expected_positions) or len(set(positions)) != len(positions):
+        return f"valid slots {slots} at list positions {positions}, expected {len(expected_positions)} distinct"
+    observed = sorted((int(got["failed"][slot]), int(got["syndrome"][slot])) for slot in slots)
+    expected = sorted((int(want["failed"][p]), int(want["syndrome"][p])) for p in expected_positions)
+    if observed != expected:
+        return (f"(failed, syndrome) of the valid paths expected {[(f, hex(v)) for f, v in expected]} "
+                f"observed {[(f, hex(v)) for f, v in observed]}")
     return None
 
 
@@ -932,7 +927,7 @@ _register("perf_cycles", perf_cycles)
 # pytest entry
 UNITS = ["fifo", "core", "tree_seq", "llr_mem", "psum", "pm_unit", "code_ctor", "rate_recovery",
          "crc_unit", "result_writer", "leaf_reduce", "leaf_eval", "child_sort", "survivor_sel", "path_mgr",
-         "pe_array", "crc_min_tree"]
+         "pe_array", "crc_min_tree", "sched_build", "seq_hold"]
 
 
 def core_parameters():

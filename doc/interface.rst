@@ -328,12 +328,17 @@ gap is at least ``pm_gap_min``, in dispatch order. The summary record is queued
 after the packet's last beat and after the last candidate's result, so it is
 always the last record of its search. Records of two searches never interleave.
 
+The result queue holds 16 records. When it is full the decoder stalls, and no
+record is ever lost. ``RES_WORD0`` to ``RES_WORD7`` show the head record, which
+changes only on ``RES_POP``. A record becomes visible only when it is complete,
+so a read never returns a partly written record. When the queue is empty every
+word reads 0, so ``RES_WORD0.VALID`` is clear, and a read pops nothing.
+
 Shared LLRs
 ~~~~~~~~~~~
 
-Candidates of one search often cover the same LLRs, for example when software
-lists a candidate twice or two candidates of one aggregation level start at the
-same CCE. A candidate whose offset and E equal those of the candidate dispatched
+Candidates of one search can cover the same LLRs, for example where the
+candidates of two search space sets coincide. A candidate whose offset and E equal those of the candidate dispatched
 just before it, in the same search, reuses that candidate's channel LLRs and
 skips rate recovery. All candidates of a search share K, so equal offset and E
 means the same code and the same channel LLRs. The rule looks only at the
@@ -350,20 +355,16 @@ With ``early_stop`` = 1 a candidate whose every path has failed a check of the
 interleaved CRC stops at that check. It gives no hit record, it is counted as
 decoded and as early-terminated in the summary, and the decoder goes straight on
 to the next candidate, whose preparation has run during the dropped decode.
-When the drop is in cycle t and the next candidate's channel LLRs and leaf
-schedule are ready by then, that candidate's first decode step is in cycle
-t + 8 at the latest. A next candidate with a larger N than the dropped one can
-wait longer for its leaf schedule, and the first candidate of the next search
-waits for its packet. Inside the block the drop is the cycle in which
-``seq_dp_abort`` of ``lmt_tree_seq`` is high, and the first step is the first
-cycle with ``seq_dp_step_valid_s0`` high from the following ``seq_dp_start``
-on.
-
-The result queue holds 16 records. When it is full the decoder stalls, and no
-record is ever lost. ``RES_WORD0`` to ``RES_WORD7`` show the head record, which
-changes only on ``RES_POP``. A record becomes visible only when it is complete,
-so a read never returns a partly written record. When the queue is empty every
-word reads 0, so ``RES_WORD0.VALID`` is clear, and a read pops nothing.
+Let the drop be in cycle t. When by then the next candidate's channel LLRs and
+leaf schedule are ready and the result of the candidate before the dropped one
+has left the core, the next candidate's first decode step is in cycle t + 8 at
+the latest. Otherwise it waits for what is missing: a next candidate with a
+larger N than the dropped one can wait for its leaf schedule, a full result
+queue holds the message rows of earlier candidates, and the first candidate of
+the next search waits for its packet. Inside the block the drop is the cycle in
+which ``seq_dp_abort`` of ``lmt_tree_seq`` is high, and the first step is the
+first cycle with ``seq_dp_step_valid_s0`` high from the following
+``seq_dp_start`` on.
 
 Hit record
 ~~~~~~~~~~

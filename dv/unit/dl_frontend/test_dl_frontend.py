@@ -445,6 +445,27 @@ async def test_llr_reuse_rule(dut):
     assert monitor.tokens == expected
 
 
+@cocotb.test()
+async def test_summary_waits_for_room(dut):
+    """Seventeen hits while software is away: sixteen fill the result queue and the last one and
+    the summary wait for room, but the search cycles stop when the last result is back."""
+    bus = await start(dut)
+    rng = random.Random(6)
+    cands = [(108, 108 * index) for index in range(17)]
+    llr_bytes = [rng.randint(-30, 30) for _ in range(108 * 17 + 4)]
+    for _, off in cands:
+        llr_bytes[off] = -5
+    assert await submit(bus, 3, 1, 64, cands) == OKAY
+    await bus.send_packet(3, llr_bytes)
+    stall = 6000
+    await ClockCycles(dut.clk, stall)
+    status = await bus.rd(STATUS)
+    assert (status >> 8) & 0x1F == 16 and status & 0x3 == 1, f"STATUS {status:#x}"
+    got = await collect(bus, 18)
+    check_records(got, expect_search(3, 64, cands, llr_bytes, 0))
+    assert got[-1][2] < stall // 2, f"search cycles {got[-1][2]} include the wait for room"
+
+
 def test_dl_frontend():
     from cocotb_tools.runner import get_runner
 

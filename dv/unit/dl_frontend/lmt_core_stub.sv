@@ -128,7 +128,8 @@ module lmt_core
     end
   end
 
-  // CRC passes when the first LLR of the span is negative, gap is |sum|
+  // CRC passes when the first LLR of the span is negative and the candidate is
+  // early-terminated when it is 0; the gap is |sum|
   always_comb begin
     logic signed [23:0] magnitude;
     magnitude = (sum_q < 0) ? -sum_q : sum_q;
@@ -139,7 +140,8 @@ module lmt_core
     core_fe_res_hdr.cand = job_q.cand;
     core_fe_res_hdr.k = job_q.k;
     core_fe_res_hdr.a_len = job_q.k - 10'd24;
-    core_fe_res_hdr.status = (first_q < 0) ? RES_CRC_OK : RES_CRC_FAIL;
+    core_fe_res_hdr.status = (first_q < 0) ? RES_CRC_OK :
+        (first_q == 0) ? RES_EARLY_TERM : RES_CRC_FAIL;
     core_fe_res_hdr.pm_gap = (magnitude > 1023) ? 10'd1023 : 10'(magnitude);
     core_fe_res_hdr.cycles = 16'(job_q.e);
     core_fe_res_data = {16'(beat_q), 16'(sum_q), 16'(job_q.e), 16'(first_q)};

@@ -123,11 +123,12 @@ def expect_search(tag, k, cands, llr_bytes, gap_min):
     invalid = len(cands) - len(valid)
     span = len(valid) - len(loaded)
     records = []
-    hits = duplicates = 0
+    hits = duplicates = early = 0
     table = []
     for index, e, off in loaded:
         total = sum(llrs[off:off + e])
         gap = min(abs(total), 1023)
+        early += llrs[off] == 0
         if llrs[off] < 0 and gap >= gap_min:
             hits += 1
             a_len = k - 24
@@ -151,7 +152,7 @@ def expect_search(tag, k, cands, llr_bytes, gap_min):
             words += [(payload >> (32 * w)) & 0xFFFFFFFF for w in range(5)]
             records.append(words)
     summary = [0xC0000000 | (tag << 16), len(cands) | (hits << 8) | (invalid << 16) | (span << 24),
-               None, len(loaded) | (duplicates << 16), 0, 0, 0, 0]
+               None, len(loaded) | (early << 8) | (duplicates << 16), 0, 0, 0, 0]
     records.append(summary)
     return records
 
@@ -274,6 +275,7 @@ async def test_search(dut):
     cands = [(108, 0), (216, 108), (108, 324), (40, 0), (108, 900), (432, 432), (108, 108),
              (216, 0), (108, 8100)]
     llr_bytes = [rng.randint(-60, 40) for _ in range(length)]
+    llr_bytes[324] = llr_bytes[900] = 0
     assert await submit(bus, 7, 0x4A21, k, cands) == OKAY
     cocotb.start_soon(bus.send_packet(7, llr_bytes, gap_every=5))
     got = []

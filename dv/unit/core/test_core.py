@@ -316,23 +316,18 @@ def check_leaf(item, want, got):
 
 
 def check_crc(item, want, got):
-    positions = [got["list_pos"][slot] for slot in range(L_MAX) if got["slot_valid"][slot]]
+    # trace_list_pos is sampled when the decision is applied, and decisions can wait behind later fork
+    # steps, so we compare the valid slots' state as a multiset and only require distinct positions
+    slots = [slot for slot in range(L_MAX) if got["slot_valid"][slot]]
+    positions = [got["list_pos"][slot] for slot in slots]
     expected_positions = [p for p, ok in enumerate(want["valid"]) if ok]
-    if sorted(positions) != expected_positions:
-        return f"list positions of valid slots expected {expected_positions} observed {sorted(positions)}"
-    failed = {}
-    syndrome = {}
-    for slot in sorted(range(L_MAX), key=lambda slot: got["list_pos"][slot]):
-        if got["slot_valid"][slot]:
-            failed[got["list_pos"][slot]] = got["failed"][slot]
-            syndrome[got["list_pos"][slot]] = got["syndrome"][slot]
-    expected_failed = {p: int(want["failed"][p]) for p in expected_positions}
-    expected_syndrome = {p: int(want["syndrome"][p]) for p in expected_positions}
-    if failed != expected_failed:
-        return f"failed marks by list position expected {expected_failed} observed {failed}"
-    if syndrome != expected_syndrome:
-        return (f"syndromes by list position expected { {p: hex(v) for p, v in expected_syndrome.items()} } "
-                f"observed { {p: hex(v) for p, v in syndrome.items()} }")
+    if len(slots) != len(expected_positions) or len(set(positions)) != len(positions):
+        return f"valid slots {slots} at list positions {positions}, expected {len(expected_positions)} distinct"
+    observed = sorted((int(got["failed"][slot]), int(got["syndrome"][slot])) for slot in slots)
+    expected = sorted((int(want["failed"][p]), int(want["syndrome"][p])) for p in expected_positions)
+    if observed != expected:
+        return (f"(failed, syndrome) of the valid paths expected {[(f, hex(v)) for f, v in expected]} "
+                f"observed {[(f, hex(v)) for f, v in observed]}")
     return None
 
 
@@ -439,7 +434,9 @@ class Bench:
         self.leaf = {name: find(pm_unit, f"leaf_{name}") for name in ("valid", "first_bit", "pm", "pos_valid")}
         self.crc = {name: find(crc_unit, f"trace_{name}") for name in
                     ("valid", "first_bit", "failed", "syndrome", "list_pos", "slot_valid")}
-        self.has_trace = all(h is not None for group in (self.sel, self.leaf, self.crc) for h in group.values())
+        self.present = {name: all(h is not None for h in group.values())
+                        for name, group in (("sel", self.sel), ("leaf", self.leaf), ("crc", self.crc))}
+        self.has_trace = all(self.present.values())
         self.pm_q = find(pm_unit, "pm_q")
         self.wait_counter = find(dut, "u_tree_seq.sched_wait_cycles_q")
         self.llr_loaded = find(dut, "fe_core_llr_loaded")
@@ -509,18 +506,18 @@ class Bench:
             dut.fe_core_job_valid.value = 0
 
     def sample_trace(self):
-        if int(self.sel["valid"].value):
+        if self.present["sel"] and int(self.sel["valid"].value):
             self.events["sel"].append((self.cycle, {
                 "first": int(self.sel["first_bit"].value), "step": int(self.sel["step"].value),
                 "parent": read_array(self.sel["parent"], L_MAX, SLOT_W),
                 "alt": read_array(self.sel["alt"], L_MAX, 1),
                 "pm": read_array(self.sel["pm"], L_MAX, PM_W),
                 "valid": [bool(v) for v in read_array(self.sel["pos_valid"], L_MAX, 1)]}))
-        if int(self.leaf["valid"].value):
+        if self.present["leaf"] and int(self.leaf["valid"].value):
             self.events["leaf"].append((self.cycle, {
                 "first": int(self.leaf["first_bit"].value), "pm": read_array(self.leaf["pm"], L_MAX, PM_W),
                 "valid": [bool(v) for v in read_array(self.leaf["pos_valid"], L_MAX, 1)]}))
-        if int(self.crc["valid"].value):
+        if self.present["crc"] and int(self.crc["valid"].value):
             self.events["crc"].append((self.cycle, {
                 "first": int(self.crc["first_bit"].value),
                 "failed": read_array(self.crc["failed"], L_MAX, 1),
@@ -543,6 +540,7 @@ class Bench:
                 pm_pending = None
             if int(dut.seq_dp_start.value):
                 self.starts.append(self.cycle)
+                leaf_llr = {}
             if int(dut.core_fe_llr_done.value):
                 done = int(dut.core_fe_llr_done_id.value)
                 waiting = [item.index for item in self.items
@@ -574,10 +572,9 @@ class Bench:
                 event = {"first": dec["first_bit"], "bit": dec["bits"] & 1,
                          "fork": int(dut.pm_dp_commit_fork.value), "last": dec["last"]}
                 self.events["commit"].append((self.cycle, event))
-                if not self.has_trace and self.pm_q is not None:
+                if not self.present["leaf"] and self.pm_q is not None:
                     pm_pending = event
-            if self.has_trace:
-                self.sample_trace()
+            self.sample_trace()
 
             if int(dut.seq_crc_end.value):
                 item = self.items[len(self.ended)]
@@ -633,9 +630,7 @@ class Bench:
                        (("u_pm_unit", "sel_", self.sel), ("u_pm_unit", "leaf_", self.leaf),
                         ("u_crc_unit", "trace_", self.crc)) for name, h in group.items() if h is None]
             errors.append(f"trace signals missing: {missing}")
-        names = ["llr"]
-        if self.has_trace:
-            names += ["sel", "leaf", "crc"]
+        names = ["llr"] + [name for name, present in self.present.items() if present]
         if LEAVES == "bit" and all(item.list_size == 1 for item in self.items):
             names.append("commit")
         for name in names:
@@ -933,7 +928,7 @@ _register("perf_cycles", perf_cycles)
 # pytest entry
 UNITS = ["fifo", "core", "tree_seq", "llr_mem", "psum", "pm_unit", "code_ctor", "rate_recovery",
          "crc_unit", "result_writer", "leaf_reduce", "leaf_eval", "child_sort", "survivor_sel", "path_mgr",
-         "pe_array", "crc_min_tree"]
+         "pe_array", "crc_min_tree", "sched_build", "seq_hold"]
 
 
 def core_parameters():

@@ -248,8 +248,8 @@ built; ``make perf`` reports the whole latency at L = 1 today.
      - not measurable before L = 8
    * - Total
      - about 1,280 (ilv = 0)
-     - 3,169 / 3,510 / 3,770 at L = 1 with bit leaves for the three target
-       codes, ilv = 0
+     - 3,101 / 3,290 / 3,463 at L = 1 with bit leaves for the three target
+       codes, ilv = 0 (``make perf``, test_ul_perf[perf_target_l1])
 
 The review of the list and special-leaf work counted the pipeline cycles that
 this estimate leaves out and found about 1,690 cycles at (512, 1,060). With the

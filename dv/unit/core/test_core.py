@@ -449,7 +449,8 @@ class Bench:
         dut.fe_core_res_ready.value = 1
         dut.buf_core_rd_llr.value = 0
         if self.llr_loaded is not None:
-            self.llr_loaded.value = 1
+            # a count of loaded LLRs: all ones, every job's LLRs are in the buffer before its token
+            self.llr_loaded.value = (1 << len(self.llr_loaded)) - 1
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)

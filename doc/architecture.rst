@@ -233,7 +233,8 @@ built; ``make perf`` reports the whole latency at L = 1 today.
      - 3 by construction (stage 1, stage 2 write, count)
    * - Rate recovery after the last beat, ilv = 0
      - 4
-     - 4 (rate recovery unit testbench, ``tail_after_last_beat``)
+     - 4 for repetition (rate recovery unit testbench,
+       ``tail_after_last_beat``)
    * - Rate recovery after the last beat, ilv = 1
      - 10
      - 82 (121 at E = 1,600)
@@ -250,6 +251,11 @@ built; ``make perf`` reports the whole latency at L = 1 today.
      - about 1,280 (ilv = 0)
      - 3,101 / 3,290 / 3,463 at L = 1 with bit leaves for the three target
        codes, ilv = 0 (``make perf``, test_ul_perf[perf_target_l1])
+
+A punctured or shortened job writes its fill positions first, while its LLRs
+are still arriving. When the fetch delivers eight LLRs a cycle from the start,
+the reads then trail it by the fill, up to (N - E) / 8 cycles (44 at E = 700,
+N = 1,024 in the same testbench). The three target codes are repetitions.
 
 The review of the list and special-leaf work counted the pipeline cycles that
 this estimate leaves out and found about 1,690 cycles at (512, 1,060). With the

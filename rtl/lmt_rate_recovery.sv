@@ -108,6 +108,7 @@ module lmt_rate_recovery
   logic signed [TX_W-1:0] job_e;
   logic job_repeat;
   logic job_puncture;
+  logic job_shorten;
   logic [POS_W:0] job_fill_count;
   logic [SUB_SHIFT_W-1:0] job_sub_shift;
 
@@ -170,6 +171,7 @@ module lmt_rate_recovery
   assign job_e = TX_W'(job_q.job.e);
   assign job_repeat = (job_q.code.mode == RM_REPEAT);
   assign job_puncture = (job_q.code.mode == RM_PUNCTURE);
+  assign job_shorten = (job_q.code.mode == RM_SHORTEN);
   assign job_fill_count = job_n - (POS_W + 1)'(job_q.job.e);
   assign job_sub_shift = SUB_SHIFT_W'(job_n_log2 - N_LOG_W'(N_MIN_LOG));
 
@@ -291,10 +293,8 @@ module lmt_rate_recovery
       walk_end = gather_last;
     end else if (walk_fill_q) begin
       walk_end = 1'b0;
-    end else if (job_repeat) begin
-      walk_end = walk_tx_q + TX_W'(LANES) >= job_e;
     end else begin
-      walk_end = walk_circ_q == (job_n_mask & ~POS_W'(LANES - 1));
+      walk_end = walk_tx_q + TX_W'(LANES) >= job_e;
     end
   end
 
@@ -324,7 +324,7 @@ module lmt_rate_recovery
           if (job_start) begin
             state_q <= RR_RUN;
             walk_share_q <= job_q.job.share_llr;
-            walk_fill_q <= job_q.job.bit_ilv && !job_repeat;
+            walk_fill_q <= (job_q.job.bit_ilv && !job_repeat) || job_shorten;
             walk_gather_q <= job_q.job.bit_ilv && job_repeat;
             walk_acc_q <= 1'b0;
             llr_done_sent_q <= 1'b0;
@@ -344,7 +344,7 @@ module lmt_rate_recovery
           end
           if (walk_go && walk_fill_q && fill_end) begin
             walk_fill_q <= 1'b0;
-            walk_gather_q <= 1'b1;
+            walk_gather_q <= job_q.job.bit_ilv;
           end
         end
         default: begin
@@ -370,8 +370,9 @@ module lmt_rate_recovery
       if (job_puncture) begin
         walk_pos_q <= job_q.job.llr_base - BUF_ADDR_W'(job_fill_count);
         walk_tx_q  <= -TX_W'(job_fill_count);
-      end else if (job_q.job.bit_ilv) begin
-        // an interleaved shortened job walks only its filled tail before the gather
+      end else if (job_shorten) begin
+        // A shortened job fills its tail first, so that its reads, which
+        // follow the fetch, come last.
         walk_pos_q <= job_q.job.llr_base;
         walk_circ_q <= POS_W'(job_q.job.e) & ~POS_W'(LANES - 1);
         walk_tx_q <= {2'b00, job_q.job.e[E_W-1:LANE_W], LANE_W'(0)};
@@ -379,6 +380,10 @@ module lmt_rate_recovery
         walk_pos_q <= job_q.job.llr_base;
         walk_tx_q  <= '0;
       end
+    end else if (walk_go && walk_fill_q && fill_end) begin
+      walk_pos_q  <= job_q.job.llr_base;
+      walk_tx_q   <= '0;
+      walk_circ_q <= '0;
     end else if (walk_go) begin
       walk_pos_q  <= walk_pos_q + BUF_ADDR_W'(LANES);
       walk_tx_q   <= walk_tx_q + TX_W'(LANES);

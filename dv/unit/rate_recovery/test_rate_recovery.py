@@ -573,17 +573,20 @@ async def tail_after_last_beat(dut):
     """Cycles from the last loaded beat to the prepared job, at eight LLRs a cycle, for the uplink target codes."""
     bench = await start(dut, 9, load_rate=1.0)
     jobs = []
-    for seq, (e_size, ilv) in enumerate([(1600, False), (1060, False), (1600, True), (1060, True),
-                                         (8192, True), (250, True)]):
-        n_log = 10 if e_size >= 1024 else 8
-        mode = fields.RM_REPEAT if e_size >= (1 << n_log) else fields.RM_PUNCTURE
+    for seq, (e_size, ilv, mode) in enumerate([
+            (1600, False, fields.RM_REPEAT), (1060, False, fields.RM_REPEAT),
+            (1600, True, fields.RM_REPEAT), (1060, True, fields.RM_REPEAT), (8192, True, fields.RM_REPEAT),
+            (700, False, fields.RM_SHORTEN), (700, True, fields.RM_SHORTEN),
+            (700, False, fields.RM_PUNCTURE), (700, True, fields.RM_PUNCTURE)]):
+        n_log = 10
         job = Job(seq, n_log, e_size, mode, 0, bench.buffer, ilv=ilv)
         jobs.append(job)
         bench.queue(job)
     await bench.run(40_000)
     for job in jobs:
         tail = bench.prep_cycle[job.seq] - bench.loaded_cycle[job.seq]
-        dut._log.info(f"E {job.e_size} N {job.n_size} ilv {int(job.ilv)}: prepared {tail} cycles after the last beat")
+        dut._log.info(f"E {job.e_size} N {job.n_size} mode {job.mode} ilv {int(job.ilv)}: "
+                      f"prepared {tail} cycles after the last beat")
 
 
 def test_rate_recovery():

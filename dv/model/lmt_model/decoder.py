@@ -154,7 +154,11 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
             else:
                 value = f_minsum(left, right)
             state.alpha[t] = np.broadcast_to(value, (frames, list_size, half)).copy()
-        alpha = state.alpha[stage]
+        if stage < n_log:
+            alpha = state.alpha[stage]
+        else:
+            # the whole tree is one leaf, so its LLRs are the channel LLRs
+            alpha = np.broadcast_to(d[:, None, :], (frames, list_size, n_size)).copy()
         leaf_llr = alpha.copy() if trace else None
         magnitude = np.abs(alpha).astype(np.int32)
         hard = (alpha < 0).astype(np.uint8)

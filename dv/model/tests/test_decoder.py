@@ -20,6 +20,8 @@ CODES = [
     ("ul", 40, 70, 11),
     ("ul", 18, 60, 6),
     ("ul", 25, 25, 6),
+    ("ul", 32, 32, 11),   # the root is one R1 leaf
+    ("ul", 31, 32, 11),   # the root is one SPC leaf
 ]
 
 

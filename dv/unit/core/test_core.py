@@ -852,7 +852,7 @@ def coverage_notes(items):
                 magnitude = np.sort(np.abs(llr))
                 if want["cls"] == construct.SPC:
                     seen.add(("spc parity", int((llr < 0).sum() & 1)))
-                if magnitude[0] == magnitude[1] or magnitude[1] == magnitude[2]:
+                if len(set(magnitude[:3].tolist())) < min(3, len(magnitude)):
                     seen.add((want["cls"], "equal smallest"))
     return seen
 

@@ -179,7 +179,9 @@ module lmt_psum
         logic climb;
 
         assign start = (int'(pm_dp_commit_size_log2) == t);
-        assign beta  = start ? '0 : {g_chain[t-1].beta, g_chain[t-1].beta ^ view[stage_offset(t-1)+:(1<<(t-1))]};
+        assign beta = start ? '0 : {g_chain[t-1].beta, g_chain[t-1].beta ^ view[stage_offset(
+            t-1
+        )+:(1<<(t-1))]};
         assign climb = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];
         assign chain = start || climb;
       end

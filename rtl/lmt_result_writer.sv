@@ -21,18 +21,18 @@ module lmt_result_writer
   input  lmt_prep_t  crc_rw_prep,
 
   // slot log, an even and an odd entry a read
-  output logic                            rw_psum_log_rd_en,
-  output logic                            rw_psum_log_half,
-  output logic          [  CNT_W-2:0]     rw_psum_log_addr,
-  input  lmt_slot_log_t [        1:0]     psum_rw_log,
-  input  logic          [  CNT_W-1:0]     psum_rw_log_count,
+  output logic                      rw_psum_log_rd_en,
+  output logic                      rw_psum_log_half,
+  output logic          [CNT_W-2:0] rw_psum_log_addr,
+  input  lmt_slot_log_t [      1:0] psum_rw_log,
+  input  logic          [CNT_W-1:0] psum_rw_log_count,
 
   // message rows, two blocks of 32 bits a read
-  output logic                            rw_psum_blk_rd_en,
-  output logic                            rw_psum_blk_half,
-  output logic          [        1:0][SLOT_W-1:0] rw_psum_blk_slot,
-  output logic          [        1:0][BLOCK_W-1:0] rw_psum_blk_index,
-  input  logic          [        1:0][LEAF_MAX-1:0] psum_rw_blk_bits,
+  output logic                     rw_psum_blk_rd_en,
+  output logic                     rw_psum_blk_half,
+  output logic [1:0][  SLOT_W-1:0] rw_psum_blk_slot,
+  output logic [1:0][ BLOCK_W-1:0] rw_psum_blk_index,
+  input  logic [1:0][LEAF_MAX-1:0] psum_rw_blk_bits,
 
   // payload-bit map
   output logic                        rw_ctor_map_rd_en,
@@ -230,7 +230,7 @@ module lmt_result_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pair_left_q <= '0;
+      pair_left_q  <= '0;
       log_arrive_q <= 1'b0;
     end else begin
       log_arrive_q <= pair_issue;
@@ -339,12 +339,12 @@ module lmt_result_writer
 
   always_comb begin
     for (int b = 0; b < BLOCKS; b++) begin
-      row_we[b] = 1'b0;
+      row_we[b]   = 1'b0;
       row_next[b] = path_row_q[b*LEAF_MAX+:LEAF_MAX];
       for (int r = 0; r < 2; r++) begin
         if (copy_valid_q
             && (copy_entry_q[r].first_bit[POS_W-1:BLOCK_LOG] == (POS_W - BLOCK_LOG)'(b))) begin
-          row_we[b] = 1'b1;
+          row_we[b]   = 1'b1;
           row_next[b] = (row_next[b] & ~copy_mask[r]) | (psum_rw_blk_bits[r] & copy_mask[r]);
         end
       end
@@ -405,8 +405,8 @@ module lmt_result_writer
   end
 
   assign rw_ctor_map_rd_en = map_issue;
-  assign rw_ctor_map_half  = tbl_half_q;
-  assign rw_ctor_map_addr  = {issue_chunk_q, LANE_W'(0)};
+  assign rw_ctor_map_half = tbl_half_q;
+  assign rw_ctor_map_addr = {issue_chunk_q, LANE_W'(0)};
   assign map_in = '{chunk: map_chunk_q, pos: ctor_rw_map_pos};
 
   lmt_fifo #(
@@ -430,8 +430,7 @@ module lmt_result_writer
       head_lane_valid[lane] = ({map_head.chunk, LANE_W'(lane)} < hdr_q.a_len);
       head_lane_ready[lane] = !head_lane_valid[lane] || trace_done_q
                               || (END_W'(map_head.pos[lane]) >= frontier_q);
-      head_bits[lane] = head_lane_valid[lane]
-                        && path_row_q[map_head.pos[lane][N_MAX_LOG-1:0]];
+      head_bits[lane] = head_lane_valid[lane] && path_row_q[map_head.pos[lane][N_MAX_LOG-1:0]];
     end
   end
 
@@ -475,8 +474,7 @@ module lmt_result_writer
       rw_ctor_tbl_release <= 1'b0;
       rw_psum_msg_release <= 1'b0;
     end else begin
-      rw_ctor_tbl_release <= (final_take && final_zero)
-                             || (map_valid_q && (map_chunk_q == '0));
+      rw_ctor_tbl_release <= (final_take && final_zero) || (map_valid_q && (map_chunk_q == '0));
       rw_psum_msg_release <= (final_take && !final_trace) || (copy_valid_q && copy_last_q);
     end
   end

@@ -73,8 +73,12 @@ module lmt_crc_unit_chk
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_abort |-> $past(early_stop_on));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_abort |-> !$past(aborted_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_abort |-> $past(
+      early_stop_on
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_abort |-> !$past(
+      aborted_q
+  ));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_abort |-> ($past(
       ap_slot_valid_q
   ) & ~slot_failed) == '0);

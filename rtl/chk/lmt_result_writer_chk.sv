@@ -10,12 +10,12 @@ module lmt_result_writer_chk
   input lmt_final_t crc_rw_final,
   input lmt_prep_t  crc_rw_prep,
 
-  input logic                  rw_psum_log_rd_en,
-  input logic [CNT_W-2:0]      rw_psum_log_addr,
-  input logic [CNT_W-1:0]      psum_rw_log_count,
-  input logic                  log_arrive_q,
-  input logic                  log_arrive_last_q,
-  input logic [SLOT_W-1:0]     trace_end_slot,
+  input logic              rw_psum_log_rd_en,
+  input logic [ CNT_W-2:0] rw_psum_log_addr,
+  input logic [ CNT_W-1:0] psum_rw_log_count,
+  input logic              log_arrive_q,
+  input logic              log_arrive_last_q,
+  input logic [SLOT_W-1:0] trace_end_slot,
 
   input logic rw_ctor_tbl_release,
   input logic rw_psum_msg_release,
@@ -96,7 +96,9 @@ module lmt_result_writer_chk
   ));
 
   // header constant over a record
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_record_q |-> $stable(core_fe_res_hdr));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_record_q |-> $stable(
+      core_fe_res_hdr
+  ));
 
   // beat queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) beat_push |-> out_in_ready);

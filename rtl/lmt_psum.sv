@@ -157,15 +157,19 @@ module lmt_psum
       assign view[stage_offset(t)+:(1<<t)] = psum_q[ptr_q[parent][t]][stage_offset(t)+:(1<<t)];
     end
 
-    // beta: partial sums of the node at stage t, chain: that node is on the leaf's right chain.
-    // An R0 leaf above 32 bits starts its chain at its own stage with zero sums.
+    // beta: partial sums of the node at stage t, chain: that node is on the right chain of a
+    // leaf of up to 32 bits. An R0 leaf above 32 bits has its own chain (wide), which starts at
+    // the leaf's stage with zero sums, and reach is either chain.
     for (genvar t = 0; t < N_MAX_LOG; t++) begin : g_chain
       logic [(1<<t)-1:0] beta;
       logic chain;
+      logic wide;
+      logic reach;
 
       if (t == 0) begin : g_first
         assign beta  = leaf_beta[q][0];
         assign chain = (pm_dp_commit_size_log2 == '0);
+        assign wide  = 1'b0;
       end else if (t <= LEAF_LOG_MAX) begin : g_leaf
         assign beta = (int'(pm_dp_commit_size_log2) == t)
                       ? leaf_beta[q][(1<<t)-1:0]
@@ -174,19 +178,20 @@ module lmt_psum
         )+:(1<<(t-1))]};
         assign chain = (int'(pm_dp_commit_size_log2) == t)
                        || (g_chain[t-1].chain && pm_dp_commit.first_bit[t-1]);
+        assign wide = 1'b0;
       end else begin : g_upper
         logic start;
-        logic climb;
 
         assign start = (int'(pm_dp_commit_size_log2) == t);
         assign beta = start ? '0 : {g_chain[t-1].beta, g_chain[t-1].beta ^ view[stage_offset(
             t-1
         )+:(1<<(t-1))]};
-        assign climb = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];
-        assign chain = start || climb;
+        assign chain = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];
+        assign wide = start || (g_chain[t-1].wide && pm_dp_commit.first_bit[t-1]);
       end
 
-      assign store_en[q][t] = pm_dp_commit_valid && pm_dp_commit.slot_valid[q] && chain
+      assign reach = chain || wide;
+      assign store_en[q][t] = pm_dp_commit_valid && pm_dp_commit.slot_valid[q] && reach
                               && !pm_dp_commit.first_bit[t];
 
       always_ff @(posedge clk) begin

@@ -34,6 +34,8 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
      - Channel LLRs for puncturing, shortening and repetition up to E = 8,192 at every N, saturation of repeated LLRs, unaligned buffer bases, shared channel halves and a reset in mid-job.
    * - dv/unit/crc_result
      - The CRC unit and the result writer together: syndromes, failed marks, early termination, the final choice and PM gap at L = 1 on real codes and at L = 1, 2, 4 and 8 on synthetic decisions of leaves with up to 32 information bits, whose paths move between the slots in use at that list size. The traceback runs through random parent maps, and through the forking leaves of real special-leaf schedules, where the time from the end of decode to the last beat is also measured.
+   * - dv/unit/psum
+     - lmt_psum alone: the commits of real special-leaf schedules at L = 1, 2, 4 and 8, with every slot's path continuing a random path of the step before, and the left partial sums that each G step reads for every slot, against the polar transform of that path's bits. R0 leaves above 32 bits are committed whole, or in pieces of the largest size the leaf size field can carry.
    * - dv/unit/leaf
      - lmt_leaf_reduce against the reductions computed from the rules, for every class and size at every list split, with gaps, dropped paths, aborts, job starts and a reset, and one-block leaves on consecutive cycles. lmt_leaf_eval for both steps of every class and size, SPC leaves of odd and even parity, and equal magnitudes among the three smallest.
    * - dv/unit/core

@@ -160,7 +160,7 @@ async def drive(dut, items):
     dut.fe_core_res_ready.value = 1
     dut.buf_core_rd_llr.value = 0
     if hasattr(dut, "fe_core_llr_loaded"):
-        dut.fe_core_llr_loaded.value = 1
+        dut.fe_core_llr_loaded.value = (1 << 14) - 1
     await ClockCycles(dut.clk, 5)
     dut.rst_n.value = 1
     await ClockCycles(dut.clk, 2)

@@ -14,6 +14,8 @@ module lmt_core
   output logic core_fe_job_ready,
   input lmt_job_t fe_core_job,
 
+  input logic [E_W-1:0] fe_core_llr_loaded,
+
   output logic [BUF_BANKS-1:0] core_buf_rd_en,
   output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_addr,
   input logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_llr,

@@ -10,7 +10,7 @@ package lmt_pkg;
   localparam int PE_PER_GROUP = 8;
   localparam int LANES = 8;
   localparam int LEAF_MAX = 32;
-  localparam int LEAF_LOG_W = 3;
+  localparam int LEAF_LOG_W = 4;
   localparam int LEAF_POS_W = 5;
   localparam int LEAF_SUM_W = 12;
   localparam int MAG_W = 7;

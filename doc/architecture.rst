@@ -245,6 +245,12 @@ reliability sequence of 38.212 Table 5.3.1.2-1, that are not forced frozen. The
 uplink variant sends no parity-check bits, so every position is frozen or
 information.
 
+Rate recovery needs only N and the mode, so code construction hands them on
+two cycles after it takes a job, before the tables are built. The information
+walk then reads the reliability ROM eight entries a cycle, and the scan writes
+the frozen map a word a cycle together with one summary bit per word that is
+set when the word is frozen throughout. The schedule builder reads both.
+
 The K information positions in increasing order carry ``c'[0] .. c'[K-1]``. On
 the downlink, ``c'[k] = c[Π(k)]`` with the CRC interleaver Π of 38.212 section
 5.3.1.1 (I_IL = 1). On the uplink, ``c' = c``. In both cases ``c`` is the
@@ -300,9 +306,37 @@ A node that matches none of these is split. A frozen bit on its own is an R0
 leaf of size 1. The leaf schedule lists the leaves in decoding order, each with
 its class, size and first bit index.
 
-The current RTL builds bit leaves only: every leaf has size 1 and is R0 or BIT.
-The model has a switch for this (``leaves="bit"``), and the top-level tests use
-it until the special leaves land.
+The schedule builder (``lmt_sched_build`` in ``lmt_tree_seq``) applies this
+rule at one leaf a cycle while it reads the frozen map a word of 64 positions a
+cycle. A word that is frozen throughout is never read. It starts a rate-0 leaf
+of 64 bits or more, and the summary bits of the following words give its size,
+the largest aligned group of frozen words that fits in the code. For example,
+if words 0 to 3 of an N = 1024 code are frozen and word 4 is not, the schedule
+starts with one R0 leaf of 256 bits. Every other word is read ahead into a
+two-word queue. For each aligned node of 2 to 32 bits in the word we form four
+flags (all frozen, all information, repetition pattern, parity-check pattern),
+and at the current position the builder takes the largest aligned node that is
+a leaf. That node is the one the rule reaches first from the root, because
+every larger node that starts at the same position is not a leaf, and every
+node that starts earlier has already been split to reach earlier leaves.
+
+The first leaf is written three to four cycles after the builder takes the
+job's token, and the rest follow one a cycle, so the whole schedule takes at
+most N/64 plus its leaf count in cycles (the unit testbench measures the leaf
+count plus 3). The sequencer starts a job on a schedule half as soon as its
+build has started and reads only entries that are already written, so a job
+waits for its schedule only while the builder is behind. Those waits, and the
+cycles in which a job has its channel LLRs but its schedule half has not been
+claimed, are counted in ``sched_wait_cycles_q``. A bound checker asserts that
+a started job waits no longer than N/64 plus its leaf count in total.
+
+A leaf can be the whole code. At N = 32 the codes with K = 31 and K = 32 are
+one SPC or R1 leaf of 32 bits. Such a leaf is issued as one pass step one stage
+above the root, in which the PE array hands the channel LLRs through.
+
+The RTL keeps bit leaves (``SPECIAL_LEAVES = 0`` on ``lmt_core``, every leaf of
+size 1, R0 or BIT) until the PM unit takes the special leaves. The model gives
+that schedule with ``leaves="bit"``, and the tests use it until then.
 
 Path metrics and forks
 ~~~~~~~~~~~~~~~~~~~~~~

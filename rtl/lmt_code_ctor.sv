@@ -1,9 +1,10 @@
 // Code construction
 //
-// Each job token gets its mother code length and rate-matching mode, then its
-// tables are built into one half of the double-buffered table store: the
-// information walk and the CRC columns run together, then the scan writes the
-// frozen map and the payload-bit map. A job whose code and CRC match the
+// Each job token gets its mother code length and rate-matching mode, which go
+// to rate recovery at once, then its tables are built into one half of the
+// double-buffered table store: the information walk and the CRC columns run
+// together, then the scan writes the frozen map, its all-frozen word summary
+// and the payload-bit map. A job whose code and CRC match the
 // previous job's shares that job's half. Every half keeps a count of the jobs
 // that use it and is rebuilt only once the count is back to zero.
 module lmt_code_ctor
@@ -32,6 +33,7 @@ module lmt_code_ctor
   input logic seq_ctor_frz_half,
   input logic [N_LOG_W-1:0] seq_ctor_frz_addr,
   output logic [63:0] ctor_seq_frz_data,
+  output logic [1:0][N_MAX/64-1:0] ctor_seq_frz_full,
 
   // syndrome columns, eight consecutive information bits a read
   input logic crc_ctor_col_rd_en,
@@ -242,17 +244,28 @@ module lmt_code_ctor
     end
   end
 
-  // prepared token
+  // Prepared tokens. Rate recovery needs only N and the mode, so it gets its
+  // token as soon as the parameters are known; its CRC start value is not
+  // valid. The sequencer's token follows once the tables are built.
+  lmt_prep_t prep_param;
+  lmt_prep_t rr_prep_q;
+  logic leave_param;
+
+  assign leave_param = (state_q == ST_PARAM) && (reuse || !reuse_match);
+
+  always_comb begin
+    prep_param = '0;
+    prep_param.job = job_q;
+    prep_param.code = code_new;
+    prep_param.code.crc_init = prev_init_q;
+    prep_param.tbl_half = reuse ? last_half_q : !last_half_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_q <= '0;
     end else if (state_q == ST_PARAM) begin
-      prep_q.job <= job_q;
-      prep_q.code <= code_new;
-      prep_q.code.crc_init <= prev_init_q;
-      prep_q.tbl_half <= reuse ? last_half_q : !last_half_q;
-      prep_q.ch_half <= 1'b0;
-      prep_q.msg_half <= 1'b0;
+      prep_q <= prep_param;
     end else if (build_end) begin
       prep_q.code.crc_init <= cols_init;
     end
@@ -260,23 +273,32 @@ module lmt_code_ctor
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rr_prep_q <= '0;
+    end else if (leave_param) begin
+      rr_prep_q <= prep_param;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       rr_pend_q  <= 1'b0;
       seq_pend_q <= 1'b0;
-    end else if (reuse || build_end) begin
-      rr_pend_q  <= 1'b1;
-      seq_pend_q <= 1'b1;
     end else begin
-      if (rr_ctor_prep_ready) begin
+      if (leave_param) begin
+        rr_pend_q <= 1'b1;
+      end else if (rr_ctor_prep_ready) begin
         rr_pend_q <= 1'b0;
       end
-      if (seq_ctor_prep_ready) begin
+      if (reuse || build_end) begin
+        seq_pend_q <= 1'b1;
+      end else if (seq_ctor_prep_ready) begin
         seq_pend_q <= 1'b0;
       end
     end
   end
 
   assign ctor_rr_prep_valid = rr_pend_q;
-  assign ctor_rr_prep = prep_q;
+  assign ctor_rr_prep = rr_prep_q;
   assign ctor_seq_prep_valid = seq_pend_q;
   assign ctor_seq_prep = prep_q;
 
@@ -441,6 +463,19 @@ module lmt_code_ctor
   end
 
   assign ctor_seq_frz_data = frz_rdata[frz_half_q];
+
+  // all-frozen summary per word, for rate-0 leaves of 64 bits and more
+  logic [1:0][FRZ_WORDS-1:0] frz_full_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frz_full_q <= '0;
+    end else if (scan_frz_we) begin
+      frz_full_q[build_half_q][scan_frz_addr] <= &scan_frz_data;
+    end
+  end
+
+  assign ctor_seq_frz_full = frz_full_q;
 
   // upper address bits are zero below N_MAX = 1024
   logic unused_frz_addr;

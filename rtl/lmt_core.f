@@ -11,6 +11,7 @@ rtl/lmt_info_scan.sv
 rtl/lmt_crc_cols.sv
 rtl/lmt_code_ctor.sv
 rtl/lmt_rate_recovery.sv
+rtl/lmt_sched_build.sv
 rtl/lmt_tree_seq.sv
 rtl/lmt_pe_array.sv
 rtl/lmt_llr_mem.sv

@@ -9,7 +9,8 @@ module lmt_core
   import lmt_pkg::*;
 #(
   parameter int N_MAX = 1024,
-  parameter bit IHP_MACRO = 1'b0
+  parameter bit IHP_MACRO = 1'b0,
+  parameter bit SPECIAL_LEAVES = 1'b0
 ) (
   input logic clk,
   input logic rst_n,
@@ -52,6 +53,7 @@ module lmt_core
   logic seq_ctor_frz_half;
   logic [N_LOG_W-1:0] seq_ctor_frz_addr;
   logic [63:0] ctor_seq_frz_data;
+  logic [1:0][N_MAX/64-1:0] ctor_seq_frz_full;
   logic crc_ctor_col_rd_en;
   logic crc_ctor_col_half;
   logic [K_W-1:0] crc_ctor_col_addr;
@@ -162,6 +164,7 @@ module lmt_core
     .seq_ctor_frz_half(seq_ctor_frz_half),
     .seq_ctor_frz_addr(seq_ctor_frz_addr),
     .ctor_seq_frz_data(ctor_seq_frz_data),
+    .ctor_seq_frz_full(ctor_seq_frz_full),
     .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
     .crc_ctor_col_half(crc_ctor_col_half),
     .crc_ctor_col_addr(crc_ctor_col_addr),
@@ -202,7 +205,8 @@ module lmt_core
   // decode
   lmt_tree_seq #(
     .N_MAX(N_MAX),
-    .IHP_MACRO(IHP_MACRO)
+    .IHP_MACRO(IHP_MACRO),
+    .SPECIAL_LEAVES(SPECIAL_LEAVES)
   ) u_tree_seq (
     .clk(clk),
     .rst_n(rst_n),
@@ -213,6 +217,7 @@ module lmt_core
     .seq_ctor_frz_half(seq_ctor_frz_half),
     .seq_ctor_frz_addr(seq_ctor_frz_addr),
     .ctor_seq_frz_data(ctor_seq_frz_data),
+    .ctor_seq_frz_full(ctor_seq_frz_full),
     .rr_seq_prep_valid(rr_seq_prep_valid),
     .seq_rr_prep_ready(seq_rr_prep_ready),
     .rr_seq_prep(rr_seq_prep),

@@ -12,7 +12,9 @@ module lmt_tree_seq
 #(
   parameter int N_MAX = 1024,
   parameter bit IHP_MACRO = 1'b0,
-  localparam int CHUNK_W = POS_W - 4
+  parameter bit SPECIAL_LEAVES = 1'b0,
+  localparam int CHUNK_W = POS_W - 4,
+  localparam int FRZ_WORDS = N_MAX / 64
 ) (
   input logic clk,
   input logic rst_n,
@@ -27,6 +29,7 @@ module lmt_tree_seq
   output logic seq_ctor_frz_half,
   output logic [N_LOG_W-1:0] seq_ctor_frz_addr,
   input logic [63:0] ctor_seq_frz_data,
+  input logic [1:0][FRZ_WORDS-1:0] ctor_seq_frz_full,
 
   // channel LLRs ready, channel half release
   input logic rr_seq_prep_valid,
@@ -85,12 +88,6 @@ module lmt_tree_seq
   localparam int BLOCK_W = CHUNK_W;
 
   typedef enum logic [1:0] {
-    BUILD_IDLE = 2'd0,
-    BUILD_LOAD = 2'd1,
-    BUILD_EMIT = 2'd2
-  } build_state_e;
-
-  typedef enum logic [1:0] {
     RUN_IDLE  = 2'd0,
     RUN_STEP  = 2'd1,
     RUN_DRAIN = 2'd2,
@@ -98,100 +95,76 @@ module lmt_tree_seq
   } run_state_e;
 
   // schedule builder
-
-  build_state_e build_state_q;
   logic build_half_q;
-  logic [POS_W-1:0] build_pos_q;
-  logic [POS_W-1:0] build_last_pos_q;
-  logic [63:0] build_word_q;
-  logic build_fetch_q;
-  logic build_tbl_half_q;
-  logic [1:0] sched_full_q;
+  logic [1:0] sched_valid_q;
   logic [1:0][CNT_W-1:0] sched_count_q;
   logic sched_release;
   logic run_half_q;
-
+  logic build_busy;
   logic build_accept;
   logic build_write;
-  logic build_done;
-  logic build_fetch;
+  logic build_abort;
   lmt_leaf_t build_leaf;
 
-  assign seq_ctor_prep_ready = (build_state_q == BUILD_IDLE) && !sched_full_q[build_half_q];
+  assign seq_ctor_prep_ready = !build_busy && !build_write && !sched_valid_q[build_half_q];
   assign build_accept = ctor_seq_prep_valid && seq_ctor_prep_ready;
-  assign build_write = (build_state_q == BUILD_EMIT);
-  assign build_done = build_write && (build_pos_q == build_last_pos_q);
 
-  // the next word is fetched two entries ahead so the emit never pauses
-  assign build_fetch = build_write && (build_pos_q[5:0] == 6'd62)
-                       && (build_pos_q + POS_W'(2) <= build_last_pos_q);
+  // a job cut off by early termination stops the build of its own schedule
+  assign build_abort = sched_release && build_busy && (build_half_q == run_half_q);
 
-  assign seq_ctor_frz_rd_en = build_accept || build_fetch;
-  assign seq_ctor_frz_half = build_accept ? ctor_seq_prep.tbl_half : build_tbl_half_q;
-  assign seq_ctor_frz_addr = build_accept ? '0 : build_pos_q[POS_W-1:6] + 1'b1;
+  lmt_sched_build #(
+    .N_MAX(N_MAX),
+    .SPECIAL_LEAVES(SPECIAL_LEAVES)
+  ) u_build (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_build_start(build_accept),
+    .seq_build_abort(build_abort),
+    .seq_build_n_log2(ctor_seq_prep.code.n_log2),
+    .seq_build_half(ctor_seq_prep.tbl_half),
+    .ctor_build_frz_full(ctor_seq_frz_full[ctor_seq_prep.tbl_half]),
+    .build_seq_busy(build_busy),
+    .build_ctor_frz_rd_en(seq_ctor_frz_rd_en),
+    .build_ctor_frz_half(seq_ctor_frz_half),
+    .build_ctor_frz_addr(seq_ctor_frz_addr),
+    .ctor_build_frz_data(ctor_seq_frz_data),
+    .build_seq_leaf_valid(build_write),
+    .build_seq_leaf(build_leaf)
+  );
 
-  always_comb begin
-    build_leaf.cls = build_word_q[build_pos_q[5:0]] ? LEAF_R0 : LEAF_BIT;
-    build_leaf.size_log2 = '0;
-    build_leaf.first_bit = build_pos_q;
-    build_leaf.last = (build_pos_q == build_last_pos_q);
-  end
-
+  // A half is claimed when its build starts, so a job can start on a
+  // schedule that is still being written. Entries below the count are final.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      build_state_q <= BUILD_IDLE;
-      build_half_q <= 1'b0;
-      build_pos_q <= '0;
-      build_last_pos_q <= '0;
-      build_fetch_q <= 1'b0;
-      build_tbl_half_q <= 1'b0;
-    end else begin
-      build_fetch_q <= build_fetch;
-      case (build_state_q)
-        BUILD_IDLE: begin
-          if (build_accept) begin
-            build_tbl_half_q <= ctor_seq_prep.tbl_half;
-            build_last_pos_q <= POS_W'((1 << ctor_seq_prep.code.n_log2) - 1);
-            build_pos_q <= '0;
-            build_state_q <= BUILD_LOAD;
-          end
-        end
-        BUILD_LOAD: begin
-          build_state_q <= BUILD_EMIT;
-        end
-        BUILD_EMIT: begin
-          build_pos_q <= build_pos_q + 1'b1;
-          if (build_done) begin
-            build_half_q  <= !build_half_q;
-            build_state_q <= BUILD_IDLE;
-          end
-        end
-        default: begin
-          build_state_q <= BUILD_IDLE;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if ((build_state_q == BUILD_LOAD) || build_fetch_q) begin
-      build_word_q <= ctor_seq_frz_data;
-    end
-  end
-
-  // schedule halves
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sched_full_q  <= '0;
+      build_half_q  <= 1'b0;
+      sched_valid_q <= '0;
       sched_count_q <= '0;
     end else begin
-      if (build_done) begin
-        sched_full_q[build_half_q]  <= 1'b1;
-        sched_count_q[build_half_q] <= CNT_W'(build_last_pos_q) + 1'b1;
+      if (build_accept) begin
+        sched_valid_q[build_half_q] <= 1'b1;
+        sched_count_q[build_half_q] <= '0;
+      end
+      if (build_write) begin
+        sched_count_q[build_half_q] <= sched_count_q[build_half_q] + 1'b1;
+      end
+      if ((build_write && build_leaf.last) || build_abort) begin
+        build_half_q <= !build_half_q;
       end
       if (sched_release) begin
-        sched_full_q[run_half_q] <= 1'b0;
+        sched_valid_q[run_half_q] <= 1'b0;
       end
+    end
+  end
+
+  // The job's prep comes from its schedule token, which carries the CRC
+  // start value; rate recovery may have taken its copy before the build.
+  lmt_prep_t [1:0] sched_prep_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_prep_q <= '0;
+    end else if (build_accept) begin
+      sched_prep_q[build_half_q] <= ctor_seq_prep;
     end
   end
 
@@ -207,7 +180,7 @@ module lmt_tree_seq
   ) u_sched (
     .clk(clk),
     .wr_en(build_write),
-    .wr_addr({build_half_q, build_pos_q[N_MAX_LOG-1:0]}),
+    .wr_addr({build_half_q, sched_count_q[build_half_q][N_MAX_LOG-1:0]}),
     .wr_data(build_leaf),
     .rd_en(sched_rd_en),
     .rd_addr({run_half_q, sched_rd_index_q[N_MAX_LOG-1:0]}),
@@ -229,7 +202,7 @@ module lmt_tree_seq
   logic counting_q;
   logic issue;
 
-  assign job_start = (run_state_q == RUN_IDLE) && sched_full_q[run_half_q] && rr_seq_prep_valid
+  assign job_start = (run_state_q == RUN_IDLE) && sched_valid_q[run_half_q] && rr_seq_prep_valid
                      && psum_seq_msg_free[msg_half_q];
   assign seq_rr_prep_ready = job_start;
   assign seq_dp_abort = crc_seq_abort && ((run_state_q == RUN_STEP) || (run_state_q == RUN_DRAIN));
@@ -256,7 +229,8 @@ module lmt_tree_seq
       case (run_state_q)
         RUN_IDLE: begin
           if (job_start) begin
-            job_prep_q <= rr_seq_prep;
+            job_prep_q <= sched_prep_q[run_half_q];
+            job_prep_q.ch_half <= rr_seq_prep.ch_half;
             job_prep_q.msg_half <= msg_half_q;
             run_state_q <= RUN_STEP;
           end
@@ -283,7 +257,8 @@ module lmt_tree_seq
     end
   end
 
-  // decode cycles from the first step to the end of the last leaf
+  // Decode cycles from the first step to the end of the last leaf, which
+  // includes its fork steps in the PM unit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycles_q   <= '0;
@@ -292,7 +267,7 @@ module lmt_tree_seq
       if (start_q) begin
         cycles_q   <= '0;
         counting_q <= 1'b0;
-      end else if (run_state_q == RUN_STEP) begin
+      end else if ((run_state_q == RUN_STEP) || (run_state_q == RUN_DRAIN)) begin
         if (issue) begin
           counting_q <= 1'b1;
         end
@@ -410,10 +385,14 @@ module lmt_tree_seq
   assign issue = cur_valid_q && (run_state_q == RUN_STEP) && !pm_seq_hold && !ram_conflict
                  && !crc_seq_abort;
 
-  // first step of the leaf at the queue head
+  // First step of the leaf at the queue head. A leaf that is the whole code
+  // (N = 32 at rates near 1) gets a single leaf step one stage above the root,
+  // which reads the channel LLRs.
   always_comb begin
     head_stage = job_prep_q.code.n_log2;
-    if (!cur_first_q) begin
+    if (N_LOG_W'(queue_head.size_log2) == job_prep_q.code.n_log2) begin
+      head_stage = job_prep_q.code.n_log2 + N_LOG_W'(1);
+    end else if (!cur_first_q) begin
       head_stage = N_LOG_W'(1);
       for (int b = POS_W - 1; b >= 0; b--) begin
         if (queue_head.first_bit[b]) begin
@@ -510,6 +489,26 @@ module lmt_tree_seq
 
   assign last_leaf_s1 = seq_dp_step_valid_s1 && seq_dp_step_leaf_s1 && seq_dp_step_last_s1
                         && seq_dp_leaf_s1.last;
+
+  // Schedule waits: cycles in which a job has its channel LLRs but its
+  // schedule half is not claimed yet, or the walker has run out of leaves
+  // that the builder has written.
+  logic sched_wait;
+  logic [31:0] sched_wait_cycles_q;
+
+  assign sched_wait = ((run_state_q == RUN_IDLE) && !sched_valid_q[run_half_q] && rr_seq_prep_valid
+                       && psum_seq_msg_free[msg_half_q])
+                      || ((run_state_q == RUN_STEP) && !start_q && !gen_done_q && !cur_valid_q
+                          && (queue_count_q == '0) && !sched_rd_pending_q
+                          && (sched_rd_index_q >= sched_count_q[run_half_q]));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sched_wait_cycles_q <= '0;
+    end else if (sched_wait && (sched_wait_cycles_q != '1)) begin
+      sched_wait_cycles_q <= sched_wait_cycles_q + 1'b1;
+    end
+  end
 
   logic unused_inputs;
   assign unused_inputs = ^{ctor_seq_prep, rr_seq_prep};

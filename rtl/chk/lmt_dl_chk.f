@@ -11,4 +11,5 @@ rtl/chk/lmt_psum_chk.sv
 rtl/chk/lmt_rate_recovery_chk.sv
 rtl/chk/lmt_result_writer_chk.sv
 rtl/chk/lmt_search_ctrl_chk.sv
+rtl/chk/lmt_sched_build_chk.sv
 rtl/chk/lmt_tree_seq_chk.sv

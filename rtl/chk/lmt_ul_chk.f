@@ -9,5 +9,6 @@ rtl/chk/lmt_pm_unit_chk.sv
 rtl/chk/lmt_psum_chk.sv
 rtl/chk/lmt_rate_recovery_chk.sv
 rtl/chk/lmt_result_writer_chk.sv
+rtl/chk/lmt_sched_build_chk.sv
 rtl/chk/lmt_tree_seq_chk.sv
 rtl/chk/lmt_ul_writeback_chk.sv

@@ -1,4 +1,4 @@
-"""Code construction unit testbench: every table of lmt_code_ctor against the model and py3gpp."""
+"""Code construction unit testbench: every table of lmt_code_ctor and both leaf schedules against the model and py3gpp."""
 
 import os
 import random
@@ -32,6 +32,9 @@ COL_W = 30
 CRC_CODES = {6: 0, 11: 1, 24: 2}
 CRC_NAMES = {6: "6", 11: "11", 24: "24C"}
 MODES = {construct.REPETITION: 0, construct.PUNCTURING: 1, construct.SHORTENING: 2}
+LEAF_CLASSES = {0: construct.R0, 1: construct.BIT, 2: construct.REP, 3: construct.SPC, 4: construct.R1}
+LEAF = [("cls", 3), ("size_log2", 4), ("first_bit", 10), ("last", 1)]
+BUILD_SLACK = 4
 
 # the variant's n_max applies to every job of this build
 construct.N_MAX_LOG["dl"] = N_MAX_LOG
@@ -136,6 +139,14 @@ def sweep(seed):
     points += [(12, 20, False), (12, 30, False), (12, 32, False), (12, 40, False), (20, 24, False),
                (25, 60, False), (30, 64, False), (40, 100, False), (60, 120, False)]
 
+    # K near N, down to a rate-1 or single-parity-check root at N = 32
+    for n_log in range(5, N_MAX_LOG + 1):
+        n_size = 1 << n_log
+        for k_size in (n_size, n_size - 1, n_size - 2, n_size - 8):
+            for e_size in (n_size - 1, n_size, n_size + 1):
+                if 12 <= k_size <= min(1023, e_size):
+                    points.append((k_size, e_size, False))
+
     # K near N and the largest uplink K
     points += [(N_MAX - 1, N_MAX, False), (N_MAX - 1, N_MAX + 200, False), (N_MAX - 24, N_MAX - 1, False),
                (1023, 8192, False), (1023, 1100, False), (500, 520, False), (164, 170, True)]
@@ -167,12 +178,15 @@ class Bench:
         self.cycle = 0
         self.token_cycle = {}
         self.ready_rate = 0.6
+        self.schedule_cycles = []
+        self.rr_cycles = []
 
     async def start(self):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, CLOCK_PS, unit="ps").start())
         self.watchdog = Watchdog(CLOCK_PS, WATCHDOG_CYCLES)
-        for name in ("fe_ctor_job_valid", "rr_ctor_prep_ready", "seq_ctor_prep_ready",
+        for name in ("build_start", "build_special", "build_n_log2", "build_half",
+                     "fe_ctor_job_valid", "rr_ctor_prep_ready", "seq_ctor_prep_ready",
                      "seq_ctor_frz_rd_en", "crc_ctor_col_rd_en", "rw_ctor_map_rd_en",
                      "rw_ctor_tbl_release", "seq_ctor_frz_half", "crc_ctor_col_half",
                      "rw_ctor_map_half", "rw_ctor_tbl_release_half", "seq_ctor_frz_addr",
@@ -235,8 +249,13 @@ class Bench:
         while not (self.tokens["rr"] and self.tokens["seq"]):
             await RisingEdge(dut.clk)
         (rr_token, rr_cycle), (seq_token, seq_cycle) = self.tokens["rr"].popleft(), self.tokens["seq"].popleft()
+
+        # rate recovery's token comes first and leaves the CRC start value out
+        rr_token["code"]["crc_init"] = seq_token["code"]["crc_init"]
         assert rr_token == seq_token, f"{case}: rate recovery and sequencer tokens differ"
-        return rr_token, min(rr_cycle, seq_cycle) - accepted
+        assert rr_cycle <= seq_cycle, f"{case}: rate recovery token after the sequencer's"
+        self.rr_cycles.append(rr_cycle - accepted)
+        return seq_token, seq_cycle - accepted
 
     async def read(self, enable, half, addr, data, half_value, addresses):
         """Reads one word per address, pipelined, and returns them."""
@@ -324,6 +343,19 @@ class Bench:
             if index < code.a_size:
                 assert expect == int(code.payload_map[index])
 
+        # all-frozen summary per word
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        summary = int(dut.ctor_seq_frz_full.value) >> (half * max(1, N_MAX // 64))
+        for index in range(n_size // 64):
+            expect = int(code.frozen[index * 64:(index + 1) * 64].all())
+            assert (summary >> index) & 1 == expect, f"{tag}: summary bit {index} != {expect}"
+        await RisingEdge(dut.clk)
+
+        # both leaf schedules, one leaf a cycle
+        for leaves in ("special", "bit"):
+            await self.check_schedule(case, half, leaves)
+
         # columns against py3gpp's CRC on random payloads
         order = helper.polar_precode_interleave(k_size) if case.ilv else np.arange(k_size)
         a_size = code.a_size
@@ -343,6 +375,46 @@ class Bench:
                         syndrome ^= columns[slot]
             assert syndrome == reference, f"{tag}: payload syndrome {syndrome:x} != py3gpp CRC {reference:x}"
             assert full == 0, f"{tag}: codeword syndrome {full:x} is not zero"
+
+
+    async def check_schedule(self, case, half, leaves):
+        """Runs one builder on the job's half and compares its leaves with the model's schedule."""
+        dut = self.dut
+        code = case.code
+        expect = code.schedule(leaves)
+        tag = f"{case} {leaves}"
+        await RisingEdge(dut.clk)
+        dut.build_start.value = 1
+        dut.build_special.value = int(leaves == "special")
+        dut.build_n_log2.value = code.n_log
+        dut.build_half.value = half
+        start = self.cycle
+        await RisingEdge(dut.clk)
+        dut.build_start.value = 0
+        got, cycles = [], []
+        while True:
+            await ReadOnly()
+            if int(dut.build_leaf_valid.value):
+                leaf = unpack(LEAF, int(dut.build_leaf.value))
+                got.append((LEAF_CLASSES[leaf["cls"]], leaf["first_bit"], 1 << leaf["size_log2"]))
+                cycles.append(self.cycle - start)
+                assert leaf["last"] == int(len(got) == len(expect)), f"{tag}: last flag at leaf {len(got) - 1}"
+                if leaf["last"]:
+                    break
+            assert len(got) < len(expect) + 1 and self.cycle - start < 4 * code.n_size + 64, f"{tag}: runs on"
+            await RisingEdge(dut.clk)
+        for index, (mine, model) in enumerate(zip(got, expect)):
+            assert mine == model, f"{tag}: leaf {index} {mine} != model {model}"
+        assert len(got) == len(expect), f"{tag}: {len(got)} leaves, model {len(expect)}"
+
+        # one leaf a cycle after the first, within the stated bound
+        gaps = sum(later - earlier - 1 for earlier, later in zip(cycles, cycles[1:]))
+        bound = max(1, code.n_size // 64) + len(expect)
+        assert gaps == 0, f"{tag}: {gaps} idle cycles between leaves"
+        assert cycles[-1] <= len(expect) + BUILD_SLACK and cycles[-1] <= bound + BUILD_SLACK, \
+            f"{tag}: last leaf after {cycles[-1]} cycles"
+        self.schedule_cycles.append((case, leaves, len(expect), cycles[0], cycles[-1]))
+        await RisingEdge(dut.clk)
 
 
 async def run_cases(dut, cases, seed, hold_previous=True):
@@ -442,5 +514,9 @@ async def build_time(dut):
             await RisingEdge(dut.clk)
         code = case.code
         budget = code.n_size // 8 + k_size // 8
-        dut._log.info("build %s N=%d %s: %d cycles (N/8 + K/8 = %d)", case, code.n_size, code.mode,
-                      cycles, budget)
+        dut._log.info("build %s N=%d %s: %d cycles (N/8 + K/8 = %d), rate recovery token after %d",
+                      case, code.n_size, code.mode, cycles, budget, bench.rr_cycles[-1])
+        assert bench.rr_cycles[-1] <= 3, f"{case}: rate recovery token after {bench.rr_cycles[-1]} cycles"
+    for case, leaves, count, first, last in bench.schedule_cycles:
+        dut._log.info("schedule %s %s: %d leaves, first after %d, last after %d cycles",
+                      case, leaves, count, first, last)

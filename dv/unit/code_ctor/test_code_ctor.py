@@ -1,4 +1,4 @@
-"""Builds lmt_code_ctor with its checker under Verilator and runs the cocotb tests for each N_MAX."""
+"""Builds lmt_code_ctor and the schedule builders with their checkers under Verilator and runs the cocotb tests for each N_MAX."""
 
 import os
 from pathlib import Path
@@ -18,7 +18,10 @@ SOURCES = [
     "rtl/lmt_info_scan.sv",
     "rtl/lmt_crc_cols.sv",
     "rtl/lmt_code_ctor.sv",
+    "rtl/lmt_sched_build.sv",
     "rtl/chk/lmt_code_ctor_chk.sv",
+    "rtl/chk/lmt_sched_build_chk.sv",
+    "dv/unit/code_ctor/lmt_code_sched_harness.sv",
 ]
 
 
@@ -28,7 +31,7 @@ def test_code_ctor(n_max):
     runner = get_runner("verilator")
     runner.build(
         sources=[ROOT / source for source in SOURCES],
-        hdl_toplevel="lmt_code_ctor",
+        hdl_toplevel="lmt_code_sched_harness",
         parameters={"N_MAX": n_max},
         build_args=["--assert", "-Wno-fatal"],
         build_dir=build_dir,
@@ -36,7 +39,7 @@ def test_code_ctor(n_max):
         waves=False,
     )
     results = runner.test(
-        hdl_toplevel="lmt_code_ctor",
+        hdl_toplevel="lmt_code_sched_harness",
         test_module="code_ctor_tb",
         test_dir=HERE,
         build_dir=build_dir,

@@ -456,6 +456,10 @@ async def sweep_tables(dut):
         assert any(n == 1 << n_log for n, _ in classes), f"no case with N = {1 << n_log}"
     for mode in MODES:
         assert any(m == mode for _, m in classes), f"no case in {mode}"
+    leaf_classes = {cls for case in cases for cls, _, _ in case.code.schedule("special")}
+    assert leaf_classes == set(LEAF_CLASSES.values()), f"leaf classes covered: {leaf_classes}"
+    roots = {case.code.schedule("special")[0][0] for case in cases if len(case.code.schedule("special")) == 1}
+    assert roots == {construct.R1, construct.SPC}, f"root leaves covered: {roots}"
     build_cycles = await run_cases(dut, cases, seed=N_MAX + 1)
     report(dut, [entry for entry in build_cycles if not entry[2]][:40])
 

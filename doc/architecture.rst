@@ -365,10 +365,10 @@ a leaf. That node is the one the rule reaches first from the root, because
 every larger node that starts at the same position is not a leaf, and every
 node that starts earlier has already been split to reach earlier leaves.
 
-The first leaf is written three to four cycles after the builder takes the
-job's token, and the rest follow one a cycle, so the whole schedule takes at
-most N/64 plus its leaf count in cycles (the unit testbench measures the leaf
-count plus 3). The sequencer starts a job on a schedule half as soon as its
+The first leaf is written two or three cycles after the builder takes the
+job's token, and the others follow one a cycle, so the schedule is complete
+within its leaf count plus three cycles. The bound we state, and check, is
+N/64 plus the leaf count. The sequencer starts a job on a schedule half as soon as its
 build has started and reads only entries that are already written, so a job
 waits for its schedule only while the builder is behind. Those waits, and the
 cycles in which a job has its channel LLRs but its schedule half has not been
@@ -376,8 +376,8 @@ claimed, are counted in ``sched_wait_cycles_q``. A bound checker asserts that
 a started job waits no longer than N/64 plus its leaf count in total.
 
 A leaf can be the whole code. At N = 32 the codes with K = 31 and K = 32 are
-one SPC or R1 leaf of 32 bits. Such a leaf is issued as one pass step one stage
-above the root, in which the PE array hands the channel LLRs through.
+one SPC or R1 leaf of 32 bits, and the sequencer issues it as one leaf step one
+stage above the root, which reads the channel LLRs.
 
 The RTL keeps bit leaves (``SPECIAL_LEAVES = 0`` on ``lmt_core``, every leaf of
 size 1, R0 or BIT) until the PM unit takes the special leaves. The model gives

@@ -88,6 +88,7 @@ module lmt_core
   logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s0;
   logic seq_dp_step_valid_s1;
   logic seq_dp_step_g_s1;
+  logic seq_dp_step_pass_s1;
   logic [N_LOG_W-1:0] seq_dp_step_stage_s1;
   logic seq_dp_step_last_s1;
   logic seq_dp_step_leaf_s1;
@@ -249,6 +250,7 @@ module lmt_core
     .seq_dp_grp_chunk_s0(seq_dp_grp_chunk_s0),
     .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
     .seq_dp_step_g_s1(seq_dp_step_g_s1),
+    .seq_dp_step_pass_s1(seq_dp_step_pass_s1),
     .seq_dp_step_stage_s1(seq_dp_step_stage_s1),
     .seq_dp_step_last_s1(seq_dp_step_last_s1),
     .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
@@ -291,7 +293,7 @@ module lmt_core
 
   lmt_pe_array u_pe_array (
     .seq_dp_step_g_s1(seq_dp_step_g_s1),
-    .seq_dp_step_pass_s1(1'b0),
+    .seq_dp_step_pass_s1(seq_dp_step_pass_s1),
     .mem_pe_llr_a(mem_pe_llr_a),
     .mem_pe_llr_b(mem_pe_llr_b),
     .psum_pe_beta(psum_pe_beta),

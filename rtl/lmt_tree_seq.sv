@@ -70,6 +70,7 @@ module lmt_tree_seq
   // step execute
   output logic seq_dp_step_valid_s1,
   output logic seq_dp_step_g_s1,
+  output logic seq_dp_step_pass_s1,
   output logic [N_LOG_W-1:0] seq_dp_step_stage_s1,
   output logic seq_dp_step_last_s1,
   output logic seq_dp_step_leaf_s1,
@@ -465,6 +466,7 @@ module lmt_tree_seq
     if (!rst_n) begin
       seq_dp_step_valid_s1 <= 1'b0;
       seq_dp_step_g_s1 <= 1'b0;
+      seq_dp_step_pass_s1 <= 1'b0;
       seq_dp_step_stage_s1 <= '0;
       seq_dp_step_last_s1 <= 1'b0;
       seq_dp_step_leaf_s1 <= 1'b0;
@@ -477,6 +479,7 @@ module lmt_tree_seq
       seq_dp_grp_valid_s1  <= seq_dp_grp_valid_s0;
       if (issue) begin
         seq_dp_step_g_s1 <= cur_g_q;
+        seq_dp_step_pass_s1 <= (cur_stage_q > job_prep_q.code.n_log2);
         seq_dp_step_stage_s1 <= cur_stage_q;
         seq_dp_step_last_s1 <= last_block;
         seq_dp_step_leaf_s1 <= leaf_step;

@@ -14,7 +14,6 @@ package lmt_ul_pkg;
   localparam logic [CODE_W-1:0] ST_CRC_FAIL = 8'h01;
   localparam logic [CODE_W-1:0] ST_INVALID = 8'h10;
   localparam logic [CODE_W-1:0] ST_SEGMENTED = 8'h11;
-  localparam logic [CODE_W-1:0] ST_ILV = 8'h12;
   localparam logic [CODE_W-1:0] ST_LLR_ERROR = 8'h20;
 
   // halt causes
@@ -32,7 +31,8 @@ package lmt_ul_pkg;
   typedef enum logic [1:0] {
     WB_DECODED = 2'd0,
     WB_REJECTED = 2'd1,
-    WB_DESC_ERROR = 2'd2
+    WB_DESC_ERROR = 2'd2,
+    WB_LLR_ERROR = 2'd3
   } lmt_wb_kind_e;
 
   // one job in ring order, from the fetch side to the writeback

@@ -9,7 +9,8 @@ module lmt_core
   import lmt_pkg::*;
 #(
   parameter int N_MAX = 1024,
-  parameter bit IHP_MACRO = 1'b0
+  parameter bit IHP_MACRO = 1'b0,
+  parameter bit SPECIAL_LEAVES = 1'b0
 ) (
   input logic clk,
   input logic rst_n,
@@ -55,6 +56,7 @@ module lmt_core
   logic seq_ctor_frz_half;
   logic [N_LOG_W-1:0] seq_ctor_frz_addr;
   logic [63:0] ctor_seq_frz_data;
+  logic [1:0][N_MAX/64-1:0] ctor_seq_frz_full;
   logic crc_ctor_col_rd_en;
   logic crc_ctor_col_half;
   logic [K_W-1:0] crc_ctor_col_addr;
@@ -89,6 +91,7 @@ module lmt_core
   logic [PE_GROUPS-1:0][CHUNK_W-1:0] seq_dp_grp_chunk_s0;
   logic seq_dp_step_valid_s1;
   logic seq_dp_step_g_s1;
+  logic seq_dp_step_pass_s1;
   logic [N_LOG_W-1:0] seq_dp_step_stage_s1;
   logic seq_dp_step_last_s1;
   logic seq_dp_step_leaf_s1;
@@ -170,6 +173,7 @@ module lmt_core
     .seq_ctor_frz_half(seq_ctor_frz_half),
     .seq_ctor_frz_addr(seq_ctor_frz_addr),
     .ctor_seq_frz_data(ctor_seq_frz_data),
+    .ctor_seq_frz_full(ctor_seq_frz_full),
     .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
     .crc_ctor_col_half(crc_ctor_col_half),
     .crc_ctor_col_addr(crc_ctor_col_addr),
@@ -211,7 +215,8 @@ module lmt_core
   // decode
   lmt_tree_seq #(
     .N_MAX(N_MAX),
-    .IHP_MACRO(IHP_MACRO)
+    .IHP_MACRO(IHP_MACRO),
+    .SPECIAL_LEAVES(SPECIAL_LEAVES)
   ) u_tree_seq (
     .clk(clk),
     .rst_n(rst_n),
@@ -222,6 +227,7 @@ module lmt_core
     .seq_ctor_frz_half(seq_ctor_frz_half),
     .seq_ctor_frz_addr(seq_ctor_frz_addr),
     .ctor_seq_frz_data(ctor_seq_frz_data),
+    .ctor_seq_frz_full(ctor_seq_frz_full),
     .rr_seq_prep_valid(rr_seq_prep_valid),
     .seq_rr_prep_ready(seq_rr_prep_ready),
     .rr_seq_prep(rr_seq_prep),
@@ -248,6 +254,7 @@ module lmt_core
     .seq_dp_grp_chunk_s0(seq_dp_grp_chunk_s0),
     .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
     .seq_dp_step_g_s1(seq_dp_step_g_s1),
+    .seq_dp_step_pass_s1(seq_dp_step_pass_s1),
     .seq_dp_step_stage_s1(seq_dp_step_stage_s1),
     .seq_dp_step_last_s1(seq_dp_step_last_s1),
     .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
@@ -291,7 +298,7 @@ module lmt_core
 
   lmt_pe_array u_pe_array (
     .seq_dp_step_g_s1(seq_dp_step_g_s1),
-    .seq_dp_step_pass_s1(1'b0),
+    .seq_dp_step_pass_s1(seq_dp_step_pass_s1),
     .mem_pe_llr_a(mem_pe_llr_a),
     .mem_pe_llr_b(mem_pe_llr_b),
     .psum_pe_beta(psum_pe_beta),

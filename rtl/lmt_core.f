@@ -13,6 +13,7 @@ rtl/lmt_crc_cols.sv
 rtl/lmt_code_ctor.sv
 rtl/lmt_ilv_geom.sv
 rtl/lmt_rate_recovery.sv
+rtl/lmt_sched_build.sv
 rtl/lmt_tree_seq.sv
 rtl/lmt_pe_array.sv
 rtl/lmt_leaf_reduce.sv

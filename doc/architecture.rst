@@ -347,6 +347,24 @@ down together. The beats leave once the buffer is complete. For (K = 512,
 E = 1,060) at L = 8, with 73 forking leaves, the record's last beat leaves 81
 cycles after the end of decode.
 
+Step issue
+~~~~~~~~~~
+
+The tree sequencer expands each leaf into the G step that produces its
+subtree and the F steps down to the leaf, all derived from the leaf's first
+bit and size. A step at stage s produces 2^(s-1) LLRs per path, eight per PE
+group, and the a active paths share the eight groups, so it takes
+ceil(a x 2^(s-1) / 64) cycles, one block a cycle. The step that produces the
+leaf's own LLRs (the leaf step) feeds the leaf reduction and writes nothing
+back. A block waits one cycle when it reads a RAM stage (32 entries or more) of
+the parity that the block ahead writes, which happens once between an F or G
+step and the F step that reads its result. The root is read from the channel
+memory and never waits.
+
+The PM unit holds the issue (``pm_seq_hold``) from the cycle in which a forking
+leaf's last block is at s1 until the cycle after that leaf's commit, so the
+next step reads the new slot map and partial sums. R0 leaves never hold.
+
 Reset and clocking
 ~~~~~~~~~~~~~~~~~~
 

@@ -377,8 +377,10 @@ module lmt_tree_seq
 
   // A block that reads a RAM stage of the parity the block ahead writes waits
   // one cycle. This covers the macro port and the read-after-write of the stage.
+  // Leaf steps write nothing, so they never make a block wait.
   assign wr_stage_s1 = seq_dp_step_stage_s1 - N_LOG_W'(1);
-  assign ram_conflict = seq_dp_step_valid_s1 && (wr_stage_s1 >= N_LOG_W'(RAM_STAGE_MIN))
+  assign ram_conflict = seq_dp_step_valid_s1 && !seq_dp_step_leaf_s1
+                        && (wr_stage_s1 >= N_LOG_W'(RAM_STAGE_MIN))
                         && (cur_stage_q >= N_LOG_W'(RAM_STAGE_MIN))
                         && (cur_stage_q != job_prep_q.code.n_log2)
                         && (wr_stage_s1[0] == cur_stage_q[0]);

@@ -249,8 +249,9 @@ built; ``make perf`` reports the whole latency at L = 1 today.
      - not measurable before L = 8
    * - Total
      - about 1,280 (ilv = 0)
-     - 3,101 / 3,290 / 3,463 at L = 1 with bit leaves for the three target
-       codes, ilv = 0 (``make perf``, test_ul_perf[perf_target_l1])
+     - 2,234 / 2,363 / 2,439 at L = 1 with bit leaves for the three target
+       codes, ilv = 0, of which 2,145 decode (``make perf``,
+       test_ul_perf[perf_target_l1])
 
 A punctured or shortened job writes its fill positions first, while its LLRs
 are still arriving. When the fetch delivers eight LLRs a cycle from the start,

@@ -237,7 +237,8 @@ built; ``make perf`` reports the whole latency at L = 1 today.
        ``tail_after_last_beat``)
    * - Rate recovery after the last beat, ilv = 1
      - 10
-     - 82 (121 at E = 1,600)
+     - 82 (121 at E = 1,600) in the unit testbench. At the top, ilv = 1
+       adds 63, 101 and 101 cycles to the three target codes at L = 1.
    * - Decode, including the wait for the schedule
      - 1,150
      - not measurable before L = 8

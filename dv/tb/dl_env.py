@@ -21,6 +21,9 @@ SUMMARY_PER_CANDIDATE = 4096
 MISSING_SUMMARY_CYCLES = 64
 TIMEOUT_UNIT = 256
 
+# the tops are built with SPECIAL_LEAVES = 1
+LEAVES = "special"
+
 # a record is seen by the poller some cycles after it is queued
 POLL_CYCLES = 32
 READER_SLACK = 200
@@ -164,7 +167,7 @@ class DlEnv:
             raise ScoreboardError(f"submit of tag {case.descriptor.tag} answered {response}")
         llrs = case.packet_llrs() if packet else None
         expected = [record.to_words() for record in
-                    search_model.run(case.descriptor, llrs, features=self.features, leaves="bit")]
+                    search_model.run(case.descriptor, llrs, features=self.features, leaves=LEAVES)]
         if llrs is not None and case.descriptor.header_valid() and len(llrs) <= 8 * 1024:
             self._check_transmitted(case, expected)
         entry = SearchEntry(case=case, packet_llrs=llrs, expected=expected, submit_cycle=self.cycle)

@@ -28,6 +28,9 @@ LLR_BASE = 0x0100_0000
 RESULT_BASE = 0x0200_0000
 STATUS_BASE = 0x0300_0000
 
+# the tops are built with SPECIAL_LEAVES = 1
+LEAVES = "special"
+
 
 class ScoreboardError(AssertionError):
     pass
@@ -56,7 +59,7 @@ class UlJob:
     def expectation(self):
         if self.expected is None:
             self.expected = uplink.run(self.seen_descriptor, self.llrs[: max(self.seen_descriptor.e_size, 0)],
-                                       ilv_supported=self.ilv_supported, read_error=self.read_error, leaves="bit")
+                                       ilv_supported=self.ilv_supported, read_error=self.read_error, leaves=LEAVES)
         return self.expected
 
     def label(self):

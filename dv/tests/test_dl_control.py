@@ -448,6 +448,50 @@ async def reset_mid_search(dut):
 
 
 @cocotb.test()
+async def reset_mid_search_list_size_8(dut):
+    """Reset while an L = 8 search decodes; STATUS is read in the first cycle after reset, then another N decodes."""
+    env = DlEnv(dut, seed=47, features=Features(cfg_applied=True, dup_check=True))
+    await env.start()
+    config = Config(list_size=8, pm_gap_min=24)
+    await env.configure(config)
+    generator = np.random.default_rng(47)
+    first = make_search(generator, tag=1, rnti=RNTI, k_size=140, spans=aggregation_spans([16, 8, 4]),
+                        transmissions=hits(0, 1, 2), config=config)
+    await env.search(first)
+    while int(dut.u_core.u_tree_seq.run_state_q.value) == 0:
+        await RisingEdge(dut.clk)
+    await env.cycles(400)
+    await env.reset(settle=False)
+    data, response = await env.read(REGS.LMT_STATUS, delay=0)
+    assert (data, response) == (0, OKAY), f"STATUS in the first cycle after reset: {data:#x}, {response}"
+    env.start_reader()
+    await env.configure(config)
+    second = make_search(generator, tag=2, rnti=RNTI, k_size=40, spans=[(108, 0), (60, 108), (216, 200)],
+                         transmissions=hits(0, 1, 2), config=config)
+    await env.search(second)
+    await env.finish()
+    assert [entry.case.descriptor.tag for entry in env.done] == [2], "the search before the reset reported"
+
+
+@cocotb.test()
+async def new_length_queued_list_size_8(dut):
+    """A search with another N is submitted while an L = 8 search decodes; it queues and decodes, with shared LLRs."""
+    env = DlEnv(dut, seed=48, features=Features(cfg_applied=True, dup_check=True))
+    await env.start()
+    config = Config(list_size=8, pm_gap_min=24)
+    await env.configure(config)
+    generator = np.random.default_rng(48)
+    first = make_search(generator, tag=1, rnti=RNTI, k_size=140, spans=aggregation_spans([16, 8, 4]),
+                        transmissions=hits(0, 1, 2), config=config)
+    await env.search(first)
+    await env.cycles(300)
+    second = make_search(generator, tag=2, rnti=RNTI, k_size=40, spans=[(216, 0), (216, 0), (108, 216)],
+                         transmissions=hits(0, 2), config=config)
+    await env.search(second)
+    await env.finish()
+
+
+@cocotb.test()
 async def reset_mid_packet(dut):
     env = DlEnv(dut, seed=44)
     await env.start()
@@ -590,6 +634,8 @@ CASES = [
     "new_length_mid_search",
     "reset_mid_search",
     "reset_mid_packet",
+    pytest.param("reset_mid_search_list_size_8", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
+    pytest.param("new_length_queued_list_size_8", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
     "reset_with_full_result_queue",
     "missing_packet_closed_by_next",
     "missing_packet_timeout",

@@ -4,6 +4,7 @@ import numpy as np
 import pytest
 
 import cocotb
+from cocotb.triggers import RisingEdge
 from lmt_model.search import Config, Features
 
 import build
@@ -19,6 +20,7 @@ MODULE = __name__.rsplit(".", 1)[-1]
 RNTI = 0x4A21
 OTHER_RNTI = 0x1234
 HIGH_SNR = 8.0
+RUN_IDLE = 0
 
 
 def hits(*indices, rnti=RNTI, snr_db=HIGH_SNR):
@@ -225,18 +227,60 @@ def search_mix(generator, tag, config=None):
     return make_search(generator, tag=tag, rnti=RNTI, k_size=64, spans=spans, transmissions=sent, config=config)
 
 
-async def measure_mix(env, generator, config, tag):
+class DecoderActivity:
+    """Samples, every cycle, whether the decoder idles while the search has work, and the schedule waits."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.samples = []
+        self.task = None
+
+    def start(self):
+        self.task = cocotb.start_soon(self._sample())
+
+    def stop(self):
+        if self.task is not None:
+            self.task.cancel()
+            self.task = None
+
+    async def _sample(self):
+        core = self.dut.u_core
+        control = self.dut.u_search_ctrl
+        while True:
+            await RisingEdge(self.dut.clk)
+            waiting = (int(control.disp_cnt_q.value) != int(control.res_cnt_q.value)
+                       or int(control.job_valid_q.value) == 1)
+            idle = waiting and int(core.u_tree_seq.run_state_q.value) == RUN_IDLE
+            self.samples.append((idle, int(core.u_tree_seq.sched_wait_cycles_q.value)))
+
+    def window(self, first, last):
+        """Idle cycles and schedule-wait cycles between two sample indices."""
+        part = self.samples[first:last]
+        if not part:
+            return 0, 0
+        return sum(idle for idle, _ in part), part[-1][1] - part[0][1]
+
+
+async def measure_mix(env, generator, config, tag, activity=None):
     await env.configure(config)
+    await env.wait_idle()
+    if activity is not None:
+        activity.samples.clear()
+        origin = env.cycle
     entry = await env.search(search_mix(generator, tag, config))
     await env.wait_idle()
     summary = entry.observed[-1]
     decode = sum(words[2] for words in entry.observed[:-1])
-    return summary[2], decode
+    if activity is None:
+        return summary[2], decode
+    first = entry.packet.presented_cycle - origin
+    idle, waits = activity.window(first, first + summary[2])
+    return summary[2], decode, idle, waits
 
 
 @cocotb.test()
 async def perf_search_mix(dut):
-    """Measures the mix at the list size the decoder runs today (L = 1)."""
+    """Measures the mix at L = 1."""
     env = DlEnv(dut, seed=10)
     await env.start()
     generator = np.random.default_rng(10)
@@ -250,18 +294,26 @@ async def perf_search_mix(dut):
 
 @cocotb.test()
 async def perf_search_mix_target(dut):
-    """The stated target: the mix at L = 8 with early_stop = 1 within 32,000 cycles; early_stop = 0 is reported."""
+    """The stated target: the mix at L = 8 within 32,000 cycles, with early_stop = 1 and with early_stop = 0."""
     env = DlEnv(dut, seed=11, features=Features())
     await env.start()
+    activity = DecoderActivity(dut)
+    activity.start()
     generator = np.random.default_rng(11)
-    with_stop, _ = await measure_mix(env, generator, Config(list_size=8, early_stop=True, pm_gap_min=24), 1)
-    without_stop, _ = await measure_mix(env, generator, Config(list_size=8, early_stop=False, pm_gap_min=24), 2)
-    report = (f"lmt_dl search mix at L = 8: {with_stop} cycles with early_stop = 1, {without_stop} with "
-              f"early_stop = 0, target {MIX_TARGET_CYCLES}\n")
+    figures = {}
+    for tag, early_stop in ((1, True), (2, False)):
+        config = Config(list_size=8, early_stop=early_stop, pm_gap_min=24)
+        figures[int(early_stop)] = await measure_mix(env, generator, config, tag, activity)
+    activity.stop()
+    lines = [f"early_stop = {stop}: {cycles} cycles from the first beat to the summary (target {MIX_TARGET_CYCLES}), "
+             f"hit decodes {decode}, decoder idle {idle}, schedule waits {waits}"
+             for stop, (cycles, decode, idle, waits) in sorted(figures.items(), reverse=True)]
+    report = "lmt_dl search mix at L = 8 with special leaves\n" + "\n".join(lines) + "\n"
     dut._log.info(report)
     (build.build_dir(BUILD) / "perf_search_mix_target.txt").write_text(report)
     await env.finish()
-    assert with_stop <= MIX_TARGET_CYCLES, f"search mix took {with_stop} cycles, target {MIX_TARGET_CYCLES}"
+    late = {stop: figure[0] for stop, figure in figures.items() if figure[0] > MIX_TARGET_CYCLES}
+    assert not late, f"search mix over the {MIX_TARGET_CYCLES}-cycle target: {late} (by early_stop)"
 
 
 # features not built yet: expectations at the requested settings
@@ -343,6 +395,28 @@ async def shared_llr_reuse(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def noise_only_list_size_8(dut):
+    """Noise and another RNTI's DCI on every candidate at L = 8; the hit count must be the model's."""
+    env = DlEnv(dut, seed=26, features=Features())
+    await env.start()
+    generator = np.random.default_rng(26)
+    spans = aggregation_spans([1, 1, 1, 1, 2, 2, 2, 4, 4, 8])
+    for tag, early_stop in ((1, False), (2, True), (3, False), (4, True)):
+        config = Config(list_size=8, early_stop=early_stop, pm_gap_min=24)
+        await env.configure(config)
+        sent = [Transmission(index, None) for index in range(len(spans))]
+        sent[tag] = Transmission(tag, OTHER_RNTI, HIGH_SNR)
+        case = make_search(generator, tag=tag, rnti=RNTI, k_size=40 + 12 * tag, spans=spans, transmissions=sent,
+                           config=config)
+        await env.search(case)
+    await env.finish()
+    for entry in env.done:
+        seen = len(entry.observed) - 1
+        wanted = len(entry.expected) - 1
+        assert seen == wanted, f"search {entry.case.descriptor.tag}: {seen} hits, the model has {wanted}"
+
+
 NOT_BUILT = "list sizes above 1, shared LLR reuse and the duplicate check are not built yet"
 
 CASES = [
@@ -358,6 +432,7 @@ CASES = [
     pytest.param("perf_search_mix", marks=pytest.mark.perf),
     pytest.param("perf_search_mix_target", marks=[pytest.mark.perf, pytest.mark.xfail(reason=NOT_BUILT, strict=False)]),
     "early_stop_list_size_1",
+    pytest.param("noise_only_list_size_8", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
     pytest.param("list_size_2", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
     pytest.param("list_size_4", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
     pytest.param("list_size_8", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),

@@ -271,6 +271,46 @@ async def perf_target_ilv(dut):
     assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
 
 
+STATED_JOBS = [(120, 1600, 11, {"ilv": True, "ilv_supported": True}), (370, 1600, 11, {}), (512, 1060, 11, {})]
+
+
+@cocotb.test()
+async def perf_target(dut):
+    """The stated target at L = 8 with special leaves, each job on an idle core, then the three back to back."""
+    (REPORT / "target.json").unlink(missing_ok=True)
+    env = UlEnv(dut, seed=24, watchdog_cycles=600_000)
+    await env.start()
+    generator = np.random.default_rng(24)
+
+    def stated_jobs():
+        jobs = []
+        for k_size, e_size, crc_length, options in STATED_JOBS:
+            options = dict(options)
+            supported = options.pop("ilv_supported", False)
+            work = job(generator, k_size, e_size, crc_length=crc_length, ebn0_db=4.0, list_size=8, **options)
+            work.ilv_supported = supported
+            jobs.append(work)
+        return jobs
+
+    alone = stated_jobs()
+    for work in alone:
+        await run_jobs(env, [work])
+    together = stated_jobs()
+    await run_jobs(env, together)
+
+    rows = [{"k": work.descriptor.k_size, "e": work.descriptor.e_size, "n": mother_length(work.descriptor.k_size,
+             work.descriptor.e_size), "list": 8, "ilv": int(work.descriptor.ilv), "latency": env.latency(work),
+             "decode_cycles": env.decode_cycles(work), "back_to_back": env.latency(other)}
+            for work, other in zip(alone, together)]
+    REPORT.mkdir(parents=True, exist_ok=True)
+    (REPORT / "target.json").write_text(json.dumps(rows, indent=1))
+    for row in rows:
+        cocotb.log.info(f"K {row['k']} E {row['e']} ilv {row['ilv']} L 8: last LLR beat to result response "
+                        f"{row['latency']} cycles alone, {row['back_to_back']} back to back (target {LATENCY_TARGET})")
+    late = [row for row in rows if row["latency"] is None or row["latency"] > LATENCY_TARGET]
+    assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
+
+
 @cocotb.test()
 async def perf_decode_by_length(dut):
     specs = [(25, 32, 6), (40, 64, 11), (60, 128, 11), (100, 256, 11), (200, 512, 11), (400, 1024, 11),
@@ -299,6 +339,7 @@ PERF_CASES = [
         reason="bit-leaf decode at L = 1 takes 3,375 to 3,909 cycles against the 1,600-cycle target", strict=False)),
     pytest.param("perf_target_l8", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
     pytest.param("perf_target_ilv", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
+    pytest.param("perf_target", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
     "perf_decode_by_length",
 ]
 
@@ -313,7 +354,8 @@ def _print_report(label):
     if path.is_file():
         for row in json.loads(path.read_text()):
             print(f"K {row['k']:4} E {row['e']:5} N {row['n']:4} L {row['list']} ilv {row['ilv']}: "
-                  f"latency {row['latency']} (target {LATENCY_TARGET}), decode {row['decode_cycles']} cycles")
+                  f"latency {row['latency']} (target {LATENCY_TARGET}), decode {row['decode_cycles']} cycles"
+                  + (f", back to back {row['back_to_back']}" if "back_to_back" in row else ""))
 
 
 @pytest.mark.perf
@@ -323,4 +365,4 @@ def test_ul_perf(top_runner, case):
         build.run(top_runner, TOP, BUILD, MODULE, case)
     finally:
         _print_report({"perf_target_l1": "target_l1", "perf_target_l8": "target_l8",
-                       "perf_target_ilv": "target_l8_ilv", "perf_decode_by_length": "decode_by_length"}[case])
+                       "perf_target_ilv": "target_l8_ilv", "perf_target": "target", "perf_decode_by_length": "decode_by_length"}[case])

@@ -559,6 +559,45 @@ async def reset_mid_traffic(dut):
     assert env.memory.resets >= 6
 
 
+@cocotb.test()
+async def reset_mid_ilv_list_size_8(dut):
+    """Reset in an ilv = 1, L = 8 job's LLR fetch and in its write-back; a register read and a doorbell are
+    presented in the first cycle after reset ends."""
+    env = UlEnv(dut, seed=42, timing=MemoryTiming.random(latency=(4, 30), stall=20, gap=10),
+                watchdog_cycles=600_000)
+    await env.start()
+    generator = np.random.default_rng(42)
+
+    def ilv_jobs(count):
+        jobs = []
+        for _ in range(count):
+            work = job(generator, 120, 1600, ilv=True, list_size=8)
+            work.ilv_supported = True
+            jobs.append(work)
+        return jobs
+
+    def llr_in_flight(jobs):
+        return any(burst.done_cycle is None for burst in env.llr_reads(jobs[0]))
+
+    def writing(jobs):
+        return any(burst.done_cycle is None for burst in env.result_writes(jobs[0]))
+
+    for when, what in [(llr_in_flight, "LLR fetch"), (writing, "result write")]:
+        jobs = ilv_jobs(2)
+        await env.submit(jobs)
+        await env.wait_for(lambda: when(jobs), what=what, step=1, timeout=60_000)
+        await env.reset(settle=False)
+        read = cocotb.start_soon(env.axil.read(REGS.LMT_STATUS, delay=0))
+        doorbell = cocotb.start_soon(env.axil.write(REGS.LMT_UL_PROD_IDX, 0, delay=0))
+        data, response = await read
+        assert (data, response) == (0, OKAY), f"STATUS in the first cycle after reset ({what}): {data:#x} {response}"
+        assert await doorbell == OKAY, f"doorbell in the first cycle after reset ({what}) refused"
+        await expect_read(env, REGS.LMT_UL_CONS_IDX, 0, what=f"CONS_IDX after reset ({what})")
+        await env.setup_ring(8)
+        await env.submit(ilv_jobs(3))
+        await env.finish()
+
+
 CASES = [
     "register_map",
     "access_in_first_cycle_after_reset",
@@ -576,6 +615,8 @@ CASES = [
     "reordered_reads",
     "enable_cleared",
     "reset_mid_traffic",
+    pytest.param("reset_mid_ilv_list_size_8", marks=pytest.mark.xfail(
+        reason="list sizes above 1 not built yet", strict=False)),
 ]
 
 

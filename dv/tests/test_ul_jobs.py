@@ -7,6 +7,8 @@ import pytest
 
 import cocotb
 
+from lmt_model import channel, encode
+
 import build
 from regs import REGS
 from ul_env import MemoryTiming, UlEnv, make_job, mode, mother_length
@@ -222,6 +224,75 @@ async def list_sizes(dut):
     await decode_with(dut, 12, specs)
 
 
+@cocotb.test()
+async def ilv_mixed_list_sizes(dut):
+    """ilv = 1 and ilv = 0 jobs alternating at every list size, with AXI backpressure and read-data gaps."""
+    timing = MemoryTiming.random(latency=(1, 24), stall=30, gap=30)
+    env = UlEnv(dut, seed=13, timing=timing, axil_gaps=20, watchdog_cycles=900_000)
+    await env.start(ring_size=6)
+    generator = np.random.default_rng(13)
+    codes = [(120, 1600), (40, 300), (370, 1600), (64, 3000), (25, 70), (512, 1060), (200, 8192), (31, 32)]
+    jobs = []
+    for list_size in (1, 2, 4, 8):
+        for index, (k_size, e_size) in enumerate(codes):
+            ilv = (index + list_size) % 2 == 0
+            work = job(generator, k_size, e_size, ilv=ilv, list_size=list_size,
+                       ebn0_db=float(generator.uniform(0.5, 4.0)))
+            work.ilv_supported = True
+            jobs.append(work)
+    await run_jobs(env, jobs)
+
+
+def coded_bit_interleave(bits):
+    """38.212 section 5.4.1.3: row-wise into the upper-left triangle of T x T, column-wise out, NULLs skipped."""
+    e_size = len(bits)
+    side = 0
+    while side * (side + 1) // 2 < e_size:
+        side += 1
+    rows = [[None] * side for _ in range(side)]
+    k = 0
+    for i in range(side):
+        for j in range(side - i):
+            if k < e_size:
+                rows[i][j] = bits[k]
+            k += 1
+    out = []
+    for j in range(side):
+        for i in range(side - j):
+            if rows[i][j] is not None:
+                out.append(rows[i][j])
+    return out
+
+
+# E at and around triangle numbers, short and repeated codes, and the largest E
+INTERLEAVER_CODES = [(18, 25), (20, 28), (20, 29), (31, 32), (40, 91), (40, 92), (64, 255), (120, 300),
+                     (200, 301), (512, 1060), (120, 1600), (64, 3000), (300, 4095), (250, 4096), (40, 8128),
+                     (100, 8129), (200, 8191), (40, 8192), (300, 8192)]
+
+
+@cocotb.test()
+async def interleaver_reference(dut):
+    """LLRs interleaved by the testbench's own 38.212 interleaver decode to the payload that was sent."""
+    env = UlEnv(dut, seed=14, watchdog_cycles=900_000)
+    await env.start()
+    generator = np.random.default_rng(14)
+    jobs = []
+    for k_size, e_size in INTERLEAVER_CODES:
+        work = job(generator, k_size, e_size, ilv=True, kind="ideal")
+        work.ilv_supported = True
+        plain, _ = encode.uci_encode(work.payload, e_size, work.descriptor.crc_length, False)
+        sent = coded_bit_interleave([int(bit) for bit in plain[0]])
+        model, _ = encode.uci_encode(work.payload, e_size, work.descriptor.crc_length, True)
+        assert sent == [int(bit) for bit in model[0]], f"E {e_size}: the model's interleaver differs from 5.4.1.3"
+        work.llrs = [int(value) for value in channel.ideal_llr(np.array(sent, dtype=np.uint8))]
+        jobs.append(work)
+    await run_jobs(env, jobs)
+    for work in jobs:
+        result = work.expectation()
+        assert result.status == 0 and list(result.payload) == list(work.payload), \
+            f"{work.label()}: the model does not return the sent payload"
+
+
 # performance
 async def measure(dut, seed, specs, label):
     """Each job alone on an idle core with a fast memory; writes a report for the pytest side."""
@@ -332,6 +403,8 @@ CASES = [
     "placement_and_pages",
     "ilv_decode",
     pytest.param("list_sizes", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
+    "interleaver_reference",
+    pytest.param("ilv_mixed_list_sizes", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
 ]
 
 PERF_CASES = [

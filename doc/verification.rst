@@ -113,6 +113,12 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
      - A candidate whose first leaf is at bit 0 right after one with information bits in the low half.
    * - test_dl_search[early_stop_list_size_1]
      - Early termination at L = 1 on noise candidates.
+   * - test_dl_search[list_size_2], [list_size_4], [list_size_8]
+     - Low-SNR candidates at L = 2, 4 and 8.
+   * - test_dl_search[early_termination], [duplicate_hits], [shared_llr_reuse]
+     - Early termination at L = 8, the same DCI on several candidates (DUP and DUP_UNCHECKED), candidates that share their LLRs.
+   * - test_dl_search[noise_only_list_size_8]
+     - Noise and another RNTI's DCI on every candidate at L = 8, early_stop = 0 and 1, with the hit count checked against the model.
    * - test_dl_control[register_map], [command_strobes], [read_and_write_same_cycle], [irq_driven_reader]
      - Reset values, access types, strobes, SLVERR, interrupts.
    * - test_dl_control[access_in_first_cycle_after_reset]
@@ -125,6 +131,10 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
      - Configuration taken at submit, two searches with the same first candidate and different LLRs, a new N mid-search.
    * - test_dl_control[reset_mid_search], [reset_mid_packet], [reset_with_full_result_queue]
      - Resets in mid-traffic, then normal searches.
+   * - test_dl_control[reset_mid_search_list_size_8]
+     - Reset while an L = 8 search decodes, STATUS read in the first cycle after reset, then a search with another N.
+   * - test_dl_control[new_length_queued_list_size_8], [cfg_list_size_follows_submit]
+     - A search with another N and two identical spans submitted while an L = 8 search decodes, and the list size taken at submit.
    * - test_dl_control[missing_packet_closed_by_next], [missing_packet_timeout], [packet_before_submit], [swapped_packets]
      - Searches without their packet are closed and the stream keeps going.
    * - test_dl_control[random_traffic]
@@ -137,6 +147,10 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
      - Back-to-back jobs whose traceback overlaps the next decode, and the ring wrapping.
    * - test_ul_jobs[ilv_decode]
      - ilv = 1 at E = 8,192, 7,801, small E and E = 3,000 with six copies a position, against the model.
+   * - test_ul_jobs[interleaver_reference]
+     - LLRs interleaved by the testbench's own coded-bit interleaver, written from the text of 38.212 section 5.4.1.3, at E on and beside triangle numbers up to 8,192 must decode to the sent payload.
+   * - test_ul_jobs[list_sizes], [ilv_mixed_list_sizes]
+     - L = 2, 4 and 8 at low SNR, and ilv = 1 and ilv = 0 jobs alternating at every list size under AXI backpressure and read-data gaps.
    * - test_ul_control[register_map], [access_in_first_cycle_after_reset], [enable_cleared]
      - Registers, the first cycle after reset, disabling the engine.
    * - test_ul_control[descriptor_validation], [reserved_bits_ignored], [status_priority_and_exokay]
@@ -147,6 +161,8 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
      - Restart rules, a doorbell during a fetch, reordered read data.
    * - test_ul_control[reset_mid_traffic]
      - Reset mid-fetch and mid-job with the memory model reset alongside.
+   * - test_ul_control[reset_mid_ilv_list_size_8]
+     - Reset in the LLR fetch and in the write-back of ilv = 1 jobs at L = 8, with a STATUS read and a doorbell in the first cycle after reset.
 
 These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv]. The same holds in the unit testbenches for test_survivor_sel (until the child sorter and survivor selection are delivered), test_core_list at every list size (until the PM and CRC units have their trace signals, and above L = 1 until list decoding is built), and test_core_list[special_leaves_lL] and test_core_perf with special leaves (until the sequencer emits special leaves).
 
@@ -160,10 +176,10 @@ Targets
    * - Target
      - Limit
      - Measured by
-   * - lmt_dl, 36-candidate search mix at L = 8, first beat to summary (test_dl_search[perf_search_mix_target])
+   * - lmt_dl, 36-candidate search mix at L = 8 with special leaves, early_stop = 0 and 1, first beat to summary (test_dl_search[perf_search_mix_target], which also reports the decoder's idle cycles and the schedule waits)
      - 32,000 cycles
      - make perf
-   * - lmt_ul, N = 1024, L = 8, idle core, last LLR beat to result write response, for (K, E) = (120, 1,600, ilv = 1), (370, 1,600) and (512, 1,060) (test_ul_perf[perf_target_l8], [perf_target_ilv])
+   * - lmt_ul, N = 1024, L = 8, idle core, last LLR beat to result write response, for (K, E) = (120, 1,600, ilv = 1), (370, 1,600) and (512, 1,060) (test_ul_perf[perf_target], which also reports the three jobs back to back)
      - 1,600 cycles each
      - make perf
    * - Fixed-point model against floating-point CA-SCL at L = 8, BLER 1e-2

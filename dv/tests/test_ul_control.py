@@ -562,7 +562,7 @@ async def reset_mid_traffic(dut):
 @cocotb.test()
 async def reset_mid_ilv_list_size_8(dut):
     """Reset in an ilv = 1, L = 8 job's LLR fetch and in its write-back; a register read and a doorbell are
-    presented in the first cycle after reset ends."""
+    presented in the first cycle after reset ends, then a new ring decodes."""
     env = UlEnv(dut, seed=42, timing=MemoryTiming.random(latency=(4, 30), stall=20, gap=10),
                 watchdog_cycles=600_000)
     await env.start()
@@ -591,7 +591,10 @@ async def reset_mid_ilv_list_size_8(dut):
         doorbell = cocotb.start_soon(env.axil.write(REGS.LMT_UL_PROD_IDX, 0, delay=0))
         data, response = await read
         assert (data, response) == (0, OKAY), f"STATUS in the first cycle after reset ({what}): {data:#x} {response}"
-        assert await doorbell == OKAY, f"doorbell in the first cycle after reset ({what}) refused"
+        # reset leaves RING_SIZE at 0, so the doorbell is out of range and must be refused
+        assert await doorbell == AXIL_SLVERR, f"doorbell to an empty ring in the first cycle after reset ({what})"
+        errors = await env.error_bits()
+        assert errors == REGS.LMT_UL_ERR_REG_BUSY, f"ERR {errors:#x} after the first-cycle doorbell ({what})"
         await expect_read(env, REGS.LMT_UL_CONS_IDX, 0, what=f"CONS_IDX after reset ({what})")
         await env.setup_ring(8)
         await env.submit(ilv_jobs(3))

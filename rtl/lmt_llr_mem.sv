@@ -171,7 +171,8 @@ module lmt_llr_mem
   always_comb begin
     src_s0 = SRC_NONE;
     if (seq_dp_step_valid_s0) begin
-      if (seq_dp_step_stage_s0 == n_log2_q) begin
+      // the root leaf's pass step, one stage above the root, also reads the channel
+      if (seq_dp_step_stage_s0 >= n_log2_q) begin
         src_s0 = SRC_CHANNEL;
       end else if (seq_dp_step_stage_s0 >= N_LOG_W'(RAM_STAGE_MIN)) begin
         src_s0 = SRC_RAM;

@@ -180,6 +180,15 @@ module lmt_llr_mem
     end
     for (int g = 0; g < PE_GROUPS; g++) begin
       copy_s0[g] = ptr_q[seq_dp_grp_slot_s0[g]][seq_dp_step_stage_s0[$clog2(N_MAX_LOG)-1:0]];
+      // A slot that the step at execute writes into this stage reads its own copy,
+      // because its pointer turns to it only at the end of this cycle.
+      for (int h = 0; h < PE_GROUPS; h++) begin
+        if (seq_dp_step_valid_s1 && seq_dp_grp_valid_s1[h]
+            && (seq_dp_grp_slot_s1[h] == seq_dp_grp_slot_s0[g])
+            && (seq_dp_step_stage_s1 == seq_dp_step_stage_s0 + N_LOG_W'(1))) begin
+          copy_s0[g] = seq_dp_grp_slot_s0[g];
+        end
+      end
       rd_bank_s0[g] = copy_s0[g] + SLOT_W'(seq_dp_grp_chunk_s0[g]);
       rd_addr_s0[g] =
           ram_addr(seq_dp_step_stage_s0, copy_s0[g], seq_dp_grp_chunk_s0[g][CHUNK_W-1:3]);

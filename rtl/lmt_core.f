@@ -15,6 +15,9 @@ rtl/lmt_tree_seq.sv
 rtl/lmt_pe_array.sv
 rtl/lmt_llr_mem.sv
 rtl/lmt_psum.sv
+rtl/lmt_child_sort.sv
+rtl/lmt_survivor_sel.sv
+rtl/lmt_path_mgr.sv
 rtl/lmt_pm_unit.sv
 rtl/lmt_crc_min_tree.sv
 rtl/lmt_crc_unit.sv

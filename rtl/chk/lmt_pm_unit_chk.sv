@@ -1,4 +1,4 @@
-// PM unit handshake and list checks
+// PM unit handshake, pipeline and list checks
 module lmt_pm_unit_chk
   import lmt_pkg::*;
 (
@@ -11,10 +11,22 @@ module lmt_pm_unit_chk
   input lmt_dec_t pm_crc_dec,
   input logic queue_push,
   input logic queue_in_ready,
-  input logic leaf_commit,
-  input logic [L_MAX-1:0] pos_valid_q,
-  input logic [L_MAX-1:0][SLOT_W-1:0] pos_slot_q,
-  input logic [LIST_LOG_W-1:0] path_log2_q
+  input logic pm_dp_commit_valid,
+  input logic pm_dp_commit_fork,
+  input lmt_dec_t pm_dp_commit,
+  input logic front_reduce,
+  input logic front_next,
+  input logic fork_sort_q,
+  input logic fork_merge_q,
+  input logic fork_set_q,
+  input logic fork_out_q,
+  input logic leaf_s1_fork,
+  input logic hold_q,
+  input logic [2:0] flight_q,
+  input logic flight_up,
+  input logic sel_valid,
+  input logic [L_MAX-1:0] sel_pos_valid,
+  input logic [L_MAX-1:0][PM_W-1:0] sel_pm
 );
 
   // assertions start at the first reset, because state before it is random
@@ -37,17 +49,28 @@ module lmt_pm_unit_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) queue_push |-> queue_in_ready);
 
   // no leaf commits while an aborted job empties its queue
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) leaf_commit |-> !discard_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    pm_dp_commit_valid |-> !discard_q);
 
-  // list position to slot map is a permutation of the valid slots
-  for (genvar p = 0; p < L_MAX; p++) begin : g_pos
-    for (genvar r = p + 1; r < L_MAX; r++) begin : g_other
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        pos_valid_q[p] && pos_valid_q[r] |-> pos_slot_q[p] != pos_slot_q[r]);
-    end
+  // one fork step in flight, and a new leaf only once the last one has committed
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    front_reduce |-> !front_next && !fork_sort_q && !fork_merge_q && !fork_set_q && !fork_out_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) leaf_s1_fork |-> !hold_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flight_up |-> flight_q != '1);
+
+  // a fork commit keeps every valid slot on a valid source
+  for (genvar q = 0; q < L_MAX; q++) begin : g_slot
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pos_valid_q[p] |-> (p >> path_log2_q) == 0);
+      pm_dp_commit_valid && !pm_dp_commit_fork |-> pm_dp_commit.src_slot[q] == SLOT_W'(q));
   end
+
+  // survivors fill list positions from 0, renormalized and in metric order
+  for (genvar p = 0; p + 1 < L_MAX; p++) begin : g_pos
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      sel_valid && sel_pos_valid[p+1] |-> sel_pos_valid[p] && sel_pm[p] <= sel_pm[p+1]);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    sel_valid |-> sel_pos_valid[0] && sel_pm[0] == '0);
 
 endmodule
 
@@ -61,8 +84,20 @@ bind lmt_pm_unit lmt_pm_unit_chk u_lmt_pm_unit_chk (
   .pm_crc_dec(pm_crc_dec),
   .queue_push(queue_push),
   .queue_in_ready(queue_in_ready),
-  .leaf_commit(leaf_commit),
-  .pos_valid_q(pos_valid_q),
-  .pos_slot_q(pos_slot_q),
-  .path_log2_q(path_log2_q)
+  .pm_dp_commit_valid(pm_dp_commit_valid),
+  .pm_dp_commit_fork(pm_dp_commit_fork),
+  .pm_dp_commit(pm_dp_commit),
+  .front_reduce(front_reduce),
+  .front_next(front_next),
+  .fork_sort_q(fork_sort_q),
+  .fork_merge_q(fork_merge_q),
+  .fork_set_q(fork_set_q),
+  .fork_out_q(fork_out_q),
+  .leaf_s1_fork(leaf_s1_fork),
+  .hold_q(hold_q),
+  .flight_q(flight_q),
+  .flight_up(flight_up),
+  .sel_valid(sel_valid),
+  .sel_pos_valid(sel_pos_valid),
+  .sel_pm(sel_pm)
 );

@@ -5,9 +5,12 @@ rtl/chk/lmt_crc_unit_chk.sv
 rtl/chk/lmt_csr_ul_chk.sv
 rtl/chk/lmt_fifo_chk.sv
 rtl/chk/lmt_llr_mem_chk.sv
+rtl/chk/lmt_child_sort_chk.sv
+rtl/chk/lmt_path_mgr_chk.sv
 rtl/chk/lmt_pm_unit_chk.sv
 rtl/chk/lmt_psum_chk.sv
 rtl/chk/lmt_rate_recovery_chk.sv
 rtl/chk/lmt_result_writer_chk.sv
+rtl/chk/lmt_survivor_sel_chk.sv
 rtl/chk/lmt_tree_seq_chk.sv
 rtl/chk/lmt_ul_writeback_chk.sv

@@ -311,10 +311,6 @@ module lmt_core
     .red_pm_red(red_pm_red)
   );
 
-  // the PM unit takes the leaf reductions once it decides special leaves
-  logic unused_leaf_red;
-  assign unused_leaf_red = ^{red_pm_valid, red_pm_leaf, red_pm_red};
-
   lmt_psum #(
     .N_MAX(N_MAX),
     .IHP_MACRO(IHP_MACRO)

@@ -58,14 +58,14 @@ module lmt_pm_unit
   localparam int QUEUE_DEPTH = 4;
   localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int FLIGHT_W = 3;
-  localparam int INFO_CNT_W = $clog2(LEAF_MAX + 1);
 
-  function automatic logic [LEAF_MAX-1:0] leaf_info_mask(input lmt_leaf_t leaf);
+  function automatic logic [LEAF_MAX-1:0] leaf_info_mask(input lmt_leaf_cls_e cls,
+                                                         input logic [LEAF_LOG_W-1:0] size_log2);
     logic [LEAF_MAX-1:0] all_bits;
-    all_bits = (LEAF_MAX'(1) << (1 << leaf.size_log2)) - LEAF_MAX'(1);
-    case (leaf.cls)
+    all_bits = (LEAF_MAX'(1) << (1 << size_log2)) - LEAF_MAX'(1);
+    case (cls)
       LEAF_BIT: return LEAF_MAX'(1);
-      LEAF_REP: return LEAF_MAX'(1) << ((1 << leaf.size_log2) - 1);
+      LEAF_REP: return LEAF_MAX'(1) << ((1 << size_log2) - 1);
       LEAF_SPC: return all_bits & ~LEAF_MAX'(1);
       LEAF_R1:  return all_bits;
       default:  return '0;
@@ -162,7 +162,8 @@ module lmt_pm_unit
   logic front_next;
   logic front_fork;
   logic front_r0;
-  lmt_leaf_t front_leaf;
+  lmt_leaf_cls_e front_cls;
+  logic [LEAF_LOG_W-1:0] front_size_log2;
   logic [L_MAX-1:0] lane_valid;
   logic [L_MAX-1:0][PM_W-1:0] lane_pm;
   logic [L_MAX-1:0][SLOT_W-1:0] lane_pos;
@@ -172,7 +173,8 @@ module lmt_pm_unit
 
   assign front_reduce = red_pm_valid && running_q && !seq_dp_abort;
   assign front_next = fork_set && !step_last_q;
-  assign front_leaf = front_reduce ? red_pm_leaf : leaf_q;
+  assign front_cls = front_reduce ? red_pm_leaf.cls : leaf_q.cls;
+  assign front_size_log2 = front_reduce ? red_pm_leaf.size_log2 : leaf_q.size_log2;
   assign front_fork = front_reduce ? (red_pm_leaf.cls != LEAF_R0) : front_next;
   assign front_r0 = front_reduce && (red_pm_leaf.cls == LEAF_R0);
 
@@ -197,8 +199,8 @@ module lmt_pm_unit
 
   for (genvar i = 0; i < L_MAX; i++) begin : g_lane
     lmt_leaf_eval u_leaf_eval (
-      .cls(front_leaf.cls),
-      .size_log2(front_leaf.size_log2),
+      .cls(front_cls),
+      .size_log2(front_size_log2),
       .step(front_next),
       .red(lane_red[i]),
       .word(lane_word[i]),
@@ -353,7 +355,7 @@ module lmt_pm_unit
     if (fork_commit) begin
       commit.src_slot = path_src_slot;
       commit.bits = commit_bits_q;
-      commit.info_mask = leaf_info_mask(leaf_q);
+      commit.info_mask = leaf_info_mask(leaf_q.cls, leaf_q.size_log2);
       commit.first_bit = leaf_q.first_bit;
       commit.last = leaf_q.last;
     end else begin
@@ -531,6 +533,6 @@ module lmt_pm_unit
   assign unused_signals = ^{seq_dp_prep, queue_in_ready, sel_valid, sel_first_bit, sel_step,
                             sel_parent, sel_alt, sel_pm, sel_pos_valid, leaf_valid,
                             leaf_first_bit, leaf_pm, leaf_pos_valid, merge_out_valid,
-                            unused_sort_alt_valid, lane_step};
+                            unused_sort_alt_valid, merge_set_valid, lane_step};
 
 endmodule

@@ -13,7 +13,7 @@ module lmt_pm_unit_chk
   input logic queue_in_ready,
   input logic pm_dp_commit_valid,
   input logic pm_dp_commit_fork,
-  input lmt_dec_t pm_dp_commit,
+  input logic [L_MAX-1:0][SLOT_W-1:0] commit_src_slot,
   input logic front_reduce,
   input logic front_next,
   input logic fork_sort_q,
@@ -58,10 +58,10 @@ module lmt_pm_unit_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) leaf_s1_fork |-> !hold_q);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) flight_up |-> flight_q != '1);
 
-  // a fork commit keeps every valid slot on a valid source
+  // an R0 commit moves no path
   for (genvar q = 0; q < L_MAX; q++) begin : g_slot
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      pm_dp_commit_valid && !pm_dp_commit_fork |-> pm_dp_commit.src_slot[q] == SLOT_W'(q));
+      pm_dp_commit_valid && !pm_dp_commit_fork |-> commit_src_slot[q] == SLOT_W'(q));
   end
 
   // survivors fill list positions from 0, renormalized and in metric order
@@ -86,7 +86,7 @@ bind lmt_pm_unit lmt_pm_unit_chk u_lmt_pm_unit_chk (
   .queue_in_ready(queue_in_ready),
   .pm_dp_commit_valid(pm_dp_commit_valid),
   .pm_dp_commit_fork(pm_dp_commit_fork),
-  .pm_dp_commit(pm_dp_commit),
+  .commit_src_slot(pm_dp_commit.src_slot),
   .front_reduce(front_reduce),
   .front_next(front_next),
   .fork_sort_q(fork_sort_q),

@@ -184,7 +184,7 @@ module lmt_llr_mem
       // A slot that the step at execute writes into this stage reads its own copy,
       // because its pointer turns to it only at the end of this cycle.
       for (int h = 0; h < PE_GROUPS; h++) begin
-        if (seq_dp_step_valid_s1 && seq_dp_grp_valid_s1[h]
+        if (seq_dp_step_valid_s1 && !seq_dp_step_leaf_s1 && seq_dp_grp_valid_s1[h]
             && (seq_dp_grp_slot_s1[h] == seq_dp_grp_slot_s0[g])
             && (seq_dp_step_stage_s1 == seq_dp_step_stage_s0 + N_LOG_W'(1))) begin
           copy_s0[g] = seq_dp_grp_slot_s0[g];

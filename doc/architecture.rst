@@ -86,16 +86,17 @@ Units
        children and PM amounts of each fork step
    * - Path metrics
      - ``lmt_pm_unit``
-     - Hard decisions, PM update, child lists
+     - List state, PM update, fork steps, commits
+   * - Survivor selection
+     - ``lmt_child_sort``, ``lmt_survivor_sel``, ``lmt_path_mgr``
+     - Sorting of both child lists, merge into the survivors, slots of the
+       list positions
    * - CRC
      - ``lmt_crc_unit``
      - Syndromes per slot, early termination, CRC-aided final choice, PM gap
    * - Result writer
      - ``lmt_result_writer``
      - Traceback, payload assembly, result record
-
-Survivor selection (``lmt_survivor_sel``) and the path manager
-(``lmt_path_mgr``) join the PM unit when list sizes above 1 are built.
 
 Leaf reductions
 ~~~~~~~~~~~~~~~
@@ -137,6 +138,69 @@ The second cycle of the reduction holds its longest path: the magnitude, three
 merge levels inside a group, three levels of the position tree and the merge
 with the running total, about 60 gate levels. Registering the group results
 would split it at the cost of one more cycle.
+
+List management
+~~~~~~~~~~~~~~~
+
+The PM unit keeps the list: a PM and a valid bit per list position, and,
+through ``lmt_path_mgr``, the slot that holds each position's path. Valid
+positions are always 0 to a-1, and their slots are the first a of the order
+0, 4, 2, 6, 1, 5, 3, 7. An R0 leaf commits its zero bits at s1 as a frozen bit
+always did and adds its amount to every path when its reduction arrives two
+cycles later. A forking leaf runs its fork steps through one pipeline, with one
+step in flight at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - c0
+     - Front
+     - ``lmt_leaf_eval`` per path, kept and alternative PMs with one saturation
+       each, registered as two child lists
+   * - c1
+     - Sort
+     - One ``lmt_child_sort`` per list, six compare-exchange levels
+   * - c2
+     - Merge one
+     - Every kept child against every alternative child, ranks, survivor set
+   * - c3
+     - Merge two
+     - Survivors placed by rank and renormalized; the path manager maps them to
+       slots; the front of the next fork step of the same leaf
+   * - c4
+     - Commit
+     - After the leaf's last step: one ``lmt_dec_t`` to the partial sums, the
+       path LLR pointers and the CRC queue, and the new PMs
+
+The merge works on ranks. A kept child's rank is its index in the kept list
+plus the number of alternative children with a smaller key, and an alternative
+child's rank is its index plus the number of kept children with a key no
+larger. The ranks are the merged order, ties and invalid children included,
+and the children of rank below L are exactly the survivors. At L = 4, with kept
+PMs (0, 2, 9, 10) and alternative PMs (3, 5, 12, 15), the kept child of PM 9
+has rank 2 + 2 = 4 and drops out, and the survivors are (0, 2, 3, 5).
+
+The second fork step of an SPC or R1 leaf starts from the survivor set in c3
+rather than from the ordered list in c4: each survivor takes its parent's
+reduction, its own word and its rank as list position, and its PM less the best
+survivor's PM. Fork steps of one leaf therefore issue every three cycles. The
+sequencer holds from the leaf's last block at s1 to the cycle after the commit,
+which costs a one-step leaf six cycles over a frozen bit and every further step
+three more.
+
+The path manager works in c3 on the survivor set. A parent's kept child keeps
+the parent's slot when it survives, since it never orders after its
+alternative, and otherwise the alternative does. Every other survivor takes a
+free slot, the k-th of them the k-th free slot in the fixed order, where slots
+of parents without survivors count as free. The slot each path came from is
+composed over the leaf's fork steps, so the leaf commits once.
+
+At L = 1 the kept child is always the only survivor, and the unit skips the
+sort and both merge stages. A fork step then takes one cycle, and the commit
+comes two cycles after the front of the last step.
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -123,11 +123,12 @@ def expect_search(tag, k, cands, llr_bytes, gap_min):
     invalid = len(cands) - len(valid)
     span = len(valid) - len(loaded)
     records = []
-    hits = duplicates = 0
+    hits = duplicates = early = 0
     table = []
     for index, e, off in loaded:
         total = sum(llrs[off:off + e])
         gap = min(abs(total), 1023)
+        early += llrs[off] == 0
         if llrs[off] < 0 and gap >= gap_min:
             hits += 1
             a_len = k - 24
@@ -151,7 +152,7 @@ def expect_search(tag, k, cands, llr_bytes, gap_min):
             words += [(payload >> (32 * w)) & 0xFFFFFFFF for w in range(5)]
             records.append(words)
     summary = [0xC0000000 | (tag << 16), len(cands) | (hits << 8) | (invalid << 16) | (span << 24),
-               None, len(loaded) | (duplicates << 16), 0, 0, 0, 0]
+               None, len(loaded) | (early << 8) | (duplicates << 16), 0, 0, 0, 0]
     records.append(summary)
     return records
 
@@ -274,6 +275,7 @@ async def test_search(dut):
     cands = [(108, 0), (216, 108), (108, 324), (40, 0), (108, 900), (432, 432), (108, 108),
              (216, 0), (108, 8100)]
     llr_bytes = [rng.randint(-60, 40) for _ in range(length)]
+    llr_bytes[324] = llr_bytes[900] = 0
     assert await submit(bus, 7, 0x4A21, k, cands) == OKAY
     cocotb.start_soon(bus.send_packet(7, llr_bytes, gap_every=5))
     got = []
@@ -443,6 +445,27 @@ async def test_llr_reuse_rule(dut):
         expected += expect_shares(64, cands, len(llr_bytes))
     await ClockCycles(dut.clk, 4)
     assert monitor.tokens == expected
+
+
+@cocotb.test()
+async def test_summary_waits_for_room(dut):
+    """Seventeen hits while software is away: sixteen fill the result queue and the last one and
+    the summary wait for room, but the search cycles stop when the last result is back."""
+    bus = await start(dut)
+    rng = random.Random(6)
+    cands = [(108, 108 * index) for index in range(17)]
+    llr_bytes = [rng.randint(-30, 30) for _ in range(108 * 17 + 4)]
+    for _, off in cands:
+        llr_bytes[off] = -5
+    assert await submit(bus, 3, 1, 64, cands) == OKAY
+    await bus.send_packet(3, llr_bytes)
+    stall = 6000
+    await ClockCycles(dut.clk, stall)
+    status = await bus.rd(STATUS)
+    assert (status >> 8) & 0x1F == 16 and status & 0x3 == 1, f"STATUS {status:#x}"
+    got = await collect(bus, 18)
+    check_records(got, expect_search(3, 64, cands, llr_bytes, 0))
+    assert got[-1][2] < stall // 2, f"search cycles {got[-1][2]} include the wait for room"
 
 
 def test_dl_frontend():

@@ -23,8 +23,8 @@ class Features:
 
     @classmethod
     def current(cls):
-        """List size 1 whatever the configuration, early termination as configured, duplicate check on."""
-        return cls(cfg_applied=False, early_stop_applied=True, dup_check=True)
+        """List size, early termination and duplicate check as configured."""
+        return cls(cfg_applied=True, early_stop_applied=True, dup_check=True)
 
 
 @dataclass

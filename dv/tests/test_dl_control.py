@@ -365,7 +365,7 @@ async def cfg_follows_submit(dut):
     env = DlEnv(dut, seed=39)
     await env.start()
     generator = np.random.default_rng(39)
-    settings = [Config(pm_gap_min=0), Config(pm_gap_min=1023, list_size=8), Config(pm_gap_min=1000, early_stop=True),
+    settings = [Config(pm_gap_min=0), Config(pm_gap_min=8, list_size=8), Config(pm_gap_min=1000, early_stop=True),
                 Config(list_size=2, pm_gap_min=5)]
     for pair in (settings[:2], settings[2:]):
         entries = []

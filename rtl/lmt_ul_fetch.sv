@@ -1,14 +1,15 @@
 // Uplink fetch: descriptors in ring order, validation and LLR loading
 //
 // One descriptor read (ID 0, four beats) is in flight at a time. A fetched
-// descriptor waits in the descriptor stage until the load stage is free; the
-// load stage then streams the job's E LLRs into the LLR buffer with up to four
-// bursts outstanding (ID 1), hands the job token to the core and queues the
-// job for writeback. A rejected or failed job goes to the writeback queue
-// without a token, and the queue order is the ring order.
+// descriptor waits in the descriptor stage until the load stage is free. A
+// valid job hands its token to the core at once, so code construction runs
+// while the load stage streams the job's E LLRs into the LLR buffer with up to
+// four bursts outstanding (ID 1), and the core follows the loaded count. Every
+// job then enters the writeback queue, whose order is the ring order.
 module lmt_ul_fetch
   import lmt_pkg::*;
   import lmt_ul_pkg::*;
+  import lmt_ilv_pkg::*;
 #(
   parameter int AXI_ADDR_W = 32,
   parameter int AXI_ID_W   = 4
@@ -52,6 +53,7 @@ module lmt_ul_fetch
   output lmt_job_t fe_core_job,
   input logic core_fe_llr_done,
   input logic [JOB_ID_W-1:0] core_fe_llr_done_id,
+  output logic [E_W-1:0] fe_core_llr_loaded,
 
   // writeback queue
   output logic fetch_wb_valid,
@@ -82,6 +84,7 @@ module lmt_ul_fetch
   load_state_e load_state_q;
 
   logic live_q;
+  logic tok_valid_q;
   logic ar_valid_q;
   logic [AXI_ID_W-1:0] ar_id_q;
   logic [AXI_ADDR_W-1:0] ar_addr_q;
@@ -96,9 +99,7 @@ module lmt_ul_fetch
     end
   end
 
-  // The fetch side accepts every read beat at once, so the memory never
-  // waits on a stalled decoder.
-  assign m_axi_rready = live_q;
+
 
   logic desc_beat;
   logic llr_beat;
@@ -201,6 +202,7 @@ module lmt_ul_fetch
   logic desc_valid;
   logic desc_segmented;
   logic [CODE_W-1:0] desc_code;
+  logic desc_decode;
 
   // K is 11 bits wide so that A = 1013 with CRC-11 can be named and rejected
   assign desc_k_field = desc_word0_q[10:0];
@@ -229,23 +231,26 @@ module lmt_ul_fetch
       desc_code = ST_INVALID;
     end else if (desc_segmented) begin
       desc_code = ST_SEGMENTED;
-    end else if (desc_ilv) begin
-      desc_code = ST_ILV;
     end else begin
       desc_code = ST_CRC_OK;
     end
   end
 
-  assign desc_take = desc_state_q == DESC_FULL && load_state_q == LOAD_EMPTY;
+  // the previous token must be taken before the next job enters
+  assign desc_take = desc_state_q == DESC_FULL && load_state_q == LOAD_EMPTY && !tok_valid_q;
+  assign desc_decode = !desc_err_q && desc_code == ST_CRC_OK;
 
   // ---------------------------------------------------------------------
   // load stage
 
   lmt_wb_entry_t load_entry_q;
-  lmt_job_t load_job_q;
   logic buf_busy_q;
   logic [JOB_ID_W-1:0] buf_job_id_q;
   logic [JOB_ID_W-1:0] job_id_q;
+  logic [JOB_ID_W-1:0] load_id_q;
+  logic [E_W-1:0] llr_loaded_q;
+  logic beat_written;
+  logic write_idle;
   logic [AXI_ADDR_W-1:0] req_addr_q;
   logic [BEAT_CNT_W-1:0] req_left_q;
   logic [BEAT_CNT_W-1:0] rx_beat_q;
@@ -253,7 +258,6 @@ module lmt_ul_fetch
   logic [2:0] last_bytes_q;
   logic [OUTST_W-1:0] outst_q;
   logic load_err_q;
-  logic tok_valid_q;
   lmt_job_t tok_job_q;
 
   // The LLR address has to outlive the descriptor stage, which refills while
@@ -288,9 +292,8 @@ module lmt_ul_fetch
   assign req_issue = load_state_q == LOAD_RUN && !load_err_q && req_left_q != '0
       && outst_q != OUTST_W'(LLR_BURSTS_MAX) && ar_free && !desc_issue;
   assign load_finish = load_state_q == LOAD_RUN && outst_q == '0
-      && (req_left_q == '0 || load_err_q);
-  assign load_push = load_state_q == LOAD_DONE && wb_fetch_ready
-      && (load_entry_q.kind != WB_DECODED || !tok_valid_q);
+      && (req_left_q == '0 || load_err_q) && write_idle;
+  assign load_push = load_state_q == LOAD_DONE && wb_fetch_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -303,7 +306,7 @@ module lmt_ul_fetch
       case (load_state_q)
         LOAD_EMPTY: begin
           if (desc_take) begin
-            load_state_q <= (!desc_err_q && desc_code == ST_CRC_OK) ? LOAD_WAIT : LOAD_DONE;
+            load_state_q <= desc_decode ? LOAD_WAIT : LOAD_DONE;
           end
         end
         LOAD_WAIT: begin
@@ -352,8 +355,7 @@ module lmt_ul_fetch
   // job record of the load stage
   always_ff @(posedge clk) begin
     if (desc_take) begin
-      load_entry_q.kind <= desc_err_q ? WB_DESC_ERROR
-          : (desc_code == ST_CRC_OK ? WB_DECODED : WB_REJECTED);
+      load_entry_q.kind <= desc_err_q ? WB_DESC_ERROR : (desc_decode ? WB_DECODED : WB_REJECTED);
       load_entry_q.code <= desc_code;
       load_entry_q.ring_idx <= desc_idx_q;
       load_entry_q.user_tag <= desc_user_tag;
@@ -363,13 +365,6 @@ module lmt_ul_fetch
       last_beat_q <= desc_beats - 1'b1;
       last_bytes_q <= desc_e[2:0];
       load_llr_addr_q <= desc_llr_addr_q;
-
-      load_job_q <= '0;
-      load_job_q.k <= desc_k;
-      load_job_q.e <= desc_e;
-      load_job_q.crc <= desc_crc6 ? CRC_6 : CRC_11;
-      load_job_q.list_log2 <= desc_list_log2;
-      load_job_q.bit_ilv <= desc_ilv;
     end
     if (load_start) begin
       req_addr_q <= load_llr_addr_q;
@@ -377,47 +372,68 @@ module lmt_ul_fetch
       req_addr_q <= req_addr_q + AXI_ADDR_W'({req_len, 3'd0});
     end
     if (load_finish && load_err_q) begin
-      load_entry_q.kind <= WB_REJECTED;
+      load_entry_q.kind <= WB_LLR_ERROR;
       load_entry_q.code <= ST_LLR_ERROR;
     end
   end
 
-  // buffer ownership and job tokens
+  // The token has gone to the core before the LLRs, so a job with a read
+  // error is still decoded. We release it to the core as fully loaded and the
+  // writeback discards its result. The buffer stays owned until the core has
+  // read the span, as for any other job.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_busy_q <= 1'b0;
       buf_job_id_q <= '0;
       job_id_q <= '0;
+      load_id_q <= '0;
       tok_valid_q <= 1'b0;
+      llr_loaded_q <= '0;
     end else begin
       if (load_start) begin
         buf_busy_q   <= 1'b1;
-        buf_job_id_q <= job_id_q;
-      end else if (buf_release || (load_finish && load_err_q)) begin
+        buf_job_id_q <= load_id_q;
+      end else if (buf_release) begin
         buf_busy_q <= 1'b0;
       end
 
-      if (load_push && load_entry_q.kind == WB_DECODED) begin
+      if (desc_take && desc_decode) begin
         tok_valid_q <= 1'b1;
         job_id_q <= job_id_q + 1'b1;
+        load_id_q <= job_id_q;
       end else if (tok_valid_q && core_fe_job_ready) begin
         tok_valid_q <= 1'b0;
+      end
+
+      // loaded count of the job that owns the buffer
+      if (load_start || buf_release) begin
+        llr_loaded_q <= '0;
+      end else if (load_finish && load_err_q) begin
+        llr_loaded_q <= '1;
+      end else if (beat_written) begin
+        llr_loaded_q <= llr_loaded_q + E_W'(BUF_BANKS);
       end
     end
   end
 
+  assign fe_core_llr_loaded = llr_loaded_q;
+
   always_ff @(posedge clk) begin
-    if (load_push && load_entry_q.kind == WB_DECODED) begin
-      tok_job_q <= load_job_q;
+    if (desc_take) begin
+      tok_job_q <= '0;
       tok_job_q.id <= job_id_q;
+      tok_job_q.k <= desc_k;
+      tok_job_q.e <= desc_e;
+      tok_job_q.crc <= desc_crc6 ? CRC_6 : CRC_11;
+      tok_job_q.list_log2 <= desc_list_log2;
+      tok_job_q.bit_ilv <= desc_ilv;
     end
   end
 
   assign fe_core_job_valid = tok_valid_q;
   assign fe_core_job = tok_job_q;
 
-  assign fetch_wb_valid = load_state_q == LOAD_DONE
-      && (load_entry_q.kind != WB_DECODED || !tok_valid_q);
+  assign fetch_wb_valid = load_state_q == LOAD_DONE;
   assign fetch_wb_entry = load_entry_q;
 
   // ---------------------------------------------------------------------
@@ -454,12 +470,18 @@ module lmt_ul_fetch
   assign m_axi_arlen = ar_len_q;
 
   // ---------------------------------------------------------------------
-  // LLR buffer write, one beat a cycle
+  // LLR buffer write
+  //
+  // A beat is placed in stage 1 and written from stage 2. With ilv = 1 its
+  // LLRs go to triangle coordinates, where up to four of them can meet in one
+  // bank, so stage 2 writes the first pending LLR of each bank per cycle and R
+  // waits until the beat is out.
 
-  logic wr_valid_q;
-  logic [BUF_BANKS-1:0] wr_mask_q;
-  logic [BUF_BANK_ADDR_W-1:0] wr_addr_q;
-  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] wr_llr_q;
+  localparam int LANE_W = $clog2(BUF_BANKS);
+  localparam int SPAN = 4;
+  localparam int SPAN_W = $clog2(SPAN);
+  localparam int PLACE_W = TRI_W + 1;
+
   logic [BUF_BANKS-1:0] beat_mask;
 
   // bytes past E in the last beat are not written
@@ -472,31 +494,198 @@ module lmt_ul_fetch
     end
   end
 
+  // triangle of the loading job
+  logic load_ilv_q;
+  logic geom_start;
+  logic geom_done;
+  lmt_ilv_geom_t geom;
+
+  assign geom_start = desc_take && desc_decode && desc_ilv;
+
+  lmt_ilv_geom u_geom (
+    .clk(clk),
+    .rst_n(rst_n),
+    .start(geom_start),
+    .e_size(desc_e),
+    .done(geom_done),
+    .geom(geom)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_valid_q <= 1'b0;
-    end else begin
-      wr_valid_q <= llr_beat;
+      load_ilv_q <= 1'b0;
+    end else if (desc_take) begin
+      load_ilv_q <= desc_decode && desc_ilv;
+    end
+  end
+
+  // placement of the next beat from the column cursor
+  logic [COL_W-1:0] cur_col_q;
+  logic [ROW_W-1:0] cur_row_q;
+  logic [SPAN-2:0][TRI_W-1:0] span_len;
+  logic [SPAN-2:0][PLACE_W-1:0] span_end;
+  logic [BUF_BANKS:0][SPAN_W-1:0] place_off;
+  logic [BUF_BANKS:0][ROW_W-1:0] place_row;
+
+  // the last column of a span needs no length, the beat ends inside it
+  always_comb begin
+    logic [PLACE_W-1:0] total;
+    total = '0;
+    for (int j = 0; j < SPAN - 1; j++) begin
+      span_len[j] = column_len(geom.t_size, geom.row_last, geom.col_last, cur_col_q + COL_W'(j));
+      total = (j == 0) ? PLACE_W'(span_len[j]) - PLACE_W'(cur_row_q) : total + PLACE_W'(span_len[j]);
+      span_end[j] = total;
+    end
+  end
+
+  // lane BUF_BANKS is the first LLR of the next beat
+  always_comb begin
+    for (int i = 0; i <= BUF_BANKS; i++) begin
+      if (PLACE_W'(i) < span_end[0]) begin
+        place_off[i] = SPAN_W'(0);
+        place_row[i] = cur_row_q + ROW_W'(i);
+      end else if (PLACE_W'(i) < span_end[1]) begin
+        place_off[i] = SPAN_W'(1);
+        place_row[i] = ROW_W'(PLACE_W'(i) - span_end[0]);
+      end else if (PLACE_W'(i) < span_end[2]) begin
+        place_off[i] = SPAN_W'(2);
+        place_row[i] = ROW_W'(PLACE_W'(i) - span_end[1]);
+      end else begin
+        place_off[i] = SPAN_W'(3);
+        place_row[i] = ROW_W'(PLACE_W'(i) - span_end[2]);
+      end
+    end
+  end
+
+  // stage 1
+  logic s1_valid_q;
+  logic s1_ilv_q;
+  logic [BUF_BANKS-1:0] s1_mask_q;
+  logic [BUF_BANK_ADDR_W-1:0] s1_beat_q;
+  logic [COL_W-1:0] s1_col_q;
+  logic [BUF_BANKS-1:0][SPAN_W-1:0] s1_off_q;
+  logic [BUF_BANKS-1:0][ROW_W-1:0] s1_row_q;
+  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] s1_llr_q;
+  logic s1_move;
+
+  // stage 2
+  logic [BUF_BANKS-1:0] s2_pend_q;
+  logic [BUF_BANKS-1:0][LANE_W-1:0] s2_bank_q;
+  logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] s2_addr_q;
+  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] s2_llr_q;
+  logic [BUF_BANKS-1:0] s2_write;
+  logic s2_last_cycle;
+
+  assign write_idle = !s1_valid_q && s2_pend_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_col_q <= '0;
+      cur_row_q <= '0;
+    end else if (load_start) begin
+      cur_col_q <= '0;
+      cur_row_q <= '0;
+    end else if (llr_beat && load_ilv_q) begin
+      cur_col_q <= cur_col_q + COL_W'(place_off[BUF_BANKS]);
+      cur_row_q <= place_row[BUF_BANKS];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else if (llr_beat) begin
+      s1_valid_q <= 1'b1;
+    end else if (s1_move) begin
+      s1_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (llr_beat) begin
-      wr_mask_q <= beat_mask;
-      wr_addr_q <= rx_beat_q;
+      s1_ilv_q  <= load_ilv_q;
+      s1_mask_q <= beat_mask;
+      s1_beat_q <= rx_beat_q;
+      s1_col_q  <= cur_col_q;
       for (int i = 0; i < BUF_BANKS; i++) begin
-        wr_llr_q[i] <= saturate_llr(m_axi_rdata[8*i+:8]);
+        s1_off_q[i] <= place_off[i];
+        s1_row_q[i] <= place_row[i];
+        s1_llr_q[i] <= saturate_llr(m_axi_rdata[8*i+:8]);
       end
     end
   end
 
-  assign fetch_buf_wr_en = wr_valid_q ? wr_mask_q : '0;
+  // bank and address of each LLR
+  logic [SPAN-1:0][TRI_ADDR_W-1:0] span_base;
+  logic [BUF_BANKS-1:0][LANE_W-1:0] lane_bank;
+  logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] lane_addr;
+
   always_comb begin
+    for (int j = 0; j < SPAN; j++) begin
+      span_base[j] = column_base(geom, s1_col_q + COL_W'(j));
+    end
     for (int i = 0; i < BUF_BANKS; i++) begin
-      fetch_buf_wr_addr[i] = wr_addr_q;
+      if (s1_ilv_q) begin
+        lane_bank[i] = LANE_W'(s1_row_q[i]) + LANE_W'(s1_col_q) + LANE_W'(s1_off_q[i]);
+        lane_addr[i] = BUF_BANK_ADDR_W'(span_base[s1_off_q[i]])
+            + BUF_BANK_ADDR_W'(s1_row_q[i] >> LANE_W);
+      end else begin
+        lane_bank[i] = LANE_W'(i);
+        lane_addr[i] = s1_beat_q;
+      end
     end
   end
-  assign fetch_buf_wr_llr = wr_llr_q;
+
+  // the first pending LLR of each bank is written
+  always_comb begin
+    for (int i = 0; i < BUF_BANKS; i++) begin
+      s2_write[i] = s2_pend_q[i];
+      for (int j = 0; j < i; j++) begin
+        if (s2_pend_q[j] && s2_bank_q[j] == s2_bank_q[i]) begin
+          s2_write[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign s2_last_cycle = s2_pend_q != '0 && (s2_pend_q & ~s2_write) == '0;
+  assign s1_move = s1_valid_q && (s2_pend_q == '0 || s2_last_cycle);
+  assign beat_written = s2_last_cycle;
+
+  // Read beats wait only while stage 1 of the buffer write is held, or while
+  // the triangle of an ilv job is still being sized, never on the decoder.
+  assign m_axi_rready = live_q && (!s1_valid_q || s1_move) && (!load_ilv_q || geom_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_pend_q <= '0;
+    end else if (s1_move) begin
+      s2_pend_q <= s1_mask_q;
+    end else begin
+      s2_pend_q <= s2_pend_q & ~s2_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_move) begin
+      s2_bank_q <= lane_bank;
+      s2_addr_q <= lane_addr;
+      s2_llr_q  <= s1_llr_q;
+    end
+  end
+
+  always_comb begin
+    fetch_buf_wr_en   = '0;
+    fetch_buf_wr_addr = '0;
+    fetch_buf_wr_llr  = '0;
+    for (int i = 0; i < BUF_BANKS; i++) begin
+      if (s2_write[i]) begin
+        fetch_buf_wr_en[s2_bank_q[i]]   = 1'b1;
+        fetch_buf_wr_addr[s2_bank_q[i]] = s2_addr_q[i];
+        fetch_buf_wr_llr[s2_bank_q[i]]  = s2_llr_q[i];
+      end
+    end
+  end
 
   function automatic logic [LLR_CH_W-1:0] saturate_llr(input logic signed [7:0] value);
     if (value > 8'sd31) begin

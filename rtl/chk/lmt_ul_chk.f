@@ -12,6 +12,8 @@ rtl/chk/lmt_psum_chk.sv
 rtl/chk/lmt_rate_recovery_chk.sv
 rtl/chk/lmt_result_writer_chk.sv
 rtl/chk/lmt_survivor_sel_chk.sv
+rtl/chk/lmt_sched_build_chk.sv
 rtl/chk/lmt_tree_seq_chk.sv
 rtl/chk/lmt_ul_writeback_chk.sv
+rtl/chk/lmt_ul_top_chk.sv
 rtl/chk/lmt_leaf_reduce_chk.sv

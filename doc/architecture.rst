@@ -297,7 +297,8 @@ built; ``make perf`` reports the whole latency at L = 1 today.
      - 3 by construction (stage 1, stage 2 write, count)
    * - Rate recovery after the last beat, ilv = 0
      - 4
-     - 4 (rate recovery unit testbench, ``tail_after_last_beat``)
+     - 4 for repetition (rate recovery unit testbench,
+       ``tail_after_last_beat``)
    * - Rate recovery after the last beat, ilv = 1
      - 10
      - 82 (121 at E = 1,600)
@@ -312,8 +313,14 @@ built; ``make perf`` reports the whole latency at L = 1 today.
      - not measurable before L = 8
    * - Total
      - about 1,280 (ilv = 0)
-     - 3,101 / 3,290 / 3,463 at L = 1 with bit leaves for the three target
-       codes, ilv = 0 (``make perf``, test_ul_perf[perf_target_l1])
+     - 2,234 / 2,363 / 2,439 at L = 1 with bit leaves for the three target
+       codes, ilv = 0, of which 2,145 decode (``make perf``,
+       test_ul_perf[perf_target_l1])
+
+A punctured or shortened job writes its fill positions first, while its LLRs
+are still arriving. When the fetch delivers eight LLRs a cycle from the start,
+the reads then trail it by the fill, up to (N - E) / 8 cycles (44 at E = 700,
+N = 1,024 in the same testbench). The three target codes are repetitions.
 
 The review of the list and special-leaf work counted the pipeline cycles that
 this estimate leaves out and found about 1,690 cycles at (512, 1,060). With the
@@ -410,6 +417,24 @@ uplink the payload positions rise with the payload index, so the two walks move
 down together. The beats leave once the buffer is complete. For (K = 512,
 E = 1,060) at L = 8, with 73 forking leaves, the record's last beat leaves 81
 cycles after the end of decode.
+
+Step issue
+~~~~~~~~~~
+
+The tree sequencer expands each leaf into the G step that produces its
+subtree and the F steps down to the leaf, all derived from the leaf's first
+bit and size. A step at stage s produces 2^(s-1) LLRs per path, eight per PE
+group, and the a active paths share the eight groups, so it takes
+ceil(a x 2^(s-1) / 64) cycles, one block a cycle. The step that produces the
+leaf's own LLRs (the leaf step) feeds the leaf reduction and writes nothing
+back. A block waits one cycle when it reads a RAM stage (32 entries or more) of
+the parity that the block ahead writes, which happens once between an F or G
+step and the F step that reads its result. The root is read from the channel
+memory and never waits.
+
+The PM unit holds the issue (``pm_seq_hold``) from the cycle in which a forking
+leaf's last block is at s1 until the cycle after that leaf's commit, so the
+next step reads the new slot map and partial sums. R0 leaves never hold.
 
 Reset and clocking
 ~~~~~~~~~~~~~~~~~~

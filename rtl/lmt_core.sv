@@ -323,10 +323,6 @@ module lmt_core
     .red_pm_red(red_pm_red)
   );
 
-  // the PM unit takes the leaf reductions once it decides special leaves
-  logic unused_leaf_red;
-  assign unused_leaf_red = ^{red_pm_valid, red_pm_leaf, red_pm_red};
-
   lmt_psum #(
     .N_MAX(N_MAX),
     .IHP_MACRO(IHP_MACRO)
@@ -371,8 +367,9 @@ module lmt_core
     .seq_dp_step_last_s1(seq_dp_step_last_s1),
     .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
     .seq_dp_leaf_s1(seq_dp_leaf_s1),
-    .seq_dp_grp_valid_s1(seq_dp_grp_valid_s1),
-    .pe_dp_llr(pe_dp_llr),
+    .red_pm_valid(red_pm_valid),
+    .red_pm_leaf(red_pm_leaf),
+    .red_pm_red(red_pm_red),
     .pm_seq_hold(pm_seq_hold),
     .pm_seq_dec_idle(pm_seq_dec_idle),
     .pm_seq_pos_valid(pm_seq_pos_valid),

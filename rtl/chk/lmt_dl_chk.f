@@ -15,5 +15,6 @@ rtl/chk/lmt_result_writer_chk.sv
 rtl/chk/lmt_search_ctrl_chk.sv
 rtl/chk/lmt_survivor_sel_chk.sv
 rtl/chk/lmt_sched_build_chk.sv
+rtl/chk/lmt_seq_hold_chk.sv
 rtl/chk/lmt_tree_seq_chk.sv
 rtl/chk/lmt_leaf_reduce_chk.sv

@@ -13,6 +13,7 @@ rtl/chk/lmt_rate_recovery_chk.sv
 rtl/chk/lmt_result_writer_chk.sv
 rtl/chk/lmt_survivor_sel_chk.sv
 rtl/chk/lmt_sched_build_chk.sv
+rtl/chk/lmt_seq_hold_chk.sv
 rtl/chk/lmt_tree_seq_chk.sv
 rtl/chk/lmt_ul_writeback_chk.sv
 rtl/chk/lmt_ul_top_chk.sv

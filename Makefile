@@ -15,6 +15,7 @@ BUILD := build
 LINT_VERILATOR := $(addprefix lint-verilator-,$(TOPS))
 LINT_SLANG := $(addprefix lint-slang-,$(TOPS))
 ELAB := $(addprefix elab-,$(TOPS))
+SYNTH := $(addprefix synth-,$(TOPS))
 
 # pytest-xdist workers; JOBS=0 runs in one process
 JOBS ?= auto
@@ -38,7 +39,7 @@ define run_pytest
 endef
 
 .PHONY: all format lint lint-tables elab test test-model test-unit test-top perf bler mutants clean
-.PHONY: $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
+.PHONY: synth $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH)
 
 all: lint test elab
 
@@ -86,6 +87,32 @@ $(ELAB): elab-%:
 	  exit $$status; \
 	fi; \
 	grep -A24 "Printing statistics" $(BUILD)/elab/$*.log | grep -E "^ +[0-9]+ (cells|memories|memory bits)$$" || true
+
+# synth
+# The stock OpenROAD flow synthesizes each top at full size with the SRAM
+# macros, and OpenSTA times the netlist at the slow corner. It runs outside
+# CI. FLOW_HOME and PDK_ROOT point at the flow and the PDK.
+SYNTH_CORES ?= 3
+STA ?= sta
+SLOW_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
+  $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
+
+synth: $(SYNTH)
+
+$(SYNTH): synth-%:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "make synth-$*: FAILED, FLOW_HOME does not point at the OpenROAD flow"; exit 1; fi
+	@if [ -z "$(PDK_ROOT)" ] || [ ! -d "$(PDK_ROOT)/ihp-sg13g2" ]; then \
+	  echo "make synth-$*: FAILED, PDK_ROOT holds no ihp-sg13g2"; exit 1; fi
+	rm -rf $(BUILD)/synth/$*
+	mkdir -p $(BUILD)/synth/$*/sta
+	TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk LMT_TOP=$* LMT_ROOT=$(CURDIR) \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/synth/$* NUM_CORES=$(SYNTH_CORES) synth
+	LMT_TOP=$* STA_NETLIST=$(BUILD)/synth/$*/results/ihp-sg13g2/$*/base/1_2_yosys.v \
+	  STA_SDC=syn/constraints.sdc STA_REPORTS=$(BUILD)/synth/$*/sta STA_LIBS="$(SLOW_LIBS)" \
+	  $(STA) -no_init -exit syn/sta_synth.tcl > $(BUILD)/synth/$*/sta/sta.log 2>&1
+	$(PYTHON) syn/synth_report.py --top $* $(BUILD)/synth/$*
 
 # tests
 test:

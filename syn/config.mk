@@ -1,0 +1,56 @@
+# OpenROAD flow configuration for both tops, selected by LMT_TOP
+
+LMT_TOP ?= lmt_dl
+LMT_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export DESIGN_NAME = $(LMT_TOP)
+export DESIGN_NICKNAME = $(LMT_TOP)
+export PLATFORM = ihp-sg13g2
+
+# sources, one level of nested file lists
+export VERILOG_FILES := $(addprefix $(LMT_ROOT)/,$(shell cd $(LMT_ROOT) && \
+  awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } NF { print }' rtl/$(LMT_TOP).f))
+export SDC_FILE = $(LMT_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export VERILOG_TOP_PARAMS = IHP_MACRO 1
+
+# Yosys's own abc pass would re-map the carry chains that the flow later maps
+# with its Kogge-Stone adders, so only the flow's final abc runs.
+export SYNTH_ARGS = -noabc
+
+# Keep every module, so that area and flip-flops can be reported per unit.
+export SYNTH_HIERARCHICAL = 1
+
+# The channel memory, partial sums, message rows and the result writer's
+# position table are flip-flop arrays by design, because they are read many
+# words a cycle. Yosys infers some of them as memories before mapping them to
+# flip-flops, and the largest (channel memory of lmt_ul, 2 x 1024 x 8 bits)
+# is 16,384 bits. Every array that fits the SRAM macros is already a macro
+# behind lmt_ram_1p or lmt_ram_2p.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
+# SRAM macros that lmt_ram_1p and lmt_ram_2p can instantiate
+SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram
+SRAM_MACROS = \
+  RM_IHPSG13_1P_64x64_c2_bm_bist \
+  RM_IHPSG13_1P_512x8_c3_bm_bist \
+  RM_IHPSG13_1P_512x32_c2_bm_bist \
+  RM_IHPSG13_1P_512x64_c2_bm_bist \
+  RM_IHPSG13_1P_1024x8_c2_bm_bist \
+  RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_512x8_c2_bm_bist \
+  RM_IHPSG13_2P_512x32_c2_bm_bist \
+  RM_IHPSG13_2P_1024x16_c2_bm_bist \
+  RM_IHPSG13_2P_1024x32_c2_bm_bist
+
+export ADDITIONAL_LEFS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_GDS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/gds/$(macro).gds)
+export ADDITIONAL_SLOW_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_slow_1p08V_125C.lib)
+export ADDITIONAL_TYP_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_typ_1p20V_25C.lib)
+export ADDITIONAL_FAST_LIBS = $(foreach macro,$(SRAM_MACROS),$(SRAM_DIR)/lib/$(macro)_fast_1p32V_m55C.lib)
+# The slang front end blackboxes the Liberty cells only when this is set.
+export ADDITIONAL_LIBS = $(ADDITIONAL_TYP_LIBS)
+
+export CORNERS = slow fast
+export HOLD_SLACK_MARGIN = 0.2

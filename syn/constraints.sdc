@@ -1,0 +1,35 @@
+# Timing constraints of lmt_dl and lmt_ul
+
+set clk_period 15.625
+create_clock -name clk -period $clk_period [get_ports clk]
+
+# Every AXI peer (interconnect, stream source, memory) is a synchronous block
+# on clk that launches from and captures into flip-flops. We give the peer 40 %
+# of the cycle on each side (6.25 ns for its logic and wires), which leaves
+# the block 60 % for its own input and output logic.
+set io_max [expr {0.4 * $clk_period}]
+
+# The earliest input change is a peer flip-flop's clock-to-output with a short
+# wire, 0.5 ns, less the clock skew between the peer and the block.
+set input_min 0.3
+
+# A peer flip-flop needs its input held for its hold time plus the clock skew,
+# 0.3 ns in all, so every output must stay stable 0.3 ns past the edge.
+set output_min -0.3
+
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $input_min -clock clk $data_inputs
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# rst_n reaches only lmt_reset_sync, whose first stages take it
+# asynchronously, so its timing is cut. The synchronized reset is timed by
+# the recovery and removal checks once it is buffered.
+set_input_delay -max $io_max -clock clk [get_ports rst_n]
+set_input_delay -min $input_min -clock clk [get_ports rst_n]
+set_false_path -from [get_ports rst_n]
+
+# every input is driven by a medium buffer, every output drives a few loads
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
+set_load 0.02 [all_outputs]

@@ -1,0 +1,24 @@
+# Slow-corner setup timing of a synthesized netlist, before placement
+
+set top $::env(LMT_TOP)
+set out $::env(STA_REPORTS)
+
+foreach lib $::env(STA_LIBS) {
+  read_liberty $lib
+}
+read_verilog $::env(STA_NETLIST)
+link_design $top
+read_sdc $::env(STA_SDC)
+
+# The synchronized reset is not buffered before placement, so its recovery
+# and removal checks would only measure one unbuffered net. Data pins only.
+set sta_recovery_removal_checks_enabled 0
+
+report_worst_slack -max -digits 3 > $out/sta_worst_slack.rpt
+report_tns -digits 3 > $out/sta_tns.rpt
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -format summary -digits 3 > $out/sta_worst_paths.rpt
+report_checks -path_delay max -group_path_count 3 -endpoint_path_count 1 \
+  -fields {fanout slew capacitance} -digits 3 > $out/sta_worst_paths_full.rpt
+report_checks -path_delay max -group_path_count 100000 -endpoint_path_count 1 \
+  -slack_max 0 -format summary -digits 3 > $out/sta_failing_paths.rpt

@@ -20,10 +20,10 @@ SYNTH := $(addprefix synth-,$(TOPS))
 # pytest-xdist workers; JOBS=0 runs in one process
 JOBS ?= auto
 
-# Tests of one file stay on one worker, because a cocotb module builds its
-# simulator once into its own folder under build/ and reuses it.
+# dv/conftest.py keeps each unit testbench on one worker, because it builds
+# into a folder of its own, and spreads the other cases one by one.
 PYTEST := $(PYTHON) -m pytest
-PYTEST_ARGS ?= -n $(JOBS) --dist loadfile -rfEX -p no:cacheprovider
+PYTEST_ARGS ?= -n $(JOBS) --dist loadgroup -rfEX -p no:cacheprovider
 
 # run_pytest name, paths, extra arguments
 # pytest exits with 5 when it collects nothing, which must never pass.

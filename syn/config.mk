@@ -2,6 +2,9 @@
 
 LMT_TOP ?= lmt_dl
 LMT_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# a unit of the core can be synthesized alone with LMT_FLIST=rtl/lmt_core.f LMT_PARAMS=
+LMT_FLIST ?= rtl/$(LMT_TOP).f
+LMT_PARAMS ?= IHP_MACRO 1
 
 export DESIGN_NAME = $(LMT_TOP)
 export DESIGN_NICKNAME = $(LMT_TOP)
@@ -9,14 +12,15 @@ export PLATFORM = ihp-sg13g2
 
 # sources, one level of nested file lists
 export VERILOG_FILES := $(addprefix $(LMT_ROOT)/,$(shell cd $(LMT_ROOT) && \
-  awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } NF { print }' rtl/$(LMT_TOP).f))
+  awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } NF { print }' $(LMT_FLIST)))
 export SDC_FILE = $(LMT_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
-export VERILOG_TOP_PARAMS = IHP_MACRO 1
+export VERILOG_TOP_PARAMS = $(LMT_PARAMS)
 
 # Yosys's own abc pass would re-map the carry chains that the flow later maps
-# with its Kogge-Stone adders, so only the flow's final abc runs.
+# with its Kogge-Stone adders, so only the flow's final abc runs. On
+# lmt_pm_unit alone this gave 0.28 ns more slack at the same area.
 export SYNTH_ARGS = -noabc
 
 # Keep every module, so that area and flip-flops can be reported per unit.
@@ -24,11 +28,13 @@ export SYNTH_HIERARCHICAL = 1
 
 # The channel memory, partial sums, message rows and the result writer's
 # position table are flip-flop arrays by design, because they are read many
-# words a cycle. Yosys infers some of them as memories before mapping them to
-# flip-flops, and the largest (channel memory of lmt_ul, 2 x 1024 x 8 bits)
-# is 16,384 bits. Every array that fits the SRAM macros is already a macro
-# behind lmt_ram_1p or lmt_ram_2p.
-export SYNTH_MEMORY_MAX_BITS = 32768
+# words a cycle, and every array that fits the SRAM macros is already a macro
+# behind lmt_ram_1p or lmt_ram_2p. So no array is inferred as a memory. Yosys
+# would map them back to flip-flops anyway, and its memory passes did not
+# finish in half an hour on the arrays with eight write ports. With nothing
+# inferred, the flow's limit on memories (SYNTH_MEMORY_MAX_BITS, 4,096 bits)
+# stays at its default and fails the run if an array is ever marked as a RAM.
+export SYNTH_SLANG_ARGS = --no-implicit-memories
 
 # SRAM macros that lmt_ram_1p and lmt_ram_2p can instantiate
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram

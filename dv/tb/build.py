@@ -1,7 +1,10 @@
 """Verilator builds of a top and cocotb runs against them."""
 
+import fcntl
+import hashlib
 import os
 import shlex
+import zlib
 from pathlib import Path
 
 from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
@@ -63,29 +66,61 @@ def build_dir(name):
     return ROOT / "build" / name
 
 
+def sim_dir(top, parameters=None, extra_args=(), waves=False):
+    """Build folder of a top, shared by every test module that builds it the same way."""
+    key = repr((sorted((parameters or {}).items()), list(extra_args), bool(waves)))
+    if key == repr(([], [], False)):
+        return ROOT / "build" / f"sim_{top}"
+    return ROOT / "build" / f"sim_{top}_{hashlib.sha1(key.encode()).hexdigest()[:8]}"
+
+
 def build(top, name, parameters=None, extra_args=(), waves=None):
-    """Builds the top into build/<name>; Verilator and make skip unchanged work."""
+    """Builds the top into its shared folder; Verilator and make skip unchanged work.
+
+    The test modules of one top run on different pytest-xdist workers, so the
+    first one builds under a file lock and the others find the build done.
+    name is the module's own folder for its logs and results.
+    """
     sources, includes, defines = top_sources(top)
     if WAIVERS.is_file():
         sources = sources + [VerilatorControlFile(WAIVERS)]
+    waves = bool(int(os.environ.get("WAVES", "0"))) if waves is None else waves
+    directory = sim_dir(top, parameters, extra_args, waves)
+    directory.mkdir(parents=True, exist_ok=True)
+    build_dir(name).mkdir(parents=True, exist_ok=True)
     runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        includes=includes,
-        defines=defines,
-        parameters=parameters or {},
-        hdl_toplevel=top,
-        build_args=BUILD_ARGS + list(extra_args),
-        build_dir=build_dir(name),
-        timescale=TIMESCALE,
-        waves=bool(int(os.environ.get("WAVES", "0"))) if waves is None else waves,
-        log_file=build_dir(name) / "build.log",
-    )
+    with open(directory.with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            includes=includes,
+            defines=defines,
+            parameters=parameters or {},
+            hdl_toplevel=top,
+            build_args=BUILD_ARGS + list(extra_args),
+            build_dir=directory,
+            timescale=TIMESCALE,
+            waves=waves,
+            log_file=directory / "build.log",
+        )
     return runner
 
 
+def init_seed(testcase):
+    """Seed of the random initial state of one test case, 1 or 2.
+
+    Every case runs once, under the seed that the parity of the CRC-32 of its
+    name picks, so the suite covers two seeds at the cost of one.
+    LMT_INIT_SEED runs every case under the seed given instead.
+    """
+    forced = os.environ.get("LMT_INIT_SEED")
+    if forced:
+        return int(forced)
+    return 1 + zlib.crc32(testcase.encode()) % 2
+
+
 def run(runner, top, name, module, testcase, seed=1, extra_env=None):
-    """Runs one cocotb test of module and raises AssertionError when it fails."""
+    """Runs one cocotb test of module in build/<name> and raises AssertionError when it fails."""
     environment = {
         "PYTHONPATH": os.pathsep.join([str(path) for path in PYTHON_PATHS] + [os.environ.get("PYTHONPATH", "")]),
     }
@@ -98,12 +133,12 @@ def run(runner, top, name, module, testcase, seed=1, extra_env=None):
             test_module=module,
             hdl_toplevel=top,
             hdl_toplevel_lang="verilog",
-            build_dir=build_dir(name),
+            build_dir=runner.build_dir,
             test_dir=build_dir(name),
             test_filter=rf"^{module}\.{testcase}$",
             seed=seed,
             extra_env=environment,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{init_seed(testcase)}"],
             results_xml=str(results),
             timescale=TIMESCALE,
             log_file=build_dir(name) / "logs" / f"{testcase}.log",

@@ -80,6 +80,10 @@ Units
    * - Partial sums
      - ``lmt_psum``
      - Partial sums per slot, message rows and slot log for the traceback
+   * - Leaf reductions
+     - ``lmt_leaf_reduce``, ``lmt_leaf_eval``
+     - Hard decisions, sums and three smallest magnitudes of every leaf,
+       children and PM amounts of each fork step
    * - Path metrics
      - ``lmt_pm_unit``
      - Hard decisions, PM update, child lists
@@ -92,6 +96,47 @@ Units
 
 Survivor selection (``lmt_survivor_sel``) and the path manager
 (``lmt_path_mgr``) join the PM unit when list sizes above 1 are built.
+
+Leaf reductions
+~~~~~~~~~~~~~~~
+
+A special leaf needs more than its LLRs one at a time: a REP leaf needs the sums
+P0 and P1, and SPC and R1 leaves need the three smallest magnitudes. We reduce
+the LLRs as they leave the PE array in the step that produces the leaf, so a
+leaf needs no read pass of its own. ``lmt_leaf_reduce`` registers the PE
+outputs of each block, reduces every group of eight PEs to its hard decisions,
+two sums and three smallest magnitudes, joins the groups of one list position
+in a fixed tree and adds the result to a running total per position. A leaf of
+32 bits at L = 8 arrives in four blocks, and an R0 leaf of N/2 bits in up to 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Value
+   * - Result
+     - ``red_pm_valid`` two cycles after the leaf's last block is at s1, for
+       every leaf of every class
+   * - Validity
+     - ``red_pm_red`` and ``red_pm_leaf`` hold only in the cycle of
+       ``red_pm_valid``
+   * - Sums
+     - Saturate at 4,095, which only R0 leaves over 32 bits reach
+   * - Equal magnitudes
+     - The lower position comes first
+   * - Abort or job start
+     - A result due in that cycle is dropped
+
+``lmt_leaf_eval`` is combinational, and the PM unit has one per list position.
+It turns a path's reduction into the kept and alternative words of one fork
+step, in the code domain, and the amounts they add to the parent's PM, as
+`Path metrics and forks`_ defines them. The PM unit adds each amount with one
+saturation.
+
+The second cycle of the reduction holds its longest path: the magnitude, three
+merge levels inside a group, three levels of the position tree and the merge
+with the running total, about 60 gate levels. Registering the group results
+would split it at the cost of one more cycle.
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -115,9 +160,10 @@ are in ``rtl/lmt_pkg.sv``.
 * The PM unit reports each leaf or fork step's decisions to the CRC unit as
   ``lmt_dec_t``: the valid slots, the slot each path came from, the leaf's bits
   and which of them are information bits.
-* The result writer reads the slot log (``lmt_slot_log_t``, one entry per fork
-  step) and the message rows, and sends the record as a header that stays
-  constant over 64-bit payload beats.
+* The result writer reads the slot log (``lmt_slot_log_t``, one entry per
+  forking leaf, two entries a read) and the message rows (two 32-bit blocks a
+  read), and sends the record as a header that stays constant over 64-bit
+  payload beats.
 
 Memories
 ~~~~~~~~
@@ -148,18 +194,41 @@ Memories
      - Registers
    * - Slot log
      - 2 x N_MAX entries of 34 bits
-     - Single-port RAM
+     - Single-port RAM, two entries a word
    * - Per-job tables
      - Two copies
      - Registers or RAM
 
 The slot log entry holds the first bit of its leaf next to the eight parent
 slots, 34 bits rather than 24, so the traceback needs no access to the leaf
-schedule.
+schedule. An even entry and the odd entry after it share a word, and a write
+masks the other half, so the traceback reads two entries a cycle.
 
 The RAM wrappers hold a behavioral model in simulation. For the IHP SG13G2
 build a wrapper maps an array to the PDK's SRAM macros; the two-port macros have
 no collision logic, so no unit reads an address in the cycle it is written.
+
+Traceback and payload
+~~~~~~~~~~~~~~~~~~~~~
+
+A slot's message row holds, at the positions of each leaf, the bits of the path
+that was in that slot when the leaf was decided, and the slot log says for every
+forking leaf which slot each path came from. The result writer starts at the
+winner's slot and walks the log from the last entry down, two entries a cycle.
+For each entry it copies the leaf's 32-bit block of message bits from the slot
+the path held after that leaf into a winner row, masked to the positions from
+the leaf's first bit up to the next entry's first bit. It then steps to the
+parent slot. For example, if the winner sits in slot 5 and the last entry maps
+slot 5 to slot 1, the last leaf's bits come from row 5 and the leaf before it
+from row 1.
+
+The gather runs beside the traceback, from the last chunk of eight payload bits
+down to the first. A chunk waits until the traceback has passed all of its
+positions, then reads them from the winner row into a payload buffer. On the
+uplink the payload positions rise with the payload index, so the two walks move
+down together. The beats leave once the buffer is complete. For (K = 512,
+E = 1,060) at L = 8, with 73 forking leaves, the record's last beat leaves 81
+cycles after the end of decode.
 
 Reset and clocking
 ~~~~~~~~~~~~~~~~~~

@@ -29,12 +29,11 @@ export SYNTH_HIERARCHICAL = 1
 # The channel memory, partial sums, message rows and the result writer's
 # position table are flip-flop arrays by design, because they are read many
 # words a cycle, and every array that fits the SRAM macros is already a macro
-# behind lmt_ram_1p or lmt_ram_2p. So no array is inferred as a memory. Yosys
-# would map them back to flip-flops anyway, and its memory passes did not
-# finish in half an hour on the arrays with eight write ports. With nothing
-# inferred, the flow's limit on memories (SYNTH_MEMORY_MAX_BITS, 4,096 bits)
-# stays at its default and fails the run if an array is ever marked as a RAM.
-export SYNTH_SLANG_ARGS = --no-implicit-memories
+# behind lmt_ram_1p or lmt_ram_2p. synth_canonicalize.tcl maps the arrays
+# that Yosys infers to flip-flops before synthesis, so no memory reaches the
+# flow's limit on memories (SYNTH_MEMORY_MAX_BITS), which stays at its
+# default of 4,096 bits.
+export SYNTH_CANONICALIZE_TCL = $(LMT_ROOT)/syn/synth_canonicalize.tcl
 
 # SRAM macros that lmt_ram_1p and lmt_ram_2p can instantiate
 SRAM_DIR = $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram

@@ -35,7 +35,7 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
    * - dv/unit/rate_recovery
      - Channel LLRs for puncturing, shortening and repetition up to E = 8,192 at every N, saturation of repeated LLRs, unaligned buffer bases, shared channel halves and a reset in mid-job.
    * - dv/unit/crc_result
-     - The CRC unit and the result writer together: syndromes, early termination, the final choice and PM gap at L = 1 on real codes and at L = 8 on synthetic decisions, and traceback through random parent maps.
+     - The CRC unit and the result writer together: syndromes, failed marks, early termination, the final choice and PM gap at L = 1 on real codes and at L = 1, 2, 4 and 8 on synthetic decisions of leaves with up to 32 information bits, whose paths move between the slots in use at that list size. The traceback runs through random parent maps, and through the forking leaves of real special-leaf schedules, where the time from the end of decode to the last beat is also measured.
    * - dv/unit/leaf
      - lmt_leaf_reduce against the reductions computed from the rules, for every class and size at every list split, with gaps, dropped paths, aborts, job starts and a reset, and one-block leaves on consecutive cycles. lmt_leaf_eval for both steps of every class and size, SPC leaves of odd and even parity, and equal magnitudes among the three smallest.
    * - dv/unit/core
@@ -65,7 +65,7 @@ The core testbench drives job tokens into lmt_core and answers the LLR buffer re
    * - Leaf PMs
      - After every leaf, R0 leaves included, the PM and validity of each list position (``leaf_*`` of the PM unit).
    * - CRC state
-     - After every decision the CRC unit applies, the failed mark and syndrome of each valid slot, mapped to its list position by ``trace_list_pos``. The list positions of the valid slots must be exactly the model's valid positions, which checks that the slot map is a permutation.
+     - After every decision the CRC unit applies, the failed marks and syndromes of the valid slots against those of the model's valid paths, compared as a set. We do not map slots to list positions here, because a decision can wait in the PM unit while later fork steps reorder the list, so ``trace_list_pos`` can be newer than the decision. The number of valid slots must match and their list positions must be distinct.
    * - Commits
      - At L = 1 with bit leaves, the bit, fork flag and last flag of every commit.
 
@@ -135,8 +135,8 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
      - Random memory latency and backpressure, read data of both IDs interleaved, records across 4 KB pages.
    * - test_ul_jobs[traceback_overlap], [ring_wrap]
      - Back-to-back jobs whose traceback overlaps the next decode, and the ring wrapping.
-   * - test_ul_jobs[ilv_not_built]
-     - ilv = 1 returns status 0x12 for now.
+   * - test_ul_jobs[ilv_decode]
+     - ilv = 1 at E = 8,192, 7,801, small E and E = 3,000 with six copies a position, against the model.
    * - test_ul_control[register_map], [access_in_first_cycle_after_reset], [enable_cleared]
      - Registers, the first cycle after reset, disabling the engine.
    * - test_ul_control[descriptor_validation], [reserved_bits_ignored], [status_priority_and_exokay]
@@ -148,7 +148,7 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
    * - test_ul_control[reset_mid_traffic]
      - Reset mid-fetch and mid-job with the memory model reset alongside.
 
-These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[ilv_decode], [list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv]. The same holds in the unit testbenches for test_survivor_sel (until the child sorter and survivor selection are delivered), test_core_list at every list size (until the PM and CRC units have their trace signals, and above L = 1 until list decoding is built), and test_core_list[special_leaves_lL] and test_core_perf with special leaves (until the sequencer emits special leaves).
+These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv]. The same holds in the unit testbenches for test_survivor_sel (until the child sorter and survivor selection are delivered), test_core_list at every list size (until the PM and CRC units have their trace signals, and above L = 1 until list decoding is built), and test_core_list[special_leaves_lL] and test_core_perf with special leaves (until the sequencer emits special leaves).
 
 Targets
 -------

@@ -27,11 +27,11 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 
 # The channel memory, partial sums, message rows and the result writer's
-# position table are flip-flop arrays by design, because they are read many
-# words a cycle, and every array that fits the SRAM macros is already a macro
-# behind lmt_ram_1p or lmt_ram_2p. synth_canonicalize.tcl maps the arrays
-# that Yosys infers to flip-flops before synthesis, so no memory reaches the
-# flow's limit on memories (SYNTH_MEMORY_MAX_BITS), which stays at its
+# position table are packed flip-flop arrays by design, because they are read
+# many words a cycle, and Yosys does not infer them as memories. What it does
+# infer, the FIFO entries and the RAM wrappers' behavioral arrays, is mapped
+# to flip-flops by synth_canonicalize.tcl before synthesis. So no memory
+# reaches the flow's limit (SYNTH_MEMORY_MAX_BITS), which stays at its
 # default of 4,096 bits.
 export SYNTH_CANONICALIZE_TCL = $(LMT_ROOT)/syn/synth_canonicalize.tcl
 

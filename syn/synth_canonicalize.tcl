@@ -1,11 +1,13 @@
-# Map every inferred array to flip-flops before the flow's synthesis script
+# Merge the write ports of inferred arrays and map them to flip-flops
 #
-# The arrays that stay in registers (channel memory, partial sums, message
-# rows, small RAM wrapper arrays) would go to flip-flops in any case. Mapping
-# them here skips Yosys's write-priority analysis, which did not finish in
-# half an hour on the arrays with eight write ports, and keeps the wide read
-# muxes out of the design-wide checks.
+# A RAM wrapper's behavioral array writes each bit of its mask through a port
+# of its own, so a 16 x 512 array has 512 write ports. Yosys's write-priority
+# analysis did not finish on these in half an hour, and mapping them unmerged
+# ran out of memory at 10 GB. The ports share one address, so memory_share
+# merges them into one masked port without the SAT search, and the arrays go
+# to flip-flops here, as they would in the flow's own script.
 yosys proc
 yosys memory_collect
+yosys memory_share -nosat -nowiden
 yosys memory_map
 yosys opt_clean

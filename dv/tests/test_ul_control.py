@@ -534,6 +534,8 @@ async def reset_mid_traffic(dut):
     env = UlEnv(dut, seed=41, timing=MemoryTiming.random(latency=(4, 30), stall=20, gap=10),
                 watchdog_cycles=600_000)
     await env.start()
+    # the first reset has no falling edge when rst_n starts low from random state
+    resets_before = env.memory.resets
     generator = np.random.default_rng(41)
 
     def descriptor_in_flight(jobs):
@@ -556,7 +558,7 @@ async def reset_mid_traffic(dut):
     for when, what in [(descriptor_in_flight, "descriptor fetch"), (llr_in_flight, "LLR fetch"),
                        (decoding, "decode"), (writing, "result write"), (status_in_flight, "status write")]:
         await reset_then_ring(env, generator, when, what)
-    assert env.memory.resets >= 6
+    assert env.memory.resets - resets_before >= 5
 
 
 CASES = [

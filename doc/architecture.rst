@@ -233,10 +233,12 @@ built; ``make perf`` reports the whole latency at L = 1 today.
      - 3 by construction (stage 1, stage 2 write, count)
    * - Rate recovery after the last beat, ilv = 0
      - 4
-     - 4 (rate recovery unit testbench, ``tail_after_last_beat``)
+     - 4 for repetition (rate recovery unit testbench,
+       ``tail_after_last_beat``)
    * - Rate recovery after the last beat, ilv = 1
      - 10
-     - 82 (121 at E = 1,600)
+     - 82 (121 at E = 1,600) in the unit testbench. At the top, ilv = 1
+       adds 63, 101 and 101 cycles to the three target codes at L = 1.
    * - Decode, including the wait for the schedule
      - 1,150
      - not measurable before L = 8
@@ -248,8 +250,14 @@ built; ``make perf`` reports the whole latency at L = 1 today.
      - not measurable before L = 8
    * - Total
      - about 1,280 (ilv = 0)
-     - 3,101 / 3,290 / 3,463 at L = 1 with bit leaves for the three target
-       codes, ilv = 0 (``make perf``, test_ul_perf[perf_target_l1])
+     - 2,234 / 2,363 / 2,439 at L = 1 with bit leaves for the three target
+       codes, ilv = 0, of which 2,145 decode (``make perf``,
+       test_ul_perf[perf_target_l1])
+
+A punctured or shortened job writes its fill positions first, while its LLRs
+are still arriving. When the fetch delivers eight LLRs a cycle from the start,
+the reads then trail it by the fill, up to (N - E) / 8 cycles (44 at E = 700,
+N = 1,024 in the same testbench). The three target codes are repetitions.
 
 The review of the list and special-leaf work counted the pipeline cycles that
 this estimate leaves out and found about 1,690 cycles at (512, 1,060). With the
@@ -347,6 +355,24 @@ down together. The beats leave once the buffer is complete. For (K = 512,
 E = 1,060) at L = 8, with 73 forking leaves, the record's last beat leaves 81
 cycles after the end of decode.
 
+Step issue
+~~~~~~~~~~
+
+The tree sequencer expands each leaf into the G step that produces its
+subtree and the F steps down to the leaf, all derived from the leaf's first
+bit and size. A step at stage s produces 2^(s-1) LLRs per path, eight per PE
+group, and the a active paths share the eight groups, so it takes
+ceil(a x 2^(s-1) / 64) cycles, one block a cycle. The step that produces the
+leaf's own LLRs (the leaf step) feeds the leaf reduction and writes nothing
+back. A block waits one cycle when it reads a RAM stage (32 entries or more) of
+the parity that the block ahead writes, which happens once between an F or G
+step and the F step that reads its result. The root is read from the channel
+memory and never waits.
+
+The PM unit holds the issue (``pm_seq_hold``) from the cycle in which a forking
+leaf's last block is at s1 until the cycle after that leaf's commit, so the
+next step reads the new slot map and partial sums. R0 leaves never hold.
+
 Reset and clocking
 ~~~~~~~~~~~~~~~~~~
 
@@ -439,6 +465,12 @@ reliability sequence of 38.212 Table 5.3.1.2-1, that are not forced frozen. The
 uplink variant sends no parity-check bits, so every position is frozen or
 information.
 
+Rate recovery needs only N and the mode, so code construction hands them on
+two cycles after it takes a job, before the tables are built. The information
+walk then reads the reliability ROM eight entries a cycle, and the scan writes
+the frozen map a word a cycle together with one summary bit per word that is
+set when the word is frozen throughout. The schedule builder reads both.
+
 The K information positions in increasing order carry ``c'[0] .. c'[K-1]``. On
 the downlink, ``c'[k] = c[Π(k)]`` with the CRC interleaver Π of 38.212 section
 5.3.1.1 (I_IL = 1). On the uplink, ``c' = c``. In both cases ``c`` is the
@@ -494,9 +526,37 @@ A node that matches none of these is split. A frozen bit on its own is an R0
 leaf of size 1. The leaf schedule lists the leaves in decoding order, each with
 its class, size and first bit index.
 
-The current RTL builds bit leaves only: every leaf has size 1 and is R0 or BIT.
-The model has a switch for this (``leaves="bit"``), and the top-level tests use
-it until the special leaves land.
+The schedule builder (``lmt_sched_build`` in ``lmt_tree_seq``) applies this
+rule at one leaf a cycle while it reads the frozen map a word of 64 positions a
+cycle. A word that is frozen throughout is never read. It starts a rate-0 leaf
+of 64 bits or more, and the summary bits of the following words give its size,
+the largest aligned group of frozen words that fits in the code. For example,
+if words 0 to 3 of an N = 1024 code are frozen and word 4 is not, the schedule
+starts with one R0 leaf of 256 bits. Every other word is read ahead into a
+two-word queue. For each aligned node of 2 to 32 bits in the word we form four
+flags (all frozen, all information, repetition pattern, parity-check pattern),
+and at the current position the builder takes the largest aligned node that is
+a leaf. That node is the one the rule reaches first from the root, because
+every larger node that starts at the same position is not a leaf, and every
+node that starts earlier has already been split to reach earlier leaves.
+
+The first leaf is written two or three cycles after the builder takes the
+job's token, and the others follow one a cycle, so the schedule is complete
+within its leaf count plus three cycles. The bound we state, and check, is
+N/64 plus the leaf count. The sequencer starts a job on a schedule half as soon as its
+build has started and reads only entries that are already written, so a job
+waits for its schedule only while the builder is behind. Those waits, and the
+cycles in which a job has its channel LLRs but its schedule half has not been
+claimed, are counted in ``sched_wait_cycles_q``. A bound checker asserts that
+a started job waits no longer than N/64 plus its leaf count in total.
+
+A leaf can be the whole code. At N = 32 the codes with K = 31 and K = 32 are
+one SPC or R1 leaf of 32 bits, and the sequencer issues it as one leaf step one
+stage above the root, which reads the channel LLRs.
+
+The RTL keeps bit leaves (``SPECIAL_LEAVES = 0`` on ``lmt_core``, every leaf of
+size 1, R0 or BIT) until the PM unit takes the special leaves. The model gives
+that schedule with ``leaves="bit"``, and the tests use it until then.
 
 Path metrics and forks
 ~~~~~~~~~~~~~~~~~~~~~~

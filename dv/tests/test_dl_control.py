@@ -614,8 +614,6 @@ async def random_traffic(dut):
     await env.finish()
 
 
-NOT_BUILT = "list sizes above 1 and early termination are not built yet"
-
 CASES = [
     "register_map",
     "read_and_write_same_cycle",
@@ -629,13 +627,13 @@ CASES = [
     "overflow_packet",
     "span_error",
     "cfg_follows_submit",
-    pytest.param("cfg_list_size_follows_submit", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
+    "cfg_list_size_follows_submit",
     "identical_first_candidates",
     "new_length_mid_search",
     "reset_mid_search",
     "reset_mid_packet",
-    pytest.param("reset_mid_search_list_size_8", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
-    pytest.param("new_length_queued_list_size_8", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
+    "reset_mid_search_list_size_8",
+    "new_length_queued_list_size_8",
     "reset_with_full_result_queue",
     "missing_packet_closed_by_next",
     "missing_packet_timeout",

@@ -417,8 +417,6 @@ async def noise_only_list_size_8(dut):
         assert seen == wanted, f"search {entry.case.descriptor.tag}: {seen} hits, the model has {wanted}"
 
 
-NOT_BUILT = "list sizes above 1, shared LLR reuse and the duplicate check are not built yet"
-
 CASES = [
     "smoke",
     "candidate_sweep",
@@ -430,15 +428,15 @@ CASES = [
     "awgn_mix",
     pytest.param("perf_cycles", marks=pytest.mark.perf),
     pytest.param("perf_search_mix", marks=pytest.mark.perf),
-    pytest.param("perf_search_mix_target", marks=[pytest.mark.perf, pytest.mark.xfail(reason=NOT_BUILT, strict=False)]),
+    pytest.param("perf_search_mix_target", marks=pytest.mark.perf),
     "early_stop_list_size_1",
-    pytest.param("noise_only_list_size_8", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
-    pytest.param("list_size_2", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
-    pytest.param("list_size_4", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
-    pytest.param("list_size_8", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
-    pytest.param("early_termination", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
-    pytest.param("duplicate_hits", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
-    pytest.param("shared_llr_reuse", marks=pytest.mark.xfail(reason=NOT_BUILT, strict=False)),
+    "noise_only_list_size_8",
+    "list_size_2",
+    "list_size_4",
+    "list_size_8",
+    "early_termination",
+    "duplicate_hits",
+    "shared_llr_reuse",
 ]
 
 

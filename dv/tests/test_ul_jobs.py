@@ -402,9 +402,9 @@ CASES = [
     "ring_wrap",
     "placement_and_pages",
     "ilv_decode",
-    pytest.param("list_sizes", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
+    "list_sizes",
     "interleaver_reference",
-    pytest.param("ilv_mixed_list_sizes", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
+    "ilv_mixed_list_sizes",
 ]
 
 PERF_CASES = [
@@ -412,7 +412,7 @@ PERF_CASES = [
         reason="bit-leaf decode at L = 1 takes 3,375 to 3,909 cycles against the 1,600-cycle target", strict=False)),
     pytest.param("perf_target_l8", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
     pytest.param("perf_target_ilv", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
-    pytest.param("perf_target", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
+    "perf_target",
     "perf_decode_by_length",
 ]
 

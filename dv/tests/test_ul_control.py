@@ -620,8 +620,7 @@ CASES = [
     "reordered_reads",
     "enable_cleared",
     "reset_mid_traffic",
-    pytest.param("reset_mid_ilv_list_size_8", marks=pytest.mark.xfail(
-        reason="list sizes above 1 not built yet", strict=False)),
+    "reset_mid_ilv_list_size_8",
 ]
 
 

@@ -389,8 +389,6 @@ async def perf_decode_by_length(dut):
     await measure(dut, 23, specs, "decode_by_length")
 
 
-NOT_BUILT_LIST = "list sizes above 1 not built yet"
-
 CASES = [
     "firmware_example",
     "code_range",
@@ -408,10 +406,9 @@ CASES = [
 ]
 
 PERF_CASES = [
-    pytest.param("perf_target_l1", marks=pytest.mark.xfail(
-        reason="bit-leaf decode at L = 1 takes 3,375 to 3,909 cycles against the 1,600-cycle target", strict=False)),
-    pytest.param("perf_target_l8", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
-    pytest.param("perf_target_ilv", marks=pytest.mark.xfail(reason=NOT_BUILT_LIST, strict=False)),
+    "perf_target_l1",
+    "perf_target_l8",
+    "perf_target_ilv",
     "perf_target",
     "perf_decode_by_length",
 ]

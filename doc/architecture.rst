@@ -618,9 +618,9 @@ A leaf can be the whole code. At N = 32 the codes with K = 31 and K = 32 are
 one SPC or R1 leaf of 32 bits, and the sequencer issues it as one leaf step one
 stage above the root, which reads the channel LLRs.
 
-The RTL keeps bit leaves (``SPECIAL_LEAVES = 0`` on ``lmt_core``, every leaf of
-size 1, R0 or BIT) until the PM unit takes the special leaves. The model gives
-that schedule with ``leaves="bit"``, and the tests use it until then.
+A core built with ``SPECIAL_LEAVES = 0`` makes every bit a leaf (R0 or BIT of
+size 1), which the model gives with ``leaves="bit"``. The product uses the
+default, ``SPECIAL_LEAVES = 1``, and the core testbench builds both.
 
 Path metrics and forks
 ~~~~~~~~~~~~~~~~~~~~~~

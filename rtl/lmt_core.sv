@@ -10,7 +10,7 @@ module lmt_core
 #(
   parameter int N_MAX = 1024,
   parameter bit IHP_MACRO = 1'b0,
-  parameter bit SPECIAL_LEAVES = 1'b0
+  parameter bit SPECIAL_LEAVES = 1'b1
 ) (
   input logic clk,
   input logic rst_n,

@@ -12,7 +12,7 @@ module lmt_tree_seq
 #(
   parameter int N_MAX = 1024,
   parameter bit IHP_MACRO = 1'b0,
-  parameter bit SPECIAL_LEAVES = 1'b0,
+  parameter bit SPECIAL_LEAVES = 1'b1,
   localparam int CHUNK_W = POS_W - 4,
   localparam int FRZ_WORDS = N_MAX / 64
 ) (

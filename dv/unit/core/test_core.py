@@ -946,10 +946,8 @@ def _runner(n_max, leaves):
                if line.strip() and not line.startswith("//")]
     sources += [path for path in (RTL_ROOT / "rtl" / "chk" / f"lmt_{unit}_chk.sv" for unit in UNITS)
                 if path.exists()]
-    parameters = {"N_MAX": n_max}
-    if leaves == "special":
-        assert "SPECIAL_LEAVES" in core_parameters(), "lmt_core has no SPECIAL_LEAVES parameter"
-        parameters["SPECIAL_LEAVES"] = 1
+    assert "SPECIAL_LEAVES" in core_parameters(), "lmt_core has no SPECIAL_LEAVES parameter"
+    parameters = {"N_MAX": n_max, "SPECIAL_LEAVES": int(leaves == "special")}
     folder = f"n{n_max}" + ("_special" if leaves == "special" else "")
     build_dir = ROOT / "build" / "unit_core" / (folder if RTL_ROOT == ROOT else f"{folder}_copy")
     runner = get_runner("verilator")

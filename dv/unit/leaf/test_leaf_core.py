@@ -251,10 +251,8 @@ async def core_leaf_reductions(dut):
 
 def _build_parameters(n_max, leaves):
     text = (ROOT / "rtl" / "lmt_core.sv").read_text()
-    parameters = {"N_MAX": n_max}
-    if leaves == "special":
-        assert re.search(r"\bSPECIAL_LEAVES\b", text), "lmt_core has no SPECIAL_LEAVES parameter yet"
-        parameters["SPECIAL_LEAVES"] = 1
+    assert re.search(r"\bSPECIAL_LEAVES\b", text), "lmt_core has no SPECIAL_LEAVES parameter yet"
+    parameters = {"N_MAX": n_max, "SPECIAL_LEAVES": int(leaves == "special")}
     return parameters
 
 

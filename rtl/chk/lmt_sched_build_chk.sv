@@ -132,8 +132,9 @@ module lmt_sched_build_chk
     |-> (leaf.size_log2 >= LEAF_LOG_W'(1)) && (leaf.size_log2 <= LEAF_LOG_W'(5)));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     emit && (leaf.cls == LEAF_SPC) |-> (leaf.size_log2 >= LEAF_LOG_W'(2)) && (leaf.size_log2 <= LEAF_LOG_W'(5)));
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    emit && !SPECIAL_LEAVES |-> leaf.size_log2 == '0);
+  if (!SPECIAL_LEAVES) begin : g_bit_sizes
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) emit |-> leaf.size_log2 == '0);
+  end
 
   // class and first-rule choice against the frozen word
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -148,7 +149,9 @@ module lmt_sched_build_chk
     emit && !from_summary && (n_log2_q >= N_LOG_W'(6)) |-> SPECIAL_LEAVES == 1'b0 || head_word != '1);
 
   // rate-0 leaves of whole words against the summary, and their parent group split
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !SPECIAL_LEAVES |-> full_q == '0);
+  if (!SPECIAL_LEAVES) begin : g_bit_leaves
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) full_q == '0);
+  end
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     emit && from_summary |-> (leaf.cls == LEAF_R0) && (offset_q == '0)
     && (leaf.size_log2 >= LEAF_LOG_W'(6)) && words_full(full_q, int'(word_q), group_words));

@@ -1003,21 +1003,16 @@ def test_core_reset(n_max):
     _run("core_reset", n_max)
 
 
-TRACE_MISSING = "the trace signals of the PM and CRC units are not in the RTL yet"
-LIST_NOT_BUILT = "list sizes above 1 are not built yet"
-SPECIAL_NOT_BUILT = "the RTL does not emit special leaves yet"
+ROOT_LEAF = "the pass step of a root leaf (N = 32, K = 31 and 32) does not read the channel LLRs yet"
 
 
-def _marks(list_size, leaves):
-    reasons = [TRACE_MISSING]
-    if list_size > 1:
-        reasons.append(LIST_NOT_BUILT)
-    if leaves == "special":
-        reasons.append(SPECIAL_NOT_BUILT)
-    return [pytest.mark.xfail(reason="; ".join(reasons), strict=False)]
+def _marks(n_max, leaves):
+    if leaves == "special" and n_max == 1024:
+        return [pytest.mark.xfail(reason=ROOT_LEAF, strict=False)]
+    return []
 
 
-LIST_CASES = [pytest.param(f"{kind}_l{size}", n_max, leaves, marks=_marks(size, leaves),
+LIST_CASES = [pytest.param(f"{kind}_l{size}", n_max, leaves, marks=_marks(n_max, leaves),
                            id=f"{kind}_l{size}-{n_max}-{leaves}")
               for kind, leaves in (("list_random", "bit"), ("list_corners", "bit"), ("special_leaves", "special"))
               for size in (1, 2, 4, 8) for n_max in (1024, 512)]
@@ -1030,7 +1025,7 @@ def test_core_list(testcase, n_max, leaves):
 
 @pytest.mark.perf
 @pytest.mark.parametrize("n_max,leaves", [
-    pytest.param(n_max, leaves, marks=_marks(8, leaves), id=f"{n_max}-{leaves}")
+    pytest.param(n_max, leaves, id=f"{n_max}-{leaves}")
     for leaves in ("bit", "special") for n_max in (1024, 512)])
 def test_core_perf(n_max, leaves):
     try:

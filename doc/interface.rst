@@ -263,14 +263,12 @@ change. Entries of ``SD_CAND`` beyond the candidate count are ignored.
 The job queue holds two searches, one running and one pending. A submit while
 both entries are taken is answered SLVERR, sets ``ERR.SUBMIT_FULL`` and drops
 the descriptor. The queue state before the submit decides, so a search that
-leaves the queue in the same cycle does not make room for it. A search leaves the job queue when its summary record has been
-queued.
+leaves the queue in the same cycle does not make room for it. A search leaves
+the job queue when its summary record has been queued.
 
 ``CFG`` only affects searches submitted after it is written. A search runs to
 its end with the list size, ``early_stop`` and ``pm_gap_min`` that were in force
-at its submit. At present the decoder runs every job at list size 1, whatever
-``CFG.list_log2`` says; the README lists this. ``early_stop`` and
-``pm_gap_min`` act as specified.
+at its submit.
 
 A search header is valid when the CRC length is 24, 36 <= K <= 164 and the
 candidate count is 1 to 64. Candidate c is valid when K <= E <= 8,192 and

@@ -31,7 +31,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - Firmware sets L = 8, submits search A, sets L = 1 and submits B, and both run with L = 1. A search in the next slot that repeats the previous search's first candidate reuses the old channel LLRs and reports the old DCI.
      - serious
      - The configuration is stored with the descriptor at submit, every job token carries the search tag, configuration and RNTI, and reuse applies only within one search.
-     - test_dl_control[cfg_follows_submit] and [identical_first_candidates] pass, and so does test_llr_reuse_rule of the front-end unit test (test_dl_frontend), which checks the reuse bit of every job token, including a search whose first candidate repeats the last one of the search before. test_dl_search[shared_llr_reuse] passes at L = 8. test_dl_control[cfg_list_size_follows_submit] is still listed as a known issue.
+     - test_dl_control[cfg_follows_submit] and [identical_first_candidates] pass, and so does test_llr_reuse_rule of the front-end unit test (test_dl_frontend), which checks the reuse bit of every job token, including a search whose first candidate repeats the last one of the search before. test_dl_search[shared_llr_reuse] and test_dl_control[cfg_list_size_follows_submit] pass at L = 8.
    * - Stream packets bound by count
      - A submit is refused on a full queue but its packet still arrives, so every later search decodes the previous search's LLRs until reset. An invalid-header search or a reset in mid-packet shifts the binding the same way.
      - serious

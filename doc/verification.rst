@@ -150,7 +150,7 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
    * - test_ul_control[reset_mid_traffic]
      - Reset mid-fetch and mid-job with the memory model reset alongside.
 
-These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv]. In the core testbench, test_core_list[special_leaves_lL] at N_MAX = 1024 is an expected failure at every list size until the pass step of a root leaf reads the channel LLRs (the codes K = 32 and 31 with E = 32, whose whole tree is one R1 or SPC leaf).
+These are written now and stay expected failures, listed in the README, until their features are built: test_dl_search[list_size_2], [list_size_4], [list_size_8], [early_termination], [duplicate_hits], [shared_llr_reuse], [perf_search_mix_target], test_dl_control[cfg_list_size_follows_submit], test_ul_jobs[list_sizes], and test_ul_perf[perf_target_l1], [perf_target_l8], [perf_target_ilv].
 
 Targets
 -------

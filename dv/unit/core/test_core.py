@@ -1003,17 +1003,7 @@ def test_core_reset(n_max):
     _run("core_reset", n_max)
 
 
-ROOT_LEAF = "the pass step of a root leaf (N = 32, K = 31 and 32) does not read the channel LLRs yet"
-
-
-def _marks(n_max, leaves):
-    if leaves == "special" and n_max == 1024:
-        return [pytest.mark.xfail(reason=ROOT_LEAF, strict=False)]
-    return []
-
-
-LIST_CASES = [pytest.param(f"{kind}_l{size}", n_max, leaves, marks=_marks(n_max, leaves),
-                           id=f"{kind}_l{size}-{n_max}-{leaves}")
+LIST_CASES = [pytest.param(f"{kind}_l{size}", n_max, leaves, id=f"{kind}_l{size}-{n_max}-{leaves}")
               for kind, leaves in (("list_random", "bit"), ("list_corners", "bit"), ("special_leaves", "special"))
               for size in (1, 2, 4, 8) for n_max in (1024, 512)]
 

@@ -218,7 +218,8 @@ async def core_leaf_reductions(dut):
     """Every leaf reduction of random jobs against the model's leaf LLRs at each valid list position."""
     rng = np.random.default_rng(int(os.environ.get("LEAF_SEED", "1")))
     if LINK == "ul":
-        codes = [(120, 1600, 11), (370, 1060, 11), (512, 1060, 11), (40, 70, 11), (25, 32, 6), (200, 1000, 11)]
+        codes = [(120, 1600, 11), (370, 1060, 11), (512, 1060, 11), (40, 70, 11), (25, 32, 6), (200, 1000, 11),
+                 (32, 32, 11), (31, 32, 11)]
     else:
         codes = [(64, 432, 24), (64, 216, 24), (40, 108, 24), (140, 240, 24), (164, 1728, 24), (80, 216, 24)]
     items = []

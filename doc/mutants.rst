@@ -7,7 +7,7 @@ build/mutants/, never to the product, to show that the named test notices it.
 The lines were drawn with ``shuf`` by syn/mutants/draw.py, half in control logic (state machines,
 handshakes, counters and enables, and every ``if`` condition) and half in the datapath, from the statement
 lines of every module in rtl/ except the packages, the generated tables and the bound checkers. The script
-feeds ``shuf --random-source`` a byte stream made from SHA-256 of a fixed seed (1), so the same RTL
+feeds ``shuf --random-source`` a byte stream made from SHA-256 of a fixed seed (1, 2), so the same RTL
 and the same GNU coreutils (shuf (GNU coreutils) 9.7) draw the same lines again. Each line gets the first operator of a
 fixed list that applies to it: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` and ``<=``
 swapped (likewise ``>`` and ``>=``), binary ``+`` and ``-`` swapped, the arms of a top-level ternary
@@ -268,8 +268,8 @@ says so.
      - hold
      - ``cur_block_q <= '0;``
      - ``cur_block_q <= cur_block_q;``
-     - ``dv/unit/core/test_core.py::test_core_random``
-     - known issue: at L = 1 every leaf step is a single block (block_log2 = 0), so cur_block_q is already zero when the next leaf loads, and it matters only at L > 1 (not built yet); dv/unit/core/test_core.py::test_core_random with list sizes 2 to 8 would kill it
+     - ``dv/unit/core/test_core.py::test_core_list[special_leaves_l2-512-special]``
+     - known issue: at L = 1 every leaf step is a single block (block_log2 = 0), so cur_block_q is already zero when the next leaf loads, and it matters only at L > 1; test corrected from test_core_random, whose bit leaves at L = 1 take one block a step, to the special-leaf list case at L = 2
    * - M27
      - rtl/lmt_ul_fetch.sv:106
      - ul_frontend
@@ -306,3 +306,21 @@ says so.
      - ``assign pop = fetch_wb_valid || wb_fetch_ready;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
      - killed (test failed)
+   * - M31
+     - rtl/lmt_csr_dl.sv:209
+     - dl_frontend
+     - datapath
+     - swap-ternary
+     - ``assign wr_data = w_held_q ? w_data_q : s_axil_wdata;``
+     - ``assign wr_data = w_held_q ? s_axil_wdata : w_data_q;``
+     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
+     - not run
+   * - M32
+     - rtl/lmt_csr_dl.sv:329
+     - dl_frontend
+     - control
+     - hold
+     - ``err_q <= (err_q & ~err_clr) | err_set;``
+     - ``err_q <= err_q;``
+     - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
+     - not run

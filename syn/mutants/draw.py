@@ -14,7 +14,7 @@ RANDOM_SOURCE = ROOT / "build" / "mutants" / "random_source.bin"
 FIRST_SEED = 1
 
 # packages only declare, so they have no statements to mutate
-PACKAGES = {"lmt_pkg.sv", "lmt_dl_pkg.sv", "lmt_ul_pkg.sv"}
+PACKAGES = {"lmt_pkg.sv", "lmt_dl_pkg.sv", "lmt_ul_pkg.sv", "lmt_ilv_pkg.sv"}
 
 # unit of each file and the test that runs it
 CODE_CTOR = ("code_ctor", "dv/unit/code_ctor/test_code_ctor.py::test_code_ctor")
@@ -23,6 +23,10 @@ CRC_RESULT = ("crc_result", "dv/unit/crc_result/test_crc_result.py::test_crc_res
 CORE = ("core", "dv/unit/core/test_core.py::test_core_random")
 DL_FRONTEND = ("dl_frontend", "dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend")
 UL_FRONTEND = ("ul_frontend", "dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend")
+# units that act only above list size 1 or with multi-bit leaves
+CORE_LIST = ("core", "dv/unit/core/test_core.py::test_core_list[special_leaves_l8-512-special]")
+SURVIVOR_SEL = ("survivor_sel", "dv/unit/survivor_sel/test_survivor_sel.py::test_survivor_sel[random_lists]")
+LEAF = ("leaf", "dv/unit/leaf/test_leaf.py::test_leaf_reduce")
 UNITS = {
     "lmt_code_ctor.sv": CODE_CTOR,
     "lmt_code_params.sv": CODE_CTOR,
@@ -40,7 +44,14 @@ UNITS = {
     "lmt_pe_array.sv": CORE,
     "lmt_llr_mem.sv": CORE,
     "lmt_psum.sv": CORE,
-    "lmt_pm_unit.sv": CORE,
+    "lmt_pm_unit.sv": CORE_LIST,
+    "lmt_path_mgr.sv": CORE_LIST,
+    "lmt_child_sort.sv": SURVIVOR_SEL,
+    "lmt_survivor_sel.sv": SURVIVOR_SEL,
+    "lmt_leaf_reduce.sv": LEAF,
+    "lmt_leaf_eval.sv": ("leaf", "dv/unit/leaf/test_leaf.py::test_leaf_eval"),
+    "lmt_sched_build.sv": CODE_CTOR,
+    "lmt_ilv_geom.sv": RATE_RECOVERY,
     "lmt_dl.sv": DL_FRONTEND,
     "lmt_csr_dl.sv": DL_FRONTEND,
     "lmt_llr_ingest.sv": DL_FRONTEND,

@@ -71,10 +71,10 @@ module lmt_ilv_geom
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= GEOM_IDLE;
-      bit_q <= '0;
+      bit_q   <= '0;
     end else if (start) begin
       state_q <= GEOM_SIZE;
-      bit_q <= BIT_W'(ROW_W - 1);
+      bit_q   <= BIT_W'(ROW_W - 1);
     end else begin
       unique case (state_q)
         GEOM_SIZE: begin
@@ -108,8 +108,8 @@ module lmt_ilv_geom
         end
         GEOM_ROWS: begin
           geom_q.null_rows <= null_rows;
-          geom_q.row_last <= ROW_W'(geom_q.t_size - TRI_W'(1) - TRI_W'(null_rows));
-          geom_q.col_last <= ROW_W'(null_rows) - ROW_W'(nulls_q - triangle(TRI_W'(null_rows)));
+          geom_q.row_last  <= ROW_W'(geom_q.t_size - TRI_W'(1) - TRI_W'(null_rows));
+          geom_q.col_last  <= ROW_W'(null_rows) - ROW_W'(nulls_q - triangle(TRI_W'(null_rows)));
         end
         GEOM_WORDS: begin
           geom_q.col_words <= words;

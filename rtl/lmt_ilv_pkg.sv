@@ -26,10 +26,9 @@ package lmt_ilv_pkg;
   } lmt_ilv_geom_t;
 
   // LLRs in column col
-  function automatic logic [TRI_W-1:0] column_len(logic [TRI_W-1:0] t_size,
-                                                  logic [ROW_W-1:0] row_last,
-                                                  logic [ROW_W-1:0] col_last,
-                                                  logic [COL_W-1:0] col);
+  function automatic logic [TRI_W-1:0] column_len(
+      logic [TRI_W-1:0] t_size, logic [ROW_W-1:0] row_last, logic [ROW_W-1:0] col_last,
+      logic [COL_W-1:0] col);
     logic [TRI_W-1:0] left;
     logic [TRI_W-1:0] cap;
     if (col >= COL_W'(t_size)) begin
@@ -51,8 +50,7 @@ package lmt_ilv_pkg;
 
   // Columns up to null_rows + 1 are row_last or row_last + 1 long; the ones
   // after it shrink by one each, so their words are a difference of tail sums.
-  function automatic logic [TRI_ADDR_W-1:0] column_base(lmt_ilv_geom_t geom,
-                                                        logic [COL_W-1:0] col);
+  function automatic logic [TRI_ADDR_W-1:0] column_base(lmt_ilv_geom_t geom, logic [COL_W-1:0] col);
     logic [WORDS_W-1:0] head_col;
     logic [WORDS_W-1:0] extra;
     logic unused_need;

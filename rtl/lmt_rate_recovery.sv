@@ -208,8 +208,7 @@ module lmt_rate_recovery
   always_comb begin
     gather_count = (gather_col_q < COL_W'(LANES)) ? (LANE_W + 1)'(gather_col_q + 1'b1)
                                                   : (LANE_W + 1)'(LANES);
-    if (job_repeat && !gather_acc
-        && gather_index_q - gather_first_copy < E_W'(gather_count)) begin
+    if (job_repeat && !gather_acc && gather_index_q - gather_first_copy < E_W'(gather_count)) begin
       gather_count = (LANE_W + 1)'(gather_index_q - gather_first_copy + 1'b1);
     end
   end
@@ -219,8 +218,8 @@ module lmt_rate_recovery
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      gather_addr[lane] = BUF_BANK_ADDR_W'(column_base(geom, gather_col_q - COL_W'(lane)))
-          + BUF_BANK_ADDR_W'(gather_row_q >> LANE_W);
+      gather_addr[lane] = BUF_BANK_ADDR_W'(column_base(geom, gather_col_q - COL_W'(lane))) +
+          BUF_BANK_ADDR_W'(gather_row_q >> LANE_W);
     end
   end
 
@@ -235,8 +234,8 @@ module lmt_rate_recovery
       lane_tx[lane] = walk_tx_q + TX_W'(lane);
       lane_in_e = ($signed(lane_tx[lane]) >= 0) && ($signed(lane_tx[lane]) < job_e);
       if (walk_gather_q) begin
-        lane_circ[lane] = (gather_circ_q - POS_W'(lane)) & job_n_mask;
-        lane_read[lane] = (LANE_W + 1)'(lane) < gather_count;
+        lane_circ[lane]  = (gather_circ_q - POS_W'(lane)) & job_n_mask;
+        lane_read[lane]  = (LANE_W + 1)'(lane) < gather_count;
         lane_write[lane] = lane_read[lane];
       end else begin
         lane_circ[lane] = walk_circ_q | POS_W'(lane);
@@ -260,8 +259,8 @@ module lmt_rate_recovery
     if (walk_gather_q) begin
       walk_hold = NEED_W'(fe_rr_llr_loaded) < gather_need_q;
     end else begin
-      walk_hold = (|lane_read) && (fe_rr_llr_loaded < job_q.job.e)
-          && (walk_need > $signed(TX_W'(fe_rr_llr_loaded)));
+      walk_hold = (|lane_read) && (fe_rr_llr_loaded < job_q.job.e) &&
+          (walk_need > $signed(TX_W'(fe_rr_llr_loaded)));
     end
   end
   assign walk_go = (state_q == RR_RUN) && !walk_hold;
@@ -343,7 +342,7 @@ module lmt_rate_recovery
             llr_done_sent_q <= 1'b1;
           end
           if (walk_go && walk_fill_q && fill_end) begin
-            walk_fill_q <= 1'b0;
+            walk_fill_q   <= 1'b0;
             walk_gather_q <= job_q.job.bit_ilv;
           end
         end
@@ -373,9 +372,9 @@ module lmt_rate_recovery
       end else if (job_shorten) begin
         // A shortened job fills its tail first, so that its reads, which
         // follow the fetch, come last.
-        walk_pos_q <= job_q.job.llr_base;
+        walk_pos_q  <= job_q.job.llr_base;
         walk_circ_q <= POS_W'(job_q.job.e) & ~POS_W'(LANES - 1);
-        walk_tx_q <= {2'b00, job_q.job.e[E_W-1:LANE_W], LANE_W'(0)};
+        walk_tx_q   <= {2'b00, job_q.job.e[E_W-1:LANE_W], LANE_W'(0)};
       end else begin
         walk_pos_q <= job_q.job.llr_base;
         walk_tx_q  <= '0;

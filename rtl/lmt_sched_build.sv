@@ -268,23 +268,23 @@ module lmt_sched_build
     if (!rst_n) begin
       active_q <= 1'b0;
       n_log2_q <= '0;
-      half_q <= 1'b0;
-      full_q <= '0;
-      words_q <= '0;
-      word_q <= '0;
+      half_q   <= 1'b0;
+      full_q   <= '0;
+      words_q  <= '0;
+      word_q   <= '0;
       offset_q <= '0;
     end else if (seq_build_start) begin
       active_q <= 1'b1;
       n_log2_q <= seq_build_n_log2;
-      half_q <= seq_build_half;
-      full_q <= start_full;
-      words_q <= start_words;
-      word_q <= '0;
+      half_q   <= seq_build_half;
+      full_q   <= start_full;
+      words_q  <= start_words;
+      word_q   <= '0;
       offset_q <= '0;
     end else if (seq_build_abort) begin
       active_q <= 1'b0;
     end else if (emit) begin
-      word_q <= word_next;
+      word_q   <= word_next;
       offset_q <= (from_summary || word_end) ? '0 : offset_next[5:0];
       if (leaf.last) begin
         active_q <= 1'b0;

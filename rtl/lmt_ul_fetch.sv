@@ -237,7 +237,7 @@ module lmt_ul_fetch
   end
 
   // the previous token must be taken before the next job enters
-  assign desc_take = desc_state_q == DESC_FULL && load_state_q == LOAD_EMPTY && !tok_valid_q;
+  assign desc_take   = desc_state_q == DESC_FULL && load_state_q == LOAD_EMPTY && !tok_valid_q;
   assign desc_decode = !desc_err_q && desc_code == ST_CRC_OK;
 
   // ---------------------------------------------------------------------

@@ -76,7 +76,7 @@ module lmt_ul_writeback
 
   // owner of the write address and data channels
   typedef enum logic [1:0] {
-    CHAN_FREE = 2'd0,
+    CHAN_FREE   = 2'd0,
     CHAN_RECORD = 2'd1,
     CHAN_STATUS = 2'd2
   } chan_owner_e;
@@ -254,7 +254,7 @@ module lmt_ul_writeback
           // that no result is written after the halt.
           if (flush_q && aw_first_q) begin
             rec_state_q <= w_from_core ? REC_DISCARD : REC_IDLE;
-            word_idx_q <= '0;
+            word_idx_q  <= '0;
           end
           if (w_load) begin
             word_idx_q <= word_idx_q + 1'b1;
@@ -408,12 +408,12 @@ module lmt_ul_writeback
   // pending table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_head_q <= '0;
-      pend_tail_q <= '0;
+      pend_head_q  <= '0;
+      pend_tail_q  <= '0;
       pend_count_q <= '0;
     end else if (halt_now) begin
-      pend_head_q <= pend_tail_q + PEND_W'(pend_alloc);
-      pend_tail_q <= pend_tail_q + PEND_W'(pend_alloc);
+      pend_head_q  <= pend_tail_q + PEND_W'(pend_alloc);
+      pend_tail_q  <= pend_tail_q + PEND_W'(pend_alloc);
       pend_count_q <= '0;
     end else begin
       if (pend_alloc) begin

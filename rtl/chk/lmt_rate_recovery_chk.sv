@@ -30,11 +30,11 @@ module lmt_rate_recovery_chk
   input logic                   prep_push,
   input logic                   prep_in_ready,
 
-  input logic                   walk_gather,
-  input logic                   walk_go,
-  input logic [E_W-1:0]         fe_rr_llr_loaded,
-  input logic [13:0]            gather_need,
-  input logic [LANES-1:0]       rr_buf_rd_en
+  input logic             walk_gather,
+  input logic             walk_go,
+  input logic [  E_W-1:0] fe_rr_llr_loaded,
+  input logic [     13:0] gather_need,
+  input logic [LANES-1:0] rr_buf_rd_en
 );
 
   // assertions start at the first reset, because state before it is random

@@ -31,7 +31,8 @@ module lmt_sched_build_chk
   end
 
   // a node qualifies as a leaf when some class takes it, ignoring its parents
-  function automatic logic node_is_leaf(input logic [63:0] word, input int offset, input int size_log2);
+  function automatic logic node_is_leaf(input logic [63:0] word, input int offset,
+                                        input int size_log2);
     logic [63:0] mask;
     logic [63:0] bits;
     if (size_log2 == 0) begin
@@ -81,7 +82,8 @@ module lmt_sched_build_chk
     return 1'b1;
   endfunction
 
-  function automatic logic words_full(input logic [FRZ_WORDS-1:0] full, input int first, input int count);
+  function automatic logic words_full(input logic [FRZ_WORDS-1:0] full, input int first,
+                                      input int count);
     for (int w = first; w < first + count; w++) begin
       if ((w >= FRZ_WORDS) || !full[w]) begin
         return 1'b0;
@@ -142,9 +144,13 @@ module lmt_sched_build_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     emit && !from_summary |-> int'(word_q) * 64 + int'(offset_q) == int'(leaf.first_bit));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    emit && !from_summary |-> node_is_leaf(head_word, int'(offset_q), int'(leaf.size_log2))
-    && (leaf.cls == node_class(head_word, int'(offset_q), int'(leaf.size_log2)))
-    && leaf_is_first(head_word, int'(offset_q), int'(leaf.size_log2), word_log));
+    emit && !from_summary |-> node_is_leaf(
+      head_word, int'(offset_q), int'(leaf.size_log2)
+  ) && (leaf.cls == node_class(
+      head_word, int'(offset_q), int'(leaf.size_log2)
+  )) && leaf_is_first(
+      head_word, int'(offset_q), int'(leaf.size_log2), word_log
+  ));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     emit && !from_summary && (n_log2_q >= N_LOG_W'(6)) |-> SPECIAL_LEAVES == 1'b0 || head_word != '1);
 
@@ -154,10 +160,14 @@ module lmt_sched_build_chk
   end
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     emit && from_summary |-> (leaf.cls == LEAF_R0) && (offset_q == '0)
-    && (leaf.size_log2 >= LEAF_LOG_W'(6)) && words_full(full_q, int'(word_q), group_words));
+    && (leaf.size_log2 >= LEAF_LOG_W'(6)) && words_full(
+      full_q, int'(word_q), group_words
+  ));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     emit && from_summary && ((int'(word_q) % (2 * group_words)) == 0)
-    && (2 * group_words <= int'(words_q)) |-> !words_full(full_q, int'(word_q), 2 * group_words));
+    && (2 * group_words <= int'(words_q)) |-> !words_full(
+      full_q, int'(word_q), 2 * group_words
+  ));
 
 endmodule
 

@@ -16,17 +16,17 @@ The architecture was reviewed before any design work by reviewers who had only t
      - A downlink job at N = 128 (K = 64, E = 108) is followed by one at N = 256 whose first leaf is a rate-0 leaf at bit 0. The second job overwrites message row and slot-log entry 0 before the first job's traceback reads them, so a CRC-passing record carries wrong payload bits.
      - serious
      - Message rows and the slot log are double-buffered, and every double-buffered half, tables included, is released only by the result writer.
-     - test_dl_search[low_half_then_bit_zero] and test_ul_jobs[traceback_overlap] pass. The checkers of code construction, rate recovery and the partial sums assert that no half with users is written, in every test.
+     - test_dl_search[low_half_then_bit_zero] and test_ul_jobs[traceback_overlap] pass, and so do their L = 8 versions [low_half_then_bit_zero_list_size_8] and [traceback_overlap_list_size_8]. The checkers of code construction, rate recovery and the partial sums assert that no half with users is written, in every test.
    * - Unordered kept list into the merge
      - At L = 4 the survivors have metrics 0, 1, 2 and 9, and a rate-0 leaf adds 0, 9, 0 and 0. The kept list 0, 10, 2, 9 is out of order, and the merge keeps 10 instead of 9. A missing path in the middle of the list fails the same way.
      - serious
      - The PM unit sorts both child lists with an L-input sorting network each, and invalid children order last.
-     - Not yet covered, because list sizes above 1 are not built. test_dl_search[list_size_2], [list_size_4] and [list_size_8] are written and listed as known issues.
+     - dv/unit/survivor_sel (every input over PMs 0 to 2 with invalid children at L = 1, 2 and 4, random inputs at L = 8) passes, and so do test_dl_search[list_size_2], [list_size_4] and [list_size_8], test_ul_jobs[list_sizes] and the core list cases, which compare every selection with the model. The checkers of the sorter and survivor selection assert that their outputs are in key order.
    * - Bank collisions after paths drop
      - At L = 8 a CRC check drops six paths, and the two survivors, now with four PE groups each, need banks 1 to 4 and 2 to 5 in the same cycle.
      - serious
      - The number of PE groups per path is never lowered within a codeword. Since then the CRC checks mark failed paths instead of removing them (see the decoding rules), so the number of valid paths no longer falls within a codeword at all.
-     - The checker of lmt_llr_mem asserts one address per bank and cycle in every test, at L = 1 only so far. Not yet covered at L above 1.
+     - The checker of lmt_llr_mem asserts one address per bank and cycle in every test, now at L = 1, 2, 4 and 8, including test_dl_search[early_termination] and [noise_only_list_size_8] at L = 8, where paths are marked failed.
    * - Settings and reuse not tied to their search
      - Firmware sets L = 8, submits search A, sets L = 1 and submits B, and both run with L = 1. A search in the next slot that repeats the previous search's first candidate reuses the old channel LLRs and reports the old DCI.
      - serious
@@ -46,12 +46,12 @@ The architecture was reviewed before any design work by reviewers who had only t
      - For (K = 512, E = 1,060) the plan added a late row gather, combine steps, a read pass per leaf, the traceback and the write, about 1,650 to 1,740 cycles against 1,600.
      - serious
      - Rows are gathered as soon as they are complete, the partial-sum network updates all ancestors in a leaf's last cycle, the PM unit takes leaf sums and minima from the producing PE step, and the budget is written line by line.
-     - Not yet covered, because the target is at L = 8. test_ul_perf[perf_target_l8] is written and listed as a known issue.
+     - test_ul_perf[perf_target] (make perf) measures 811, 1,284 and 1,428 cycles for (K = 120, E = 1,600, ilv = 1), (370, 1,600) and (512, 1,060) at L = 8 on an idle core, against 1,600, and fails above it. The line-by-line budget is in the architecture document.
    * - PM update and sort in one stage
      - A 10-bit saturating add plus six compare-exchange levels is about 60 gate levels, 9 to 18 ns against a 15.6 ns clock.
      - serious
      - The PM update of a fork step moves to the stage before the sort, so the sort stage holds only the compare-exchange levels.
-     - Not yet covered. The sort stage is not built, and make synth has not been run.
+     - The PM update sits in the stage before the sort in lmt_pm_unit. The full-size make synth of both tops did not finish this session. A synthesis of lmt_child_sort alone at the slow corner gives about 10 ns of logic from its inputs to its flops, so the sort stage fits only because its inputs come from flops. Not covered by a full-size timing run yet.
    * - Target job outside the subset
      - (K = 371, E = 1,600) has A = 360 and E ≥ 1,088, which the standard segments, and every standard CRC-6 payload has parity-check bits.
      - minor
@@ -81,7 +81,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - An aggregation-level-16 rate recovery takes 216 cycles against 154 for an aggregation-level-1 decode, and read-modify-write combining in a single-port memory would take longer.
      - minor
      - The channel memory is built from registers with full-rate combining, and the waits are counted in the budget.
-     - Not yet covered. test_dl_search[perf_search_mix] measures the mix at L = 1 but does not report decoder idle cycles.
+     - test_dl_search[perf_search_mix_target] (make perf) reports, for the 36-candidate mix at L = 8, 88 decoder idle cycles and 10 schedule wait cycles within 10,007 cycles (early_stop = 1).
    * - Channel memory in macros
      - Reading 1,024 bits a cycle needs 16 macros per copy, mostly empty.
      - minor
@@ -91,7 +91,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - With prefetch, the latency of a job depends on the job before it, so the target was undefined.
      - minor
      - The target is for a job that finds the core idle, and the back-to-back figure is reported separately.
-     - test_ul_perf[perf_decode_by_length] measures jobs on an idle core. The back-to-back figure is not reported yet.
+     - test_ul_perf[perf_target] measures the three target jobs on an idle core and back to back (811, 1,749 and 2,961 cycles back to back at L = 8).
    * - Slot log missing from the memory plan
      - The memory table left out the slot log that traceback reads.
      - minor
@@ -106,7 +106,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - A job that reuses the previous job's tables and channel LLRs can see them released and rewritten by the earlier job's last reader while it still reads them.
      - serious
      - Each double-buffered half keeps a user count instead of an owner flag. Reuse adds a user, the last reader of each job removes one, and only a half with no users may be rewritten.
-     - test_dl_control[table_reuse_under_backpressure] passes (two candidates share a code while the result queue is full), the code construction unit test reuse_chain and the rate recovery shared-half test pass, and the checkers assert that no half with users is written. Shared channel LLRs are not used by the search controller yet, so test_dl_search[shared_llr_reuse] is a known issue.
+     - test_dl_control[table_reuse_under_backpressure] passes (two candidates share a code while the result queue is full), the code construction unit test reuse_chain and the rate recovery shared-half test pass, and the checkers assert that no half with users is written. The search controller now shares channel LLRs within a search, and test_dl_search[shared_llr_reuse] passes at L = 8.
    * - Puncturing frozen prefix missing
      - For K = 80, E = 216 (N = 256, puncturing) 38.212 section 5.4.1.1 also freezes bits 0 to 83, that is bits below ceil(3N/4 - E/2), or below ceil(9N/16 - E/4) when E < 3N/4. Without them the information set is wrong.
      - serious
@@ -116,19 +116,19 @@ The architecture was reviewed before any design work by reviewers who had only t
      - Counting the pipeline cycles that the plan leaves out (a bubble per RAM step, deeper leaf reductions, a path-manager cycle per forking leaf, a 40-cycle write response) gives about 1,690 cycles against 1,600.
      - serious
      - The uplink token goes to the core when the descriptor is validated, rate recovery gets N and the mode without waiting for the table build and follows the loaded count, the sequencer starts on a schedule still being built, the first merge stage releases the survivor set to the path manager, and the result path reads two slot-log entries a cycle. The budget is written line by line in the architecture document.
-     - Not yet covered, because the target is at L = 8: test_ul_perf[perf_target_l8] is a known issue. The rate recovery unit test tail_after_last_beat measures 4 cycles from the last beat to the prepared job without the interleaver.
+     - test_ul_perf[perf_target] measures 1,428 cycles for (512, 1,060) at L = 8 on an idle core against 1,600. The rate recovery unit test tail_after_last_beat measures 4 cycles from the last beat to the prepared job without the interleaver.
    * - Preparation not hidden behind a short fetch
      - At (512, 1,060) the information walk, the scan and the schedule builder take about 240 cycles against a 133-beat fetch, so the schedule arrives about 108 cycles after the last beat even when built during the fetch.
      - serious
      - As above. lmt_ul_fetch hands the token over at validation, and rate recovery waits on the loaded count instead of on the whole job.
-     - The front-end unit tests pass with a stand-in core that takes each token before its LLRs and reads only once the loaded count covers them. The rate recovery unit tests follow_loaded_count and ilv_jobs check that no LLR is read before it is loaded. The schedule waits are reported by make perf once the sequencer's counter is in.
+     - The front-end unit tests pass with a stand-in core that takes each token before its LLRs and reads only once the loaded count covers them. The rate recovery unit tests follow_loaded_count and ilv_jobs check that no LLR is read before it is loaded. make perf reports the schedule waits from the sequencer's counter (5 to 15 cycles on the first job after reset and none after it in the core test, 10 in the search mix).
    * - Combining order of gathered rows
      - Triangle rows complete from the bottom up, so repeated LLRs reach the combiner from the last copy to the first, while the model combined from the first to the last. Contributions +31 five times and then -31 give 96 one way and 124 the other, and (K = 64, E = 3,000, ilv = 1) has 440 positions with six contributions.
      - serious
      - One rule in the specification and the model: with ilv = 1 repeated LLRs are combined in descending order of their index in the de-interleaved sequence, with ilv = 0 in ascending order, saturating after each addition.
-     - The rate recovery unit test ilv_combining_order (124 with the interleaver, 96 without) and the model's self-tests pass. The job (K = 64, E = 3,000, ilv = 1) is to be added to test_ul_jobs[ilv_decode].
+     - The rate recovery unit test ilv_combining_order (124 with the interleaver, 96 without) and the model's self-tests pass. test_ul_jobs[ilv_decode] decodes the job (K = 64, E = 3,000, ilv = 1) bit-exactly.
    * - Row gather behind the fetch
      - The plan expected only the last triangle row, about 10 cycles, after the last beat. The second half of the columns holds a quarter of the LLRs but completes rows 0 to T/2, which hold three eighths, so the gather ends about T²/32 cycles after the last beat: 82 cycles at E = 1,060, 121 at E = 1,600, 550 at E = 8,192.
      - serious
      - None yet. The gather reads eight LLRs a cycle, as many as the channel memory takes, so the tail shrinks only if parts of rows are gathered before the rows are complete, where the combining order allows it.
-     - The rate recovery unit test tail_after_last_beat reports the figures. test_ul_perf[perf_target_ilv] will include them.
+     - The rate recovery unit test tail_after_last_beat reports the figures. test_ul_perf[perf_target] includes them in the (K = 120, E = 1,600, ilv = 1) figure.

@@ -111,8 +111,8 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
      - Equal-magnitude saturated LLRs.
    * - test_dl_search[stream_gaps], [fast_and_slow_streams_match]
      - Random stream gaps, and identical records for a fast and a slow stream.
-   * - test_dl_search[low_half_then_bit_zero]
-     - A candidate whose first leaf is at bit 0 right after one with information bits in the low half.
+   * - test_dl_search[low_half_then_bit_zero], [low_half_then_bit_zero_list_size_8]
+     - A candidate whose first leaf is at bit 0 right after one with information bits in the low half, at L = 1 and L = 8.
    * - test_dl_search[early_stop_list_size_1]
      - Early termination at L = 1 on noise candidates.
    * - test_dl_search[list_size_2], [list_size_4], [list_size_8]
@@ -145,8 +145,8 @@ Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI mode
      - The firmware example, every reachable N and mode, CRC-6 jobs, saturated LLRs.
    * - test_ul_jobs[random_memory], [interleaved_read_data], [placement_and_pages]
      - Random memory latency and backpressure, read data of both IDs interleaved, records across 4 KB pages.
-   * - test_ul_jobs[traceback_overlap], [ring_wrap]
-     - Back-to-back jobs whose traceback overlaps the next decode, and the ring wrapping.
+   * - test_ul_jobs[traceback_overlap], [traceback_overlap_list_size_8], [ring_wrap]
+     - Back-to-back jobs whose traceback overlaps the next decode, at L = 1 and L = 8, and the ring wrapping.
    * - test_ul_jobs[ilv_decode]
      - ilv = 1 at E = 8,192, 7,801, small E and E = 3,000 with six copies a position, against the model.
    * - test_ul_jobs[interleaver_reference]

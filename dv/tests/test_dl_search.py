@@ -156,23 +156,35 @@ async def fast_and_slow_streams_match(dut):
 
 
 # job back to back
-@cocotb.test()
-async def low_half_then_bit_zero(dut):
-    """A job with information bits in its low half followed by one whose first leaf is at bit 0."""
+async def back_to_back_low_half(dut, config=None):
     env = DlEnv(dut, seed=7)
     await env.start()
+    if config is not None:
+        await env.configure(config)
     generator = np.random.default_rng(7)
     case = make_search(generator, tag=7, rnti=RNTI, k_size=64, spans=[(108, 0), (216, 108)],
-                       transmissions=hits(0, 1))
+                       transmissions=hits(0, 1), config=config)
     await env.search(case)
     case = make_search(generator, tag=8, rnti=RNTI, k_size=64, spans=[(216, 0), (108, 216), (216, 324)],
-                       transmissions=hits(0, 1, 2))
+                       transmissions=hits(0, 1, 2), config=config)
     await env.search(case)
     for tag in (9, 10):
         case = make_search(generator, tag=tag, rnti=RNTI, k_size=64, spans=[(108 if tag == 9 else 216, 0)],
-                           transmissions=hits(0))
+                           transmissions=hits(0), config=config)
         await env.search(case)
     await env.finish()
+
+
+@cocotb.test()
+async def low_half_then_bit_zero(dut):
+    """A job with information bits in its low half followed by one whose first leaf is at bit 0."""
+    await back_to_back_low_half(dut)
+
+
+@cocotb.test()
+async def low_half_then_bit_zero_list_size_8(dut):
+    """The same back-to-back jobs at L = 8, where the traceback walks eight-way slot logs."""
+    await back_to_back_low_half(dut, Config(list_size=8, pm_gap_min=8))
 
 
 @cocotb.test()
@@ -425,6 +437,7 @@ CASES = [
     "stream_gaps",
     "fast_and_slow_streams_match",
     "low_half_then_bit_zero",
+    "low_half_then_bit_zero_list_size_8",
     "awgn_mix",
     pytest.param("perf_cycles", marks=pytest.mark.perf),
     pytest.param("perf_search_mix", marks=pytest.mark.perf),

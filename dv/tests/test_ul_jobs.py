@@ -145,9 +145,7 @@ async def interleaved_read_data(dut):
                     f"bursts answered out of order {env.memory.reordered}")
 
 
-@cocotb.test()
-async def traceback_overlap(dut):
-    """A job with information bits in its low half, then one whose first leaf at bit 0 starts at once."""
+async def back_to_back_low_half(dut, list_size):
     env = UlEnv(dut, seed=7)
     await env.start()
     generator = np.random.default_rng(7)
@@ -155,9 +153,21 @@ async def traceback_overlap(dut):
              ((1000, 1024), (64, 108)), ((63, 64), (31, 32)), ((1023, 1087), (200, 1024))]
     jobs = []
     for first, second in pairs:
-        jobs.append(job(generator, *first, ebn0_db=5.0, name="high rate"))
-        jobs.append(job(generator, *second, ebn0_db=5.0, name="follower"))
+        jobs.append(job(generator, *first, ebn0_db=5.0, list_size=list_size, name="high rate"))
+        jobs.append(job(generator, *second, ebn0_db=5.0, list_size=list_size, name="follower"))
     await run_jobs(env, jobs)
+
+
+@cocotb.test()
+async def traceback_overlap(dut):
+    """A job with information bits in its low half, then one whose first leaf at bit 0 starts at once."""
+    await back_to_back_low_half(dut, 1)
+
+
+@cocotb.test()
+async def traceback_overlap_list_size_8(dut):
+    """The same pairs at L = 8, where the traceback walks eight-way slot logs."""
+    await back_to_back_low_half(dut, 8)
 
 
 @cocotb.test()
@@ -397,6 +407,7 @@ CASES = [
     "random_memory",
     "interleaved_read_data",
     "traceback_overlap",
+    "traceback_overlap_list_size_8",
     "ring_wrap",
     "placement_and_pages",
     "ilv_decode",

@@ -38,16 +38,18 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 ## Features
 
 - Run-time K, E and CRC per job, with N from 32 to 512 (lmt_dl) or 1024 (lmt_ul), every 38.212 rate-matching mode, and the puncturing frozen prefix of 38.212 section 5.4.1.1.
-- Code construction from generated 38.212 tables, double-buffered with a user count per half and reused when consecutive jobs share a code.
+- List sizes 1, 2, 4 and 8 per job. Both child lists are sorted by an eight-input network, merged and pruned to L in two pipeline stages and renormalized to the best path. A fork step takes three cycles and the next step starts from the survivor set.
+- Special leaves: rate-0 of any size, repetition, single-parity-check and rate-1 up to 32 bits, with the leaf sums and the three smallest magnitudes reduced in the step that produces the leaf's LLRs. SPC and R1 leaves take two fork steps.
+- Code construction from generated 38.212 tables, double-buffered with a user count per half and reused when consecutive jobs share a code. The leaf schedule is built at one leaf a cycle, and a job can start on a schedule that is still being built.
 - Rate recovery at eight LLRs a cycle with saturating soft combining, zero fill for punctured and +127 for shortened positions.
-- A decode engine in its final structure: 64 min-sum PEs in eight groups, banked path-LLR RAM with copy-on-write pointers for eight slots, partial sums updated in a leaf's last cycle, double-buffered message rows and slot log, so the traceback of one job overlaps the decode of the next.
-- Per-path CRC-24C with the RNTI mask, CRC-11 and CRC-6, early termination on the interleaved CRC, CRC-aided final choice with a PM gap.
-- lmt_dl: search descriptor through AXI4-Lite, LLR packets on AXI4-Stream bound to their search by tag, candidate dispatch by span end, hit records and exactly one summary per search, missing-packet closing.
-- lmt_ul: descriptor ring walk with prefetch, LLR fetch with up to four bursts in flight, result and status write-back in ring order, halt and restart on AXI errors.
+- 64 min-sum PEs in eight groups shared by the active paths, banked path-LLR RAM with copy-on-write pointers for eight slots, partial sums updated in a leaf's last cycle, double-buffered message rows and slot log, so the traceback of one job overlaps the decode of the next.
+- Per-path CRC-24C with the RNTI mask, CRC-11 and CRC-6, failed paths marked at the distributed checks, early termination on the interleaved CRC, CRC-aided final choice with a PM gap.
+- lmt_dl: search descriptor through AXI4-Lite, LLR packets on AXI4-Stream bound to their search by tag, candidate dispatch by span end, shared LLR reuse within a search, early drop, a duplicate check against the search's first eight hits, hit records and exactly one summary per search, missing-packet closing.
+- lmt_ul: descriptor ring walk with prefetch, jobs handed to the core at validation so code construction runs during the LLR fetch, LLR fetch with up to four bursts in flight, the coded-bit interleaver (ilv = 1) for every E up to 8,192, result and status write-back in ring order overlapping the next job, halt and restart on AXI errors.
 
 ## Status
 
-Both tops decode at list size 1 with bit leaves, bit-exactly against the model, from descriptor to result. List sizes 2, 4 and 8, the special leaves (rate-0, rate-1, repetition, single-parity-check), shared LLR reuse, the duplicate check and the uplink coded-bit interleaver are not built yet. The survivor selection in the diagram is part of the plan and not yet in the RTL.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record, and the core testbench also compares every selection, leaf metric and CRC state with the model's trace. No top-level test is an expected failure. Both cycle targets are met in simulation. `make synth` exists but the full-size synthesis of either top did not finish in this round, so nothing is known yet about timing at full size. `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration.
 
 ## Running the checks
 
@@ -55,7 +57,7 @@ Both tops decode at list size 1 with bit leaves, bit-exactly against the model, 
 make lint test elab
 ```
 
-`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `bash .ci/run` installs the Python packages it needs (pinned versions) and then runs the same three targets and `make mutants`. Verilator, slang and Yosys must already be on PATH. `make perf` runs the cycle measurements, and `make bler` the bit-error-rate comparison, which takes hours and stays out of CI.
+`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `bash .ci/run` installs the Python packages it needs (pinned versions), then runs the same three targets and `make mutants`, with as many workers as the machine has cores. Verilator, slang and Yosys must already be on PATH. `make perf` runs the cycle measurements, `make bler` the bit-error-rate comparison (hours, outside CI), and `make synth` the OpenROAD flow's synthesis of both tops on IHP SG13G2 with a slow-corner OpenSTA report (outside CI, needs `FLOW_HOME` and `PDK_ROOT`).
 
 ## Measured results
 
@@ -63,32 +65,32 @@ All figures are clock cycles in simulation, measured by `make perf` (whose tests
 
 | what | measured | target |
 |---|---|---|
-| decode cycles per codeword at L = 1, bit leaves, N = 32 / 64 / 128 / 256 / 512 / 1024 | 63 / 129 / 261 / 527 / 1,063 / 2,143 | ceil(M/64) per step plus one bubble: 62 / 128 / 260 / 526 / 1,062 / 2,142 |
-| lmt_dl, 36-candidate search mix, decoded at L = 1, first beat to summary, early_stop = 0 / 1 | 27,215 / 24,766 | 32,000 at L = 8 (not measurable yet) |
-| lmt_ul, idle core, last LLR beat to result write response, L = 1, (K, E) = (120, 1,600), (370, 1,600), (512, 1,060) | 3,375 / 3,716 / 3,909 | 1,600 at L = 8 (not measurable yet) |
+| lmt_dl, 36-candidate search mix, L = 8, special leaves, first beat to summary, early_stop = 1 / 0 | 10,007 / 10,855 (decoder idle 88, schedule waits 10) | 32,000 |
+| lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) | 811 / 1,284 / 1,428 | 1,600 |
+| lmt_ul, the same jobs back to back | 811 / 1,749 / 2,961 | reported only |
+| decode cycles per codeword, special leaves, N = 32 / 64 / 128 / 256 / 512 / 1024, L = 1 | 60 / 74 / 85 / 150 / 263 / 441 | none |
+| the same at L = 8 | 85 / 107 / 132 / 248 / 470 / 877 | none |
+| decode cycles at N = 1024, special leaves, L = 2 / 4 | 615 / 697 | none |
+| decode cycles per codeword, bit leaves (`SPECIAL_LEAVES = 0`), N = 32 ... 1024, L = 1 / L = 8 | 156 / 255 / 462 / 828 / 1,664 / 3,144 and 193 / 310 / 559 / 996 / 2,031 / 3,860 | none |
+| lmt_dl, early drop to the next candidate's first step | 8 | a few cycles, as doc/interface.rst states |
+
+The decode cycles come from `test_core_perf` in dv/unit/core (uplink codes, one code per N, schedule waits 5 to 15 cycles on the first job after reset and none after it). The search-mix and uplink figures come from `test_dl_search[perf_search_mix_target]` and `test_ul_perf[perf_target]`.
 
 The model's BLER comparison has only been run in reduced form (2,000 and 4,000 frames a point, outside make): at L = 8 with special leaves the fixed-point model lost 0.06 to 0.11 dB against floating-point CA-SCL at the three (K, E) points of the requirements. The 10,000-frame run of `make bler` has not been done.
 
 ## Known issues
 
-- List sizes 2, 4 and 8 are not built. The list size in `CFG` and in the uplink descriptor is accepted, and every job decodes at L = 1, so the PM gap is always 1023. Tests of larger lists are expected failures.
-- The special leaves are not built. The RTL decodes with bit leaves and matches the model run with `leaves="bit"`.
-- Shared LLR reuse and the duplicate check of lmt_dl are not built. `DUP` and `DUP_UNCHECKED` read 0.
-- The uplink coded-bit interleaver is not built. An ilv = 1 descriptor returns status 0x12 without a decode.
-- The two cycle targets are for L = 8 and cannot be measured yet. At L = 1 with bit leaves the uplink target jobs take about twice the 1,600-cycle target, because every bit is a leaf and the leaf schedule of N entries is built at one entry a cycle.
-- A job whose N is larger than the previous job's waits 38 to 65 cycles for its leaf schedule when the core is busy.
-- The 10,000-frame BLER comparison has not been run.
-- The search-mix run does not yet report the decoder's idle cycles, and the uplink back-to-back latency is not reported, although the review table asks for both.
-- No synthesis, timing or layout has been run (`make synth` and `make pnr` do not exist yet). The deepest expected paths are the search controller's 64-input minimum tree, the information-set scan in code construction, the channel-memory read mux and the partial-sum combine after a PE.
+- The full-size `make synth` of both tops did not finish in this round: the first attempts stalled in Yosys on the RAM wrappers' per-bit write ports (fixed in syn/synth_canonicalize.tcl), and the later runs did not finish on the loaded machine. There are no cell counts, area or full-size slack figures, and no path is known to fail. Synthesized alone at the slow corner, the child sorter has about 10 ns of logic from its inputs to its flops, the PM unit +13.1 ns and survivor selection +12.2 ns of register-to-register slack. The leaf reduction, the channel-memory read mux, the search controller's 64-input minimum tree and the partial-sum chain have not been timed.
+- The CI time on a two-core machine has not been measured to the end. CI_TIMES
+- With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192), because rows are gathered only once complete, at the rate the channel memory takes them.
+- Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles.
+- In lmt_dl nothing but the plan's rule stops a read of an LLR buffer entry in the cycle it is written, where the two-port macro's output would be undefined. lmt_ul asserts it.
+- The top-level environments compare every record with the model but not the per-selection trace. The core testbench does, and there the CRC state is compared as a set over the valid paths, because the CRC unit's list positions can be newer than a decision waiting in the PM unit's queue.
+- A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode. The schedule builder starts only after the information scan, about K/8 cycles later than it could.
+- Bit-leaf decoding at L = 1 got slower with the list PM unit (2,143 to 3,144 cycles at N = 1024), because every information bit now passes the two-cycle leaf reduction and a registered commit.
 - Coverage and formal proofs are not set up yet.
-- Three mutants of doc/mutants.rst survive: M09 and M26 act only at list sizes above 1, and M10 (the partial-sum store chain) is unexplained. Two more are waived on reasoning alone, without an equivalence proof.
-- CI takes about 17 minutes, past its ten-minute aim, because the 30 mutants each build and run their own copy.
+- MUTANT_LINE
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.
-- With random-initialization seeds other than the one the test runner uses, assertions can fire at time 0 on clock edges that the simulator makes up before the testbench drives `clk` and `rst_n`.
-- The result writer keeps a position-to-slot table of N_MAX x 3 flip-flops with a range comparator per position, which is large.
-- lmt_ul writes back one job at a time: a job's result and status writes do not overlap the next job's.
-- The lmt_ul LLR buffer is 1,152 entries deep, as the coded-bit interleaver layout needs, and fills its SRAM macros to 56 %.
-- Nothing but the plan's rule stops a read of a two-port macro address in the cycle it is written; the macro output would then be undefined.
 
 ## Test inputs and py3gpp
 
@@ -107,7 +109,7 @@ lmt_ul covers only the uplink control payloads that need neither parity-check bi
 | rtl/chk/ | bound checker modules with the concurrent assertions |
 | dv/model/ | fixed-point Python model and its self-tests |
 | dv/tb/ | cocotb testbench components shared by the top-level tests |
-| dv/tests/ | top-level cocotb tests, with cases/ (inputs written here) and fixtures/ (inputs taken from elsewhere) |
+| dv/tests/ | top-level cocotb tests; every input is generated by the tests from py3gpp and the model, so no input files are kept |
 | dv/unit/ | unit testbenches of the hardest units |
 | doc/ | specification, architecture, verification plan and design review |
 | syn/ | lint waivers and elaboration script |

@@ -20,10 +20,10 @@ SYNTH := $(addprefix synth-,$(TOPS))
 # pytest-xdist workers; JOBS=0 runs in one process
 JOBS ?= auto
 
-# dv/conftest.py keeps each unit testbench on one worker, because it builds
-# into a folder of its own, and spreads the other cases one by one.
+# Each test module stays on one worker, because a unit testbench builds into
+# a folder of its own without a lock.
 PYTEST := $(PYTHON) -m pytest
-PYTEST_ARGS ?= -n $(JOBS) --dist loadgroup -rfEX -p no:cacheprovider
+PYTEST_ARGS ?= -n $(JOBS) --dist loadfile -rfEX -p no:cacheprovider
 
 # run_pytest name, paths, extra arguments
 # pytest exits with 5 when it collects nothing, which must never pass.

@@ -3,7 +3,7 @@ Verification plan
 
 We verify Lumut-SCL against one transaction-level reference, the fixed-point Python model in dv/model. The model is written from the specification and is bit-exact in every decision, path metric and result record. Encoded inputs come from py3gpp (CRC, polar encoding and repetition rate matching), and the testbench builds the steps that py3gpp 0.6.0 lacks on py3gpp's own tables: the DCI payload, the puncturing and shortening frozen-set adjustment, rate matching below N and the coded-bit interleaver. Expected values come from the model or py3gpp and never from the design. Cycle counts in the records are checked against the bounds the specification states, never against the model, because the model has no notion of cycles.
 
-All simulation runs under Verilator with assertions enabled (``--assert``), with X values and uninitialized state randomized, on fixed seeds. Each top is built once into build/sim_<top> and shared by its top-level test modules, so the cases of those modules are spread over the pytest-xdist workers one by one. A unit testbench builds into a folder of its own and keeps its cases on one worker.
+All simulation runs under Verilator with assertions enabled (``--assert``), with X values and uninitialized state randomized, on fixed seeds. Each top is built once into build/sim_<top> under a file lock and shared by its top-level test modules. Every test module runs on one pytest-xdist worker (``--dist loadfile``), because a unit testbench builds into a folder of its own without a lock.
 
 The random initial state of a top-level case comes from one of two seeds, 1 or 2 (``+verilator+seed``). The rule is fixed: a case runs under seed 1 when the CRC-32 of its name (as ``zlib.crc32`` computes it) is even and under seed 2 when it is odd, which puts about half of the cases of each module under each seed without running any case twice. ``LMT_INIT_SEED=n`` runs every case under seed n instead, for example to run the whole suite under the other seed.
 

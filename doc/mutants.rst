@@ -44,7 +44,7 @@ says so.
      - ``if (job_q.crc_ilv) begin``
      - ``if (!(job_q.crc_ilv)) begin``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - killed (test failed)
+     - killed (test failed; line moved to 384)
    * - M02
      - rtl/lmt_code_ctor.sv:471
      - code_ctor
@@ -53,7 +53,7 @@ says so.
      - ``assign col_rd_slot = crc_ctor_col_addr + K_W'(col_rd_skew);``
      - ``assign col_rd_slot = crc_ctor_col_addr - K_W'(col_rd_skew);``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - killed (test failed)
+     - killed (test failed; line moved to 506)
    * - M03
      - rtl/lmt_crc_cols.sv:180
      - code_ctor
@@ -116,7 +116,7 @@ says so.
      - ``log_count_q[seq_dp_prep.msg_half] <= '0;``
      - ``log_count_q[seq_dp_prep.msg_half] <= log_count_q[seq_dp_prep.msg_half];``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - known issue: the slot-log count only moves on fork steps, which occur only at L > 1 (not built yet); dv/unit/core/test_core.py::test_core_random with list sizes 2 to 8 and two jobs on one message half would kill it
+     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk; line moved to 110)
    * - M10
      - rtl/lmt_psum.sv:177
      - core
@@ -125,7 +125,7 @@ says so.
      - ``assign chain = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];``
      - ``assign chain = g_chain[t-1].chain || pm_dp_commit.first_bit[t-1];``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - known issue: unresolved, the extra upper-stage partial-sum stores have not been shown to be read before they are rewritten, so it may be equivalent; a per-commit comparison of psum_q with the model's partial sums in dv/unit/core/test_core.py::test_core_random would kill it if it is not
+     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk.g_store[0]; line moved to 189)
    * - M11
      - rtl/lmt_ram_2p.sv:82
      - ram_wrappers
@@ -152,7 +152,7 @@ says so.
      - ``sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) - 1'b1);``
      - ``sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) + 1'b1);``
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery``
-     - killed (assertion in lmt_rate_recovery.u_lmt_rate_recovery_chk.g_lane[3].g_other[6])
+     - killed (assertion in lmt_rate_recovery.u_lmt_rate_recovery_chk.g_lane[3].g_other[6]; line moved to 248)
    * - M14
      - rtl/lmt_rate_recovery.sv:265
      - rate_recovery
@@ -161,7 +161,7 @@ says so.
      - ``end else if (state_q == RR_RUN) begin``
      - ``end else if (state_q != RR_RUN) begin``
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery``
-     - killed (test failed)
+     - line gone, leaves the table (line gone from rtl/lmt_rate_recovery.sv)
    * - M15
      - rtl/lmt_result_writer.sv:133
      - crc_result
@@ -170,7 +170,7 @@ says so.
      - ``hdr_q.tag <= crc_rw_prep.job.tag;``
      - ``hdr_q.tag <= hdr_q.tag;``
      - ``dv/unit/crc_result/test_crc_result.py::test_crc_result``
-     - killed (test failed)
+     - killed (test failed; line moved to 178)
    * - M16
      - rtl/lmt_result_writer.sv:352
      - crc_result
@@ -179,7 +179,7 @@ says so.
      - ``assign out_in = '{data: beat_next, last: beat_last};``
      - ``assign out_in = '0;``
      - ``dv/unit/crc_result/test_crc_result.py::test_crc_result``
-     - killed (assertion in lmt_crc_rw_harness.u_result_writer.u_lmt_result_writer_chk)
+     - line gone, leaves the table (line gone from rtl/lmt_result_writer.sv)
    * - M17
      - rtl/lmt_search_ctrl.sv:199
      - dl_frontend
@@ -197,7 +197,7 @@ says so.
      - ``elig_q <= head_ok ? cand_ok : '0;``
      - ``elig_q <= head_ok ? '0 : cand_ok;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - killed (test failed)
+     - killed (test failed; line moved to 249)
    * - M19
      - rtl/lmt_search_ctrl.sv:245
      - dl_frontend
@@ -206,7 +206,7 @@ says so.
      - ``if (release_go) begin``
      - ``if (!(release_go)) begin``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - killed (assertion in lmt_dl.u_search_ctrl.u_chk.a_llr_done_order)
+     - killed (assertion in lmt_dl.u_search_ctrl.u_chk.a_llr_done_order; line moved to 270)
    * - M20
      - rtl/lmt_tree_seq.sv:192
      - core
@@ -215,7 +215,7 @@ says so.
      - ``if (sched_release) begin``
      - ``if (!(sched_release)) begin``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (test failed)
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 154)
    * - M21
      - rtl/lmt_tree_seq.sv:253
      - core
@@ -224,7 +224,7 @@ says so.
      - ``start_q <= 1'b0;``
      - ``start_q <= 1'b1;``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_lmt_core_chk)
+     - killed (assertion in lmt_core.u_lmt_core_chk; line moved to 227)
    * - M22
      - rtl/lmt_tree_seq.sv:297
      - core
@@ -233,7 +233,7 @@ says so.
      - ``counting_q <= 1'b1;``
      - ``counting_q <= 1'b0;``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (test failed)
+     - killed (test failed; line moved to 273)
    * - M23
      - rtl/lmt_tree_seq.sv:343
      - core
@@ -242,7 +242,7 @@ says so.
      - ``queue_rd_q <= '0;``
      - ``queue_rd_q <= queue_rd_q;``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - waived: queue_rd_q is cleared by start_q at the start of every job, and the leaf queue is only popped while a job runs and queue_count_q, itself reset, is above zero, so its reset value is overwritten before any use; no eqy proof was run
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 327)
    * - M24
      - rtl/lmt_tree_seq.sv:352
      - core
@@ -251,7 +251,7 @@ says so.
      - ``queue_count_q <= '0;``
      - ``queue_count_q <= queue_count_q;``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk)
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 328)
    * - M25
      - rtl/lmt_tree_seq.sv:373
      - core
@@ -260,7 +260,7 @@ says so.
      - ``queue_q[queue_wr_q] <= sched_rd_leaf;``
      - ``queue_q[queue_wr_q] <= queue_q[queue_wr_q];``
      - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk)
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 349)
    * - M26
      - rtl/lmt_tree_seq.sv:466
      - core
@@ -269,7 +269,7 @@ says so.
      - ``cur_block_q <= '0;``
      - ``cur_block_q <= cur_block_q;``
      - ``dv/unit/core/test_core.py::test_core_list[special_leaves_l2-512-special]``
-     - known issue: at L = 1 every leaf step is a single block (block_log2 = 0), so cur_block_q is already zero when the next leaf loads, and it matters only at L > 1; test corrected from test_core_random, whose bit leaves at L = 1 take one block a step, to the special-leaf list case at L = 2
+     - killed (test failed; line moved to 448); test corrected from test_core_random, whose bit leaves at L = 1 take one block a step, to the special-leaf list case at L = 2
    * - M27
      - rtl/lmt_ul_fetch.sv:106
      - ul_frontend
@@ -278,7 +278,7 @@ says so.
      - ``assign desc_beat = m_axi_rvalid && m_axi_rready && m_axi_rid == ID_DESC;``
      - ``assign desc_beat = m_axi_rvalid && m_axi_rready && m_axi_rid != ID_DESC;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - killed (test failed)
+     - killed (cycle watchdog; line moved to 107)
    * - M28
      - rtl/lmt_ul_fetch.sv:230
      - ul_frontend
@@ -287,7 +287,7 @@ says so.
      - ``end else if (desc_segmented) begin``
      - ``end else if (!(desc_segmented)) begin``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - killed (test failed)
+     - killed (test failed; line moved to 232)
    * - M29
      - rtl/lmt_ul_fetch.sv:470
      - ul_frontend
@@ -296,7 +296,7 @@ says so.
      - ``beat_mask[i] = 3'(i) < last_bytes_q;``
      - ``beat_mask[i] = 3'(i) <= last_bytes_q;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - killed (test failed)
+     - killed (test failed; line moved to 492)
    * - M30
      - rtl/lmt_ul_writeback.sv:143
      - ul_frontend
@@ -305,7 +305,7 @@ says so.
      - ``assign pop = fetch_wb_valid && wb_fetch_ready;``
      - ``assign pop = fetch_wb_valid || wb_fetch_ready;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - killed (test failed)
+     - killed (test failed; line moved to 190)
    * - M31
      - rtl/lmt_csr_dl.sv:209
      - dl_frontend
@@ -314,7 +314,7 @@ says so.
      - ``assign wr_data = w_held_q ? w_data_q : s_axil_wdata;``
      - ``assign wr_data = w_held_q ? s_axil_wdata : w_data_q;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - not run
+     - killed (test failed)
    * - M32
      - rtl/lmt_csr_dl.sv:329
      - dl_frontend
@@ -323,4 +323,4 @@ says so.
      - ``err_q <= (err_q & ~err_clr) | err_set;``
      - ``err_q <= err_q;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - not run
+     - killed (test failed)

@@ -193,7 +193,7 @@ Targets
 Mutants
 -------
 
-doc/mutants.rst lists 30 deliberate one-line faults, drawn once by syn/mutants/draw.py across the RTL units, half in control logic. ``make mutants`` applies each to its own copy of the tree and runs the test named in its row, and CI runs it. In the landing that added them, 25 are killed, two are waived with their reasons (M17 and M23, register reset values that are rewritten before any use, argued from the RTL without an equivalence proof) and three survive as known issues: M09 and M26 change behaviour only at list sizes above 1, which are not built, and M10 is not yet explained.
+doc/mutants.rst lists 32 deliberate one-line faults, 30 drawn once by syn/mutants/draw.py across the RTL units, half in control logic, and two more drawn with a second seed when the lines of M14 and M16 were gone from the RTL. ``make mutants`` applies each to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run 29 are killed, M14 and M16 have left the table, and M17 survives, waived with its reason (a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof). M09, M10 and M26, which survived while only list size 1 was built, are now killed, M26 by the special-leaf list case named in its row.
 
 Cover points
 ------------

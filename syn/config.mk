@@ -26,13 +26,15 @@ export SYNTH_ARGS = -noabc
 # Keep every module, so that area and flip-flops can be reported per unit.
 export SYNTH_HIERARCHICAL = 1
 
-# The channel memory, partial sums, message rows and the result writer's
-# position table are packed flip-flop arrays by design, because they are read
-# many words a cycle, and Yosys does not infer them as memories. What it does
-# infer, the FIFO entries and the RAM wrappers' behavioral arrays, is mapped
-# to flip-flops by synth_canonicalize.tcl before synthesis. So no memory
-# reaches the flow's limit (SYNTH_MEMORY_MAX_BITS), which stays at its
-# default of 4,096 bits.
+# The channel memory, partial sums, message rows and partial-sum pointers are
+# packed flip-flop arrays by design, because they are read many words a cycle,
+# and Yosys does not infer them as memories. The FIFO entries and the RAM
+# wrappers' behavioral arrays are mapped to flip-flops by
+# synth_canonicalize.tcl before synthesis. The constant tables of lmt_rom are
+# still counted as memories (the reliability ROM is 9,216 bits and the CRC
+# interleaver ROM 8,320), and they become logic, so the flow's limit is raised
+# to let them through.
+export SYNTH_MEMORY_MAX_BITS = 16384
 export SYNTH_CANONICALIZE_TCL = $(LMT_ROOT)/syn/synth_canonicalize.tcl
 
 # SRAM macros that lmt_ram_1p and lmt_ram_2p can instantiate

@@ -81,7 +81,7 @@ The model's BLER comparison has only been run in reduced form (2,000 and 4,000 f
 ## Known issues
 
 - The full-size `make synth` of both tops did not finish in this round: the first attempts stalled in Yosys on the RAM wrappers' per-bit write ports (fixed in syn/synth_canonicalize.tcl), a second run did not finish on the loaded machine, and the last run of lmt_dl got through Yosys's synthesis in 42 minutes and then stopped at the flow's memory-size check, because the two constant ROMs of code construction (9,216 and 8,320 bits) count as memories. syn/config.mk now raises that limit, and the run has not been repeated since. There are no cell counts, area or full-size slack figures, and no path is known to fail. Synthesized alone at the slow corner, the child sorter has about 10 ns of logic from its inputs to its flops, the PM unit +13.1 ns and survivor selection +12.2 ns of register-to-register slack. The leaf reduction, the channel-memory read mux, the search controller's 64-input minimum tree and the partial-sum chain have not been timed.
-- CI takes about 35 minutes on eight cores (`bash .ci/run` on a clean clone, with the synthesis of both tops running beside it): lint 17 s, the test stage 21 minutes for 343 tests, elaboration beside it, and the mutant stage about 10 minutes. The test stage waits for dv/unit/core, whose 36 cases stay on one worker (20 minutes), because pytest-xdist 3.8 under pytest 9.2 ignores the group marks that would split it by configuration. The tests sum to 64 minutes of worker time, so two cores should need about 80 minutes in all, inside the 120-minute limit but without a wide margin. The two-core time has not been measured.
+- CI took 29 minutes on eight cores (`bash .ci/run` on a clean clone with CI=true, with the synthesis of both tops running beside it): lint 43 s, the test stage 21 minutes for 343 tests, elaboration beside it, and the mutant stage 7.5 minutes. The test stage waits for dv/unit/core, whose 36 cases stay on one worker (20 minutes), because pytest-xdist 3.8 under pytest 9.2 ignores the group marks that would split it by configuration. The tests sum to 64 minutes of worker time, so two cores should need about 80 minutes in all, inside the 120-minute limit but without a wide margin. The two-core time has not been measured.
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192), because rows are gathered only once complete, at the rate the channel memory takes them.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles.
 - In lmt_dl nothing but the plan's rule stops a read of an LLR buffer entry in the cycle it is written, where the two-port macro's output would be undefined. lmt_ul asserts it.

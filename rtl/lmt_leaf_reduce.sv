@@ -39,7 +39,6 @@ module lmt_leaf_reduce
   localparam int CHUNK_SEL_W = LEAF_POS_W - LANE_W;
   localparam int LEAF_CHUNKS = LEAF_MAX / PE_PER_GROUP;
   localparam int BLOCK_SUM_W = 13;
-  localparam int RANK_W = 3;
   localparam int GROUP_LOG_W = LIST_LOG_W;
   localparam logic [KEY_W-1:0] KEY_NONE = '1;
   localparam logic [LEAF_SUM_W-1:0] SUM_MAX = '1;
@@ -59,31 +58,32 @@ module lmt_leaf_reduce
     top_t top;
   } part_t;
 
-  // three smallest of two ordered lists; every position in low is below every
-  // position in high, so low wins on equal keys
+  // Three smallest of two ordered lists. Every position in low is below every
+  // position in high, so low wins on equal keys. All nine compares run in
+  // parallel and each output is picked by at most two mux levels, because the
+  // rank-and-decode form of this merge set the critical path of the tree.
   function automatic top_t merge_top(input top_t low, input top_t high);
     logic [MINS-1:0][MINS-1:0] high_ahead;
-    logic [MINS-1:0][RANK_W-1:0] rank_low;
-    logic [MINS-1:0][RANK_W-1:0] rank_high;
     top_t merged;
     for (int i = 0; i < MINS; i++) begin
       for (int j = 0; j < MINS; j++) begin
         high_ahead[i][j] = high[j].key < low[i].key;
       end
     end
-    for (int i = 0; i < MINS; i++) begin
-      rank_low[i]  = RANK_W'(i);
-      rank_high[i] = RANK_W'(i);
-      for (int j = 0; j < MINS; j++) begin
-        rank_low[i]  = rank_low[i] + RANK_W'(high_ahead[i][j]);
-        rank_high[i] = rank_high[i] + RANK_W'(!high_ahead[j][i]);
+    merged[0] = high_ahead[0][0] ? high[0] : low[0];
+    if (high_ahead[0][0]) begin
+      merged[1] = high_ahead[0][1] ? high[1] : low[0];
+      if (high_ahead[0][1]) begin
+        merged[2] = high_ahead[0][2] ? high[2] : low[0];
+      end else begin
+        merged[2] = high_ahead[1][1] ? high[1] : low[1];
       end
-    end
-    merged = '0;
-    for (int k = 0; k < MINS; k++) begin
-      for (int i = 0; i < MINS; i++) begin
-        merged[k] = merged[k] | ({$bits(entry_t) {rank_low[i] == RANK_W'(k)}} & low[i]);
-        merged[k] = merged[k] | ({$bits(entry_t) {rank_high[i] == RANK_W'(k)}} & high[i]);
+    end else begin
+      merged[1] = high_ahead[1][0] ? high[0] : low[1];
+      if (high_ahead[1][0]) begin
+        merged[2] = high_ahead[1][1] ? high[1] : low[1];
+      end else begin
+        merged[2] = high_ahead[2][0] ? high[0] : low[2];
       end
     end
     return merged;
@@ -202,6 +202,7 @@ module lmt_leaf_reduce
   part_t [PE_GROUPS/4-1:0] join4_r1;
   part_t join8_r1;
   part_t [L_MAX-1:0] block_r1;
+  top_t [L_MAX-1:0] narrow_top_r1;
 
   always_comb begin
     for (int i = 0; i < PE_GROUPS / 2; i++) begin
@@ -219,6 +220,7 @@ module lmt_leaf_reduce
         2'd2: block_r1[p] = join4_r1[p%(PE_GROUPS/4)];
         default: block_r1[p] = join8_r1;
       endcase
+      narrow_top_r1[p] = red_group_log2_r1_q[0] ? join2_r1[p%(PE_GROUPS/2)].top : group_r1[p].top;
     end
   end
 
@@ -237,7 +239,12 @@ module lmt_leaf_reduce
         running[k].key = {total_absent_q[p][k], total_q[p].mag[k]};
         running[k].pos = total_q[p].pos[k];
       end
-      merged = red_first_r1_q ? block_r1[p].top : merge_top(running, block_r1[p].top);
+      // A leaf of up to 32 bits spans more than one block only with one or two
+      // groups per path, and larger leaves are R0 and need no minima. So we
+      // fold minima into the running total only from the narrow tree, which
+      // keeps the running merge off the end of the eight-group join.
+      merged = (red_first_r1_q || red_group_log2_r1_q[1]) ? block_r1[p].top :
+          merge_top(running, narrow_top_r1[p]);
 
       total_next[p].hard = red_first_r1_q ? '0 : total_q[p].hard;
       total_next[p].sum_neg = sat_sum((BLOCK_SUM_W + 1)'(block_r1[p].sum_neg)

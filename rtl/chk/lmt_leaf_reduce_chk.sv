@@ -72,6 +72,10 @@ module lmt_leaf_reduce_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     capture_s1 && open_q |-> seq_dp_leaf_s1 == open_leaf_q && pm_seq_path_log2 == open_path_log2_q);
 
+  // minima are folded over blocks only at one or two groups a path
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    capture_s1 && open_q |-> seq_dp_leaf_s1.cls == LEAF_R0 || pm_seq_path_log2 >= LIST_LOG_W'(2));
+
   // only R0 leaves exceed 32 bits
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     capture_s1 |-> seq_dp_leaf_s1.cls == LEAF_R0 || seq_dp_leaf_s1.size_log2 <= LEAF_LOG_W'(LEAF_POS_W));

@@ -111,6 +111,10 @@ outputs of each block, reduces every group of eight PEs to its hard decisions,
 two sums and three smallest magnitudes, joins the groups of one list position
 in a fixed tree and adds the result to a running total per position. A leaf of
 32 bits at L = 8 arrives in four blocks, and an R0 leaf of N/2 bits in up to 64.
+The minima go into the running total only when a path has one or two groups,
+because with four or eight groups a leaf of up to 32 bits fits in one block and
+the larger R0 leaves need only the sums. This keeps the running merge off the
+end of the eight-group join, which is the longest path of the reduction.
 
 .. list-table::
    :header-rows: 1

@@ -118,7 +118,7 @@ module lmt_llr_mem
   logic ch_half_q;
 
   logic [1:0][N_MAX-1:0][LLR_W-1:0] ch_q;
-  logic signed [LLR_W-1:0] reg_q[L_MAX][REG_LLRS];
+  logic [L_MAX-1:0][REG_LLRS-1:0][LLR_W-1:0] reg_q;
   logic [L_MAX-1:0][N_MAX_LOG-1:0][SLOT_W-1:0] ptr_q;
 
   logic unused_inputs;

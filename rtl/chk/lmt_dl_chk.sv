@@ -1,4 +1,4 @@
-// Checker for lmt_dl: one summary per queued search
+// Checker for lmt_dl: one summary per queued search, LLR buffer collisions
 module lmt_dl_chk
   import lmt_pkg::*;
   import lmt_dl_pkg::*;
@@ -11,7 +11,11 @@ module lmt_dl_chk
   input logic [TAG_W-1:0] head_tag,
   input logic ctrl_csr_rec_valid,
   input logic csr_ctrl_rec_ready,
-  input logic [31:0] rec_word0
+  input logic [31:0] rec_word0,
+  input logic [BUF_BANKS-1:0] ing_buf_wr_en,
+  input logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] ing_buf_wr_addr,
+  input logic [BUF_BANKS-1:0] core_buf_rd_en,
+  input logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_addr
 );
 
   // assertions start at the first reset, because state before it is random
@@ -52,6 +56,20 @@ module lmt_dl_chk
   assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen)
     submits_q - summaries_q == EVENT_W'(csr_fe_jobq_valid[0]) + EVENT_W'(csr_fe_jobq_valid[1]));
 
+  for (genvar bank = 0; bank < BUF_BANKS; bank++) begin : g_bank
+    // bank address range
+    assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen)
+      ing_buf_wr_en[bank] |-> ing_buf_wr_addr[bank] < BUF_BANK_ADDR_W'(BUF_DEPTH_DL));
+    assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen)
+      core_buf_rd_en[bank] |-> core_buf_rd_addr[bank] < BUF_BANK_ADDR_W'(BUF_DEPTH_DL));
+
+    // The two-port macros leave a read of the entry being written undefined. Only
+    // dispatch by loaded length keeps the core off entries that ingest still writes.
+    assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen)
+      ing_buf_wr_en[bank] && core_buf_rd_en[bank]
+      |-> ing_buf_wr_addr[bank] != core_buf_rd_addr[bank]);
+  end
+
 endmodule
 
 bind lmt_dl lmt_dl_chk u_chk (
@@ -63,5 +81,9 @@ bind lmt_dl lmt_dl_chk u_chk (
   .head_tag(csr_fe_jobq_search[0].tag),
   .ctrl_csr_rec_valid(ctrl_csr_rec_valid),
   .csr_ctrl_rec_ready(csr_ctrl_rec_ready),
-  .rec_word0(ctrl_csr_rec[0])
+  .rec_word0(ctrl_csr_rec[0]),
+  .ing_buf_wr_en(ing_buf_wr_en),
+  .ing_buf_wr_addr(ing_buf_wr_addr),
+  .core_buf_rd_en(core_buf_rd_en),
+  .core_buf_rd_addr(core_buf_rd_addr)
 );

@@ -14,6 +14,9 @@ read_sdc $::env(STA_SDC)
 # and removal checks would only measure one unbuffered net. Data pins only.
 set sta_recovery_removal_checks_enabled 0
 
+# unclocked pins, ports without delays, unconstrained endpoints, loops
+check_setup -verbose > $out/sta_check_setup.rpt
+
 report_worst_slack -max -digits 3 > $out/sta_worst_slack.rpt
 report_tns -digits 3 > $out/sta_tns.rpt
 report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \

@@ -12,9 +12,13 @@ FLOP = re.compile(r"^sg13g2_s?df\w+$")
 LATCH = re.compile(r"^sg13g2_dl[hl]\w*$")
 MACRO = re.compile(r"^RM_IHPSG13_\w+$")
 
+# Yosys stat, one module a section
 SECTION = re.compile(r"^=== (.+) ===$")
-# count, area or "-", then the label, two spaces deeper for the items of a group
 COUNT_LINE = re.compile(r"^\s+(\d+|-)\s+(-|\d+(?:\.\d*)?(?:[eE][-+]?\d+)?) (  )?(\S.*)$")
+MODULE_AREA = re.compile(r"^Chip area for (top )?module '\\?(.+)': (\d+(?:\.\d*)?)$")
+STAT_IGNORED = re.compile(r"^(\d+\. Printing statistics\.|[+|].*|of which used for sequential elements: .*)$")
+
+# OpenSTA summary path table
 SUMMARY_PATH = re.compile(r"^(\S+) \(([^)]*)\)\s+(\S+) \(([^)]*)\)\s+(-?\d+\.\d+)$")
 
 
@@ -28,116 +32,122 @@ def read(path):
     return path.read_text(errors="replace").splitlines()
 
 
-def module_name(raw):
-    """Readable module name: the base name and the parameters of a parameterized copy."""
-    raw = raw.lstrip("\\")
-    if raw.startswith("$paramod"):
-        parts = raw.split("\\")
-        base = parts[1] if len(parts) > 1 else raw
-        params = ",".join(part.replace("'", "") for part in parts[2:])
-        return f"{base}({params})" if params else base
-    return raw
-
-
 def parse_stat(lines):
-    """Local cells and submodules per module, and the top module with its total area."""
+    """Per module: local cells, flip-flops, macros, area and submodules."""
     modules = {}
     current = None
     group = None
     top = None
-    in_hierarchy = False
     for line in lines:
-        header = SECTION.match(line)
+        text = line.strip()
+        header = SECTION.match(text)
         if header:
             name = header.group(1).lstrip("\\")
-            in_hierarchy = name == "design hierarchy"
-            current = None if in_hierarchy else modules.setdefault(name, {"cells": {}, "subs": {}})
+            current = None if name == "design hierarchy" else modules.setdefault(
+                name, {"cells": 0, "flops": 0, "latches": 0, "macros": 0, "macro_area": 0.0,
+                       "area": None, "subs": {}})
             group = None
             continue
-        if in_hierarchy:
-            found = re.match(r"^\s+Chip area for top module '(.+)': ([\d.]+)$", line)
-            if found:
-                top = (found.group(1).lstrip("\\"), float(found.group(2)))
+        if not text or STAT_IGNORED.match(text):
             continue
-        text = line.strip()
-        if current is None or not text or text.startswith(("+", "|", "Chip area", "of which")):
+        area = MODULE_AREA.match(text)
+        if area:
+            if area.group(1):
+                top = (area.group(2), float(area.group(3)))
+            elif current is None or area.group(2) not in modules or modules[area.group(2)] is not current:
+                raise ReportError(f"synth_stat: area line outside its module: {line!r}")
+            else:
+                current["area"] = float(area.group(3))
             continue
         entry = COUNT_LINE.match(line)
         if not entry:
             raise ReportError(f"synth_stat: cannot parse {line!r}")
-        count, area, indent, label = entry.groups()
-        if not indent:
+        if current is None:
+            continue
+        count, cell_area, item, label = entry.groups()
+        label = label.lstrip("\\")
+        if not item:
             group = label
+            if group == "cells":
+                current["cells"] = int(count)
             continue
         if count == "-":
             raise ReportError(f"synth_stat: an item without a count: {line!r}")
-        if group == "cells":
-            current["cells"][label.lstrip("\\")] = (int(count), 0.0 if area == "-" else float(area))
-        elif group == "submodules":
-            current["subs"][label.lstrip("\\")] = int(count)
+        if group == "submodules":
+            current["subs"][label] = int(count)
+        elif group == "cells":
+            current["flops"] += int(count) if FLOP.match(label) else 0
+            current["latches"] += int(count) if LATCH.match(label) else 0
+            if MACRO.match(label):
+                current["macros"] += int(count)
+                current["macro_area"] += float(cell_area)
     if top is None:
         raise ReportError("synth_stat: the design hierarchy section or its top area is missing")
-    if not modules:
-        raise ReportError("synth_stat: no module sections")
+    for name, module in modules.items():
+        if module["area"] is None:
+            raise ReportError(f"synth_stat: module {name} has no area line")
     return modules, top
 
 
 def roll_up(modules, name, memo):
-    """Cells, flip-flops, latches, macros and area of a module with everything below it."""
-    if name in memo:
-        return memo[name]
-    if name not in modules:
-        raise ReportError(f"synth_stat: module {name} is instantiated but has no section")
-    total = defaultdict(float)
-    for cell, (count, area) in modules[name]["cells"].items():
-        total["cells"] += count
-        total["area"] += area
-        if FLOP.match(cell):
-            total["flops"] += count
-        elif LATCH.match(cell):
-            total["latches"] += count
-        if MACRO.match(cell):
-            total["macros"] += count
-            total["macro_area"] += area
-    for sub, count in modules[name]["subs"].items():
-        below = roll_up(modules, sub, memo)
-        for key, value in below.items():
-            total[key] += count * value
-    memo[name] = total
-    return total
+    """Totals of a module with everything below it."""
+    if name not in memo:
+        if name not in modules:
+            raise ReportError(f"synth_stat: module {name} is instantiated but has no section")
+        module = modules[name]
+        total = {key: module[key] for key in ("cells", "flops", "latches", "macros", "macro_area", "area")}
+        for sub, count in module["subs"].items():
+            for key, value in roll_up(modules, sub, memo).items():
+                total[key] += count * value
+        memo[name] = total
+    return memo[name]
 
 
-def instance_counts(modules, top):
-    counts = defaultdict(int)
-
-    def walk(name, times):
-        counts[name] += times
-        for sub, count in modules[name]["subs"].items():
-            walk(sub, times * count)
-
-    walk(top, 1)
-    return counts
+def instance_path(module):
+    """The slang front end names each elaborated module base$top.instance.path."""
+    return module.split("$", 1)[1] if "$" in module else module
 
 
-def parse_summary_paths(lines, what):
+def unit_rows(modules, memo, top, depth):
+    rows = []
+
+    def walk(name, label, level, times):
+        rows.append((level, label, name.split("$", 1)[0], times, memo[name]))
+        if level == depth:
+            return
+        subs = sorted(modules[name]["subs"].items(), key=lambda item: -memo[item[0]]["area"])
+        for sub, count in subs:
+            if sub in modules:
+                prefix = instance_path(name) + "."
+                path = instance_path(sub)
+                walk(sub, path[len(prefix):] if path.startswith(prefix) else sub, level + 1, times * count)
+
+    walk(top, top, 0, 1)
+    return rows
+
+
+def parse_paths(lines, what):
     if len(lines) < 2 or not lines[0].startswith("Startpoint") or not lines[1].startswith("---"):
         raise ReportError(f"{what}: the path table header is missing")
     paths = []
     for line in lines[2:]:
-        if not line.strip():
+        if not line.strip() or line.strip() == "No paths found.":
             continue
         found = SUMMARY_PATH.match(line.strip())
         if not found:
             raise ReportError(f"{what}: cannot parse {line!r}")
-        start, start_kind, end, end_kind, slack = found.groups()
-        paths.append({"start": start, "end": end, "end_kind": end_kind, "slack": float(slack)})
+        start, _, end, end_kind, slack = found.groups()
+        paths.append({"start": start, "end": end, "slack": float(slack)})
     return paths
 
 
-def unit_of(pin):
-    """Hierarchical instance that holds a pin, or the top for a port."""
-    parts = pin.split("/")
-    return "/".join(parts[:-2]) if len(parts) > 2 else "(top)"
+def unit_of(path, top, depth):
+    """Instance that holds the endpoint, or the start point for an output port, cut at depth."""
+    for pin in (path["end"], path["start"]):
+        parts = pin.split("/")
+        if len(parts) > 1:
+            return "/".join(parts[:-2][:depth]) or top
+    return "(ports)"
 
 
 def one_value(lines, pattern, what):
@@ -148,59 +158,56 @@ def one_value(lines, pattern, what):
     raise ReportError(f"{what}: no line matches {pattern!r}")
 
 
-def report(top, folder, list_failing):
+def report(top, folder, depth, list_failing):
     base = folder / "reports" / "ihp-sg13g2" / top / "base"
     sta = folder / "sta"
     modules, (top_module, top_area) = parse_stat(read(base / "synth_stat.txt"))
-    top_module = top_module if top_module in modules else next(
-        (name for name in modules if module_name(name) == top), None)
-    if top_module is None:
-        raise ReportError(f"synth_stat: no section for {top}")
+    if top_module != top or top not in modules:
+        raise ReportError(f"synth_stat: the top module is {top_module}, not {top}")
     memo = {}
-    total = roll_up(modules, top_module, memo)
-    if abs(total["area"] - top_area) > 0.01 * top_area + 1:
+    total = roll_up(modules, top, memo)
+    if abs(total["area"] - top_area) > 1e-6 * top_area + 1:
         raise ReportError(f"synth_stat: module areas add up to {total['area']:.0f}, the top reports {top_area:.0f}")
-    instances = instance_counts(modules, top_module)
 
+    setup_issues = [line for line in read(sta / "sta_check_setup.rpt") if line.strip()]
     worst = one_value(read(sta / "sta_worst_slack.rpt"), r"^worst slack max (-?[\d.]+)$", "sta_worst_slack")
     tns = one_value(read(sta / "sta_tns.rpt"), r"^tns max (-?[\d.]+)$", "sta_tns")
-    worst_paths = parse_summary_paths(read(sta / "sta_worst_paths.rpt"), "sta_worst_paths")
-    failing = parse_summary_paths(read(sta / "sta_failing_paths.rpt"), "sta_failing_paths") if worst < 0 else []
-    if worst < 0 and not failing:
-        raise ReportError("sta_failing_paths: the worst slack is negative but no failing path is listed")
+    worst_paths = parse_paths(read(sta / "sta_worst_paths.rpt"), "sta_worst_paths")
+    failing = parse_paths(read(sta / "sta_failing_paths.rpt"), "sta_failing_paths")
+    if not worst_paths:
+        raise ReportError("sta_worst_paths: no path is listed")
+    if (worst < 0) != bool(failing) or abs(worst_paths[0]["slack"] - worst) > 0.001:
+        raise ReportError(f"sta: worst slack {worst} disagrees with the path lists")
 
-    print(f"== {top}: synthesis at full size, slow corner (1.08 V, 125 C), clock {PERIOD_NS} ns")
-    print(f"cells {int(total['cells'])} (flip-flops {int(total['flops'])}, latches {int(total['latches'])}), "
-          f"area {total['area']:.0f} um2, macros {int(total['macros'])} ({total['macro_area']:.0f} um2), "
-          f"standard cells {total['area'] - total['macro_area']:.0f} um2")
-    print(f"worst setup slack {worst:.3f} ns, total negative slack {tns:.3f} ns, "
-          f"failing endpoints {len(failing)}")
+    print(f"== {top}, slow corner (1.08 V, 125 C), clock {PERIOD_NS} ns")
+    print(f"cells {total['cells']}, flip-flops {total['flops']}, latches {total['latches']}, "
+          f"area {total['area']:.0f} um2, macros {total['macros']} (about {total['macro_area']:.3g} um2)")
+    print(f"worst setup slack {worst:.3f} ns, total negative slack {tns:.3f} ns, failing endpoints {len(failing)}")
+    for line in setup_issues:
+        print(f"constraint check: {line.strip()}")
 
     print("\nten worst paths")
-    print(f"{'slack':>8}  {'unit':30} start -> end")
     for path in worst_paths[:10]:
-        print(f"{path['slack']:8.3f}  {unit_of(path['end']):30} {path['start']} -> {path['end']}")
+        print(f"{path['slack']:8.3f}  {path['start']} -> {path['end']}")
 
     if failing:
         by_unit = defaultdict(list)
         for path in failing:
-            by_unit[unit_of(path["end"])].append(path)
+            by_unit[unit_of(path, top, depth)].append(path)
         print("\nfailing endpoints by unit")
-        for unit, paths in sorted(by_unit.items(), key=lambda item: min(p["slack"] for p in item[1])):
-            print(f"{min(p['slack'] for p in paths):8.3f}  {len(paths):6} endpoints  {unit}")
+        for unit, paths in sorted(by_unit.items(), key=lambda item: item[1][0]["slack"]):
+            print(f"{paths[0]['slack']:8.3f}  {len(paths):6}  {unit}  (worst {paths[0]['start']} -> {paths[0]['end']})")
         if list_failing:
-            print("\nevery failing endpoint")
+            print("\nfailing endpoints")
             for path in failing:
-                print(f"{path['slack']:8.3f}  {unit_of(path['end']):30} {path['start']} -> {path['end']}")
+                print(f"{path['slack']:8.3f}  {path['start']} -> {path['end']}")
 
-    print("\nunits, one instance with everything below it, and the share of all instances in the top's area")
-    print(f"{'module':58} {'inst':>4} {'cells':>8} {'flops':>7} {'area um2':>11} {'share':>6}")
-    rows = sorted(memo.items(), key=lambda item: -item[1]["area"])
-    for name, numbers in rows:
-        if MACRO.match(name.lstrip("\\")):
-            continue
-        print(f"{module_name(name)[:58]:58} {instances[name]:4} {int(numbers['cells']):8} {int(numbers['flops']):7} "
-              f"{numbers['area']:11.0f} {100 * instances[name] * numbers['area'] / total['area']:5.1f}%")
+    print("\nunits, each with everything below it")
+    print(f"{'instance':44} {'module':22} {'cells':>8} {'flops':>7} {'macros':>6} {'area um2':>11} {'share':>6}")
+    for level, label, module, times, numbers in unit_rows(modules, memo, top, depth):
+        name = ("  " * level + label + (f" x{times}" if times > 1 else ""))[:44]
+        print(f"{name:44} {module[:22]:22} {numbers['cells']:8} {numbers['flops']:7} {numbers['macros']:6} "
+              f"{numbers['area']:11.0f} {100 * times * numbers['area'] / total['area']:5.1f}%")
     print()
 
 
@@ -208,10 +215,11 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("folder", type=Path, help="the top's folder under build/synth")
     parser.add_argument("--top", required=True)
+    parser.add_argument("--depth", type=int, default=3, help="instance levels in the unit table")
     parser.add_argument("--failing", action="store_true", help="list every failing endpoint")
     args = parser.parse_args()
     try:
-        report(args.top, args.folder, args.failing)
+        report(args.top, args.folder, args.depth, args.failing)
     except ReportError as error:
         sys.exit(f"synth_report.py: FAILED, {error}")
 

@@ -112,7 +112,7 @@ $(SYNTH): synth-%:
 	LMT_TOP=$* STA_NETLIST=$(BUILD)/synth/$*/results/ihp-sg13g2/$*/base/1_2_yosys.v \
 	  STA_SDC=syn/constraints.sdc STA_REPORTS=$(BUILD)/synth/$*/sta STA_LIBS="$(SLOW_LIBS)" \
 	  $(STA) -no_init -exit syn/sta_synth.tcl > $(BUILD)/synth/$*/sta/sta.log 2>&1
-	$(PYTHON) syn/synth_report.py --top $* $(BUILD)/synth/$*
+	$(PYTHON) syn/synth_report.py --top $* $(BUILD)/synth/$* | tee $(BUILD)/synth/$*/report.txt
 
 # tests
 test:

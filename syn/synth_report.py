@@ -81,11 +81,14 @@ def parse_stat(lines):
             if MACRO.match(label):
                 current["macros"] += int(count)
                 current["macro_area"] += float(cell_area)
-    if top is None:
-        raise ReportError("synth_stat: the design hierarchy section or its top area is missing")
     for name, module in modules.items():
         if module["area"] is None:
             raise ReportError(f"synth_stat: module {name} has no area line")
+    # a design without submodules has no hierarchy section
+    if top is None and len(modules) == 1:
+        top = next((name, module["area"]) for name, module in modules.items())
+    if top is None:
+        raise ReportError("synth_stat: the design hierarchy section or its top area is missing")
     return modules, top
 
 

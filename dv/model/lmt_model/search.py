@@ -130,8 +130,11 @@ def packet_to_llrs(beats):
     return np.array(llrs, dtype=np.int16)
 
 
-def run(descriptor, packet, features=None, leaves="bit", trace=False, debug=False):
-    """Records of one search. packet holds the LLR bytes, or None when it never came."""
+def run(descriptor, packet, features=None, leaves="bit", trace=False, debug=False, decodes=None):
+    """Records of one search. packet holds the LLR bytes, or None when it never came.
+
+    decodes, when a list, receives (candidate, JobResult) for every candidate decoded, in dispatch order.
+    """
     features = Features.current() if features is None else features
     count = descriptor.count
     summary = SummaryRecord(tag=descriptor.tag, candidates=count)
@@ -172,6 +175,8 @@ def run(descriptor, packet, features=None, leaves="bit", trace=False, debug=Fals
         result = job.run("dl", descriptor.k_size, cand.e_size, CRC_LENGTH, llr[cand.llr_offset : end],
                          list_size=list_size, early_stop=early_stop, mask=mask, leaves=leaves,
                          trace=trace, debug=debug)
+        if decodes is not None:
+            decodes.append((index, result))
         if result.status == decoder.EARLY_TERMINATED:
             summary.early_terminated += 1
             continue

@@ -92,8 +92,9 @@ def check(descriptor):
     return None
 
 
-def run(descriptor, llr, ilv_supported=False, read_error=False, leaves="bit", trace=False, debug=False):
-    """Result of one uplink job from its E LLR bytes."""
+def run(descriptor, llr, ilv_supported=False, read_error=False, leaves="bit", trace=False, debug=False,
+        decodes=None):
+    """Result of one uplink job from its E LLR bytes. decodes, when a list, receives the JobResult of a decode."""
     status = check(descriptor)
     if status is not None:
         return UlResult(status=status)
@@ -106,5 +107,7 @@ def run(descriptor, llr, ilv_supported=False, read_error=False, leaves="bit", tr
     result = job.run("ul", descriptor.k_size, descriptor.e_size, descriptor.crc_length, llr,
                      list_size=descriptor.list_size, early_stop=False, mask=0, leaves=leaves,
                      ilv=descriptor.ilv, trace=trace, debug=debug)
+    if decodes is not None:
+        decodes.append(result)
     status = STATUS_OK if result.status == decoder.CRC_OK else STATUS_CRC_FAIL
     return UlResult(status=status, a_size=descriptor.a_size, pm_gap=result.pm_gap, payload=result.payload)

@@ -80,8 +80,10 @@ def test_summary_counts_errors():
     ]
     llr = packet_with([(0, 216, data[0], RNTI), (216, 216, data[1], 0x1111)], 512)
     descriptor = search.SearchDescriptor(tag=4, rnti=RNTI, k_size=K_SIZE, candidates=cands)
-    records = search.run(descriptor, llr)
+    decodes = []
+    records = search.run(descriptor, llr, decodes=decodes)
     summary = records[-1]
+    assert [index for index, _ in decodes] == [0, 4]
     assert [hit.candidate for hit in records[:-1]] == [0]
     assert (summary.candidates, summary.decoded, summary.hits) == (5, 2, 1)
     assert (summary.invalid, summary.span_errors, summary.early_terminated) == (2, 1, 0)

@@ -56,9 +56,13 @@ def test_crc_failure_and_errors():
     result = uplink.run(job(60, 200), llr)
     assert result.status == uplink.STATUS_CRC_FAIL and result.pm_gap == 0
     assert len(result.to_words()) == 2
-    error = uplink.run(job(60, 200), llr, read_error=True)
+    decodes = []
+    error = uplink.run(job(60, 200), llr, read_error=True, decodes=decodes)
     assert error.status == uplink.STATUS_READ_ERROR and error.to_words() == [0x20]
-    assert uplink.run(job(60, 20), llr).to_words() == [0x10]
+    assert uplink.run(job(60, 20), llr, decodes=decodes).to_words() == [0x10]
+    assert not decodes
+    uplink.run(job(60, 200), llr, decodes=decodes)
+    assert len(decodes) == 1 and decodes[0].status == 1
 
 
 def combine_reference(code, received, descending):

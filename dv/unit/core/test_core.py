@@ -15,12 +15,13 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-sys.path.insert(0, str(ROOT / "dv" / "model"))
+for folder in (ROOT / "dv" / "model", ROOT / "dv" / "tb"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
 
-from lmt_model import channel, construct, decoder, encode, job  # noqa: E402
-
-# LMT_RTL_ROOT points the build at a copy of the tree, for example a mutant
-RTL_ROOT = Path(os.environ.get("LMT_RTL_ROOT", ROOT))
+from lmt_model import channel, construct, encode, job  # noqa: E402
+from core_trace import (JOB, PKG, PM_W, PE_GROUPS, PE_PER_GROUP, RTL_ROOT, CoreTrace, TraceJob,  # noqa: E402
+                        find, pack, unpack)
 
 N_MAX = int(os.environ.get("LMT_N_MAX", "1024"))
 LEAVES = os.environ.get("LMT_LEAVES", "bit")
@@ -31,83 +32,12 @@ BUFFER = BANKS * BANK_DEPTH
 RES_DATA_W = 64
 CRC_CODES = {6: 0, 11: 1, 24: 2}
 TIMEOUT = 200000
-CLASS_CODES = {construct.R0: 0, construct.BIT: 1, construct.REP: 2, construct.SPC: 3, construct.R1: 4}
-CLASS_NAMES = {code: name for name, code in CLASS_CODES.items()}
-
-
-def package_params():
-    text = (RTL_ROOT / "rtl" / "lmt_pkg.sv").read_text()
-    return {name: int(value) for name, value in re.findall(r"localparam\s+int\s+(\w+)\s*=\s*(\d+)\s*;", text)}
-
-
-PKG = package_params()
-L_MAX = PKG["L_MAX"]
-LEAF_MAX = PKG["LEAF_MAX"]
-POS_W = PKG["POS_W"]
-PM_W = PKG["PM_W"]
-SLOT_W = PKG["SLOT_W"]
-CRC_MAX = PKG["CRC_MAX"]
 LLR_CH_W = PKG["LLR_CH_W"]
-LLR_W = PKG["LLR_W"]
-PE_GROUPS = PKG["PE_GROUPS"]
-PE_PER_GROUP = PKG["PE_PER_GROUP"]
-CHUNK_W = POS_W - 4
 
-# packed structs of lmt_pkg, most significant field first
-JOB = [
-    ("id", 4), ("tag", 8), ("cand", 6), ("k", PKG["K_W"]), ("e", PKG["E_W"]), ("llr_base", PKG["BUF_ADDR_W"]),
-    ("crc", 2), ("crc_ilv", 1), ("rnti", 16), ("list_log2", PKG["LIST_LOG_W"]), ("early_stop", 1),
-    ("pm_gap_min", PM_W), ("bit_ilv", 1), ("share_llr", 1),
-]
-DEC = [
-    ("slot_valid", L_MAX), ("src_slot", SLOT_W * L_MAX), ("bits", L_MAX * LEAF_MAX), ("info_mask", LEAF_MAX),
-    ("first_info", PKG["K_W"]), ("first_bit", POS_W), ("last", 1),
-]
-LEAF = [("cls", 3), ("size_log2", PKG["LEAF_LOG_W"]), ("first_bit", POS_W), ("last", 1)]
 RES_HDR = [
     ("id", 4), ("tag", 8), ("cand", 6), ("k", PKG["K_W"]), ("a_len", PKG["K_W"]), ("status", 2),
     ("pm_gap", PM_W), ("cycles", PKG["CYC_W"]),
 ]
-
-
-def pack(fields, values):
-    word = 0
-    for name, size in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << size), f"{name}={value} does not fit in {size} bits"
-        word = (word << size) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, size in reversed(fields):
-        values[name] = word & ((1 << size) - 1)
-        word >>= size
-    return values
-
-
-def signed(value, width):
-    return value - (1 << width) if value >> (width - 1) else value
-
-
-def find(handle, path):
-    """A signal below handle by dotted path, or None when the design has no such signal."""
-    for name in path.split("."):
-        try:
-            handle = getattr(handle, name)
-        except AttributeError:
-            return None
-    return handle
-
-
-def read_array(handle, count, width):
-    """Entries 0 .. count-1 of a packed or unpacked array."""
-    try:
-        value = int(handle.value)
-    except (TypeError, ValueError):
-        return [int(handle[index].value) for index in range(count)]
-    return [(value >> (width * index)) & ((1 << width) - 1) for index in range(count)]
 
 
 # codes
@@ -206,16 +136,15 @@ def step_cycles(code, leaves, list_size, bubbles):
 
 
 # jobs
-class Job:
+class Job(TraceJob):
     def __init__(self, index, rng, seed, code, list_size=1, llr=None, noisy=True, early_stop=False, snr_db=1.0):
         k_size, e_size, crc_length = code
         self.index = index
         self.seed = seed
-        self.list_size = list_size
-        self.code = job.code_for(LINK, k_size, e_size, crc_length)
+        code = job.code_for(LINK, k_size, e_size, crc_length)
         rnti = int(rng.integers(1, 1 << 16)) if LINK == "dl" else 0
         if llr is None:
-            payload = channel.random_payloads(rng, 1, self.code.a_size)
+            payload = channel.random_payloads(rng, 1, code.a_size)
             if noisy and LINK == "dl":
                 bits, _ = encode.dci_encode(payload, rnti, e_size)
             elif noisy:
@@ -226,10 +155,10 @@ class Job:
                 llr = rng.integers(-31, 32, size=e_size)
         self.llr = np.asarray(llr, dtype=np.int64)
         self.base = None
-        self.model = job.run(LINK, k_size, e_size, crc_length, self.llr, list_size=list_size,
-                             early_stop=early_stop, mask=construct.rnti_mask(rnti, crc_length),
-                             leaves=LEAVES, trace=True)
-        self.u = self.model.decode.u[0]
+        model = job.run(LINK, k_size, e_size, crc_length, self.llr, list_size=list_size,
+                        early_stop=early_stop, mask=construct.rnti_mask(rnti, crc_length),
+                        leaves=LEAVES, trace=True)
+        super().__init__(model, list_size, LEAVES, commits=LEAVES == "bit" and list_size == 1)
         self.token = {
             "id": index % 16, "tag": index % 256, "cand": index % 64, "k": k_size, "e": e_size,
             "crc": CRC_CODES[crc_length], "crc_ilv": int(LINK == "dl"), "rnti": rnti,
@@ -237,182 +166,11 @@ class Job:
         }
         self.cycles = None
         self.waits = None
-        self.expected = self._expected()
 
     def describe(self):
         code = self.code
         return (f"job {self.index} (K={code.k_size}, E={code.e_size}, CRC={code.crc_length}, L={self.list_size}, "
                 f"N={code.n_size} {code.mode}, seed={self.seed}, leaves={LEAVES})")
-
-    @property
-    def terminated(self):
-        return self.model.status == decoder.EARLY_TERMINATED
-
-    def _expected(self):
-        """Events of every stream in order, and for each the count an early-terminated job must reach."""
-        trace = self.model.decode.trace
-        schedule = self.code.schedule(LEAVES)
-        list_size = self.list_size
-        streams = {"sel": [], "leaf": [], "crc": [], "llr": [], "commit": []}
-        needed = {}
-        stop_bit = int(self.model.decode.stop_bit[0])
-        valid = [True] + [False] * (list_size - 1)
-
-        def pad(values, fill=0):
-            return list(values) + [fill] * (L_MAX - list_size)
-
-        for entry in trace:
-            cls, first, size = entry["class"], entry["first"], entry["size"]
-            if entry["fork"] is not None:
-                streams["sel"].append({
-                    "first": first, "step": entry["fork"], "cls": cls, "size": size,
-                    "parent": pad(entry["parent"][0].tolist()), "alt": pad(entry["kind"][0].tolist()),
-                    "pm": pad(entry["pm"][0].tolist()), "valid": pad(entry["valid"][0].tolist(), False)})
-                continue
-            streams["llr"].append({"first": first, "size": size, "cls": cls, "valid": list(valid),
-                                   "llr": entry["llr"][0].tolist()})
-            streams["leaf"].append({"first": first, "size": size, "cls": cls, "pm": pad(entry["pm"][0].tolist()),
-                                    "valid": pad(entry["valid"][0].tolist(), False)})
-            if cls != construct.R0 or entry["leaf"] == len(schedule) - 1:
-                streams["crc"].append({"first": first, "size": size, "cls": cls,
-                                       "valid": entry["valid"][0].tolist(), "failed": entry["failed"][0].tolist(),
-                                       "syndrome": entry["syndrome"][0].tolist()})
-            if LEAVES == "bit" and list_size == 1:
-                streams["commit"].append({"first": first, "size": size, "cls": cls, "bit": int(self.u[first]),
-                                          "fork": int(cls != construct.R0),
-                                          "last": int(first == self.code.n_size - 1),
-                                          "pm": int(entry["pm"][0][0])})
-            valid = entry["valid"][0].tolist()
-            if self.terminated and first <= stop_bit < first + size:
-                needed = {name: len(events) for name, events in streams.items()}
-        if not self.terminated:
-            needed = {name: len(events) for name, events in streams.items()}
-        self.needed = needed
-        return streams
-
-
-# checks of one event against its expectation
-def check_sel(item, want, got):
-    if got["step"] != want["step"]:
-        return f"fork step expected {want['step']} observed {got['step']}"
-    if got["valid"] != [bool(v) for v in want["valid"]]:
-        return f"valid positions expected {want['valid']} observed {got['valid']}"
-    for name in ("parent", "alt", "pm"):
-        expected = [value for value, ok in zip(want[name], want["valid"]) if ok]
-        observed = [value for value, ok in zip(got[name], want["valid"]) if ok]
-        if expected != observed:
-            return f"{name} by list position expected {expected} observed {observed}"
-    return None
-
-
-def check_leaf(item, want, got):
-    if got["valid"] != [bool(v) for v in want["valid"]]:
-        return f"valid positions expected {want['valid']} observed {got['valid']}"
-    expected = [value for value, ok in zip(want["pm"], want["valid"]) if ok]
-    observed = [value for value, ok in zip(got["pm"], want["valid"]) if ok]
-    if expected != observed:
-        return f"PM by list position expected {expected} observed {observed}"
-    return None
-
-
-def check_crc(item, want, got):
-    # trace_list_pos is sampled when the decision is applied, and decisions can wait behind later fork
-    # steps, so we compare the valid slots' state as a multiset and only require distinct positions
-    slots = [slot for slot in range(L_MAX) if got["slot_valid"][slot]]
-    positions = [got["list_pos"][slot] for slot in slots]
-    expected_positions = [p for p, ok in enumerate(want["valid"]) if ok]
-    if len(slots) != len(expected_positions) or len(set(positions)) != len(positions):
-        return f"valid slots {slots} at list positions {positions}, expected {len(expected_positions)} distinct"
-    observed = sorted((int(got["failed"][slot]), int(got["syndrome"][slot])) for slot in slots)
-    expected = sorted((int(want["failed"][p]), int(want["syndrome"][p])) for p in expected_positions)
-    if observed != expected:
-        return (f"(failed, syndrome) of the valid paths expected {[(f, hex(v)) for f, v in expected]} "
-                f"observed {[(f, hex(v)) for f, v in observed]}")
-    return None
-
-
-def check_llr(item, want, got):
-    if got["size"] != want["size"] or got["cls"] != want["cls"]:
-        return f"leaf expected {want['cls']} of {want['size']} observed {got['cls']} of {got['size']}"
-    for position, ok in enumerate(want["valid"]):
-        if not ok:
-            continue
-        observed = [got["llr"].get((position, index)) for index in range(want["size"])]
-        expected = want["llr"][position]
-        if observed != expected:
-            return f"leaf LLRs of list position {position} expected {expected} observed {observed}"
-    return None
-
-
-def check_commit(item, want, got):
-    names = ("bit", "fork", "last", "pm") if "pm" in got else ("bit", "fork", "last")
-    observed = {name: got[name] for name in names}
-    expected = {name: want[name] for name in names}
-    if observed != expected:
-        return f"commit expected {expected} observed {observed}"
-    return None
-
-
-STREAMS = {
-    # name: (check, owner)
-    "llr": (check_llr, "leaves"),
-    "sel": (check_sel, "list"),
-    "leaf": (check_leaf, "list"),
-    "crc": (check_crc, "results"),
-    "commit": (check_commit, "list"),
-}
-
-
-def match_stream(name, items, starts, events):
-    """Assigns the events of one stream to jobs in order and checks each; returns error lines."""
-    check, owner = STREAMS[name]
-    errors = []
-    failed_jobs = set()
-    counts = [0] * len(items)
-    j = 0
-    for cycle, got in events:
-        while j < len(items):
-            item = items[j]
-            expected = item.expected[name]
-            i = counts[j]
-            if i >= len(expected):
-                j += 1
-                continue
-            # an early-terminated job may stop anywhere after its stopping leaf
-            if (item.terminated and i >= item.needed[name] and j + 1 < len(items) and j + 1 < len(starts)
-                    and cycle >= starts[j + 1] and items[j + 1].expected[name]
-                    and items[j + 1].expected[name][0]["first"] == got["first"]):
-                j += 1
-                continue
-            break
-        if j >= len(items):
-            errors.append(f"{name}: event at cycle {cycle} after the last job: {got}")
-            break
-        item = items[j]
-        want = item.expected[name][counts[j]]
-        counts[j] += 1
-        if j in failed_jobs:
-            continue
-        problem = None
-        if got["first"] != want["first"]:
-            problem = f"first bit expected {want['first']} observed {got['first']}"
-        else:
-            problem = check(item, want, got)
-        if problem:
-            failed_jobs.add(j)
-            step = f" step {want['step']}" if "step" in want else ""
-            errors.append(f"[{owner}] {item.describe()}: {name} at leaf {want['cls']} bits {want['first']}.."
-                          f"{want['first'] + want['size'] - 1}{step}: {problem}")
-    for j, item in enumerate(items):
-        if j in failed_jobs:
-            continue
-        expected = item.expected[name]
-        least = item.needed[name] if item.terminated else len(expected)
-        if counts[j] < least:
-            missing = expected[counts[j]]
-            errors.append(f"[{owner}] {item.describe()}: {name} stream ends after {counts[j]} of {least} "
-                          f"events, missing leaf {missing['cls']} at bit {missing['first']}")
-    return errors
 
 
 class Bench:
@@ -420,24 +178,13 @@ class Bench:
         self.dut = dut
         self.items = items
         self.banks = np.zeros((BANKS, BANK_DEPTH), dtype=np.int64)
-        self.starts = []
+        self.trace = CoreTrace(dut, commits=True)
+        self.starts = self.trace.starts
         self.ended = []
         self.records = []
-        self.events = {name: [] for name in STREAMS}
         self.done_ids = []
         self.tasks = []
         self.cycle = 0
-        pm_unit = find(dut, "u_pm_unit")
-        crc_unit = find(dut, "u_crc_unit")
-        self.sel = {name: find(pm_unit, f"sel_{name}") for name in
-                    ("valid", "first_bit", "step", "parent", "alt", "pm", "pos_valid")}
-        self.leaf = {name: find(pm_unit, f"leaf_{name}") for name in ("valid", "first_bit", "pm", "pos_valid")}
-        self.crc = {name: find(crc_unit, f"trace_{name}") for name in
-                    ("valid", "first_bit", "failed", "syndrome", "list_pos", "slot_valid")}
-        self.present = {name: all(h is not None for h in group.values())
-                        for name, group in (("sel", self.sel), ("leaf", self.leaf), ("crc", self.crc))}
-        self.has_trace = all(self.present.values())
-        self.pm_q = find(pm_unit, "pm_q")
         self.wait_counter = find(dut, "u_tree_seq.sched_wait_cycles_q")
         self.llr_loaded = find(dut, "fe_core_llr_loaded")
 
@@ -505,76 +252,20 @@ class Bench:
             await FallingEdge(dut.clk)
             dut.fe_core_job_valid.value = 0
 
-    def sample_trace(self):
-        if self.present["sel"] and int(self.sel["valid"].value):
-            self.events["sel"].append((self.cycle, {
-                "first": int(self.sel["first_bit"].value), "step": int(self.sel["step"].value),
-                "parent": read_array(self.sel["parent"], L_MAX, SLOT_W),
-                "alt": read_array(self.sel["alt"], L_MAX, 1),
-                "pm": read_array(self.sel["pm"], L_MAX, PM_W),
-                "valid": [bool(v) for v in read_array(self.sel["pos_valid"], L_MAX, 1)]}))
-        if self.present["leaf"] and int(self.leaf["valid"].value):
-            self.events["leaf"].append((self.cycle, {
-                "first": int(self.leaf["first_bit"].value), "pm": read_array(self.leaf["pm"], L_MAX, PM_W),
-                "valid": [bool(v) for v in read_array(self.leaf["pos_valid"], L_MAX, 1)]}))
-        if self.present["crc"] and int(self.crc["valid"].value):
-            self.events["crc"].append((self.cycle, {
-                "first": int(self.crc["first_bit"].value),
-                "failed": read_array(self.crc["failed"], L_MAX, 1),
-                "syndrome": read_array(self.crc["syndrome"], L_MAX, CRC_MAX),
-                "list_pos": read_array(self.crc["list_pos"], L_MAX, SLOT_W),
-                "slot_valid": read_array(self.crc["slot_valid"], L_MAX, 1)}))
-
     async def monitor(self):
-        """Job starts and ends, leaf LLRs at s1, commits and the trace signals, one sample a cycle."""
+        """Job ends and LLR releases, and the trace streams, one sample a cycle."""
         dut = self.dut
-        leaf_llr = {}
-        pm_pending = None
         waits_before = 0
         while True:
             await FallingEdge(dut.clk)
             self.cycle += 1
-            if pm_pending is not None:
-                # the PM of a bit leaf shows on pm_q the cycle after its commit
-                pm_pending["pm"] = int(self.pm_q.value) & ((1 << PM_W) - 1)
-                pm_pending = None
-            if int(dut.seq_dp_start.value):
-                self.starts.append(self.cycle)
-                leaf_llr = {}
             if int(dut.core_fe_llr_done.value):
                 done = int(dut.core_fe_llr_done_id.value)
                 waiting = [item.index for item in self.items
                            if item.index % 16 == done and item.index not in self.done_ids and item.base is not None]
                 if waiting:
                     self.done_ids.append(waiting[0])
-
-            # leaf LLRs by list position and index, over the blocks of the leaf step
-            if int(dut.seq_dp_step_valid_s1.value) and int(dut.seq_dp_step_leaf_s1.value):
-                path_log2 = int(dut.pm_seq_path_log2.value)
-                groups = int(dut.seq_dp_grp_valid_s1.value)
-                chunks = read_array(dut.seq_dp_grp_chunk_s1, PE_GROUPS, CHUNK_W)
-                llrs = read_array(dut.pe_dp_llr, PE_GROUPS * PE_PER_GROUP, LLR_W)
-                for group in range(PE_GROUPS):
-                    if (groups >> group) & 1:
-                        position = group >> (3 - path_log2)
-                        for lane in range(PE_PER_GROUP):
-                            leaf_llr[(position, chunks[group] * PE_PER_GROUP + lane)] = \
-                                signed(llrs[group * PE_PER_GROUP + lane], LLR_W)
-                if int(dut.seq_dp_step_last_s1.value):
-                    leaf = unpack(LEAF, int(dut.seq_dp_leaf_s1.value))
-                    self.events["llr"].append((self.cycle, {
-                        "first": leaf["first_bit"], "size": 1 << leaf["size_log2"],
-                        "cls": CLASS_NAMES.get(leaf["cls"], leaf["cls"]), "llr": leaf_llr}))
-                    leaf_llr = {}
-
-            if int(dut.pm_dp_commit_valid.value):
-                dec = unpack(DEC, int(dut.pm_dp_commit.value))
-                event = {"first": dec["first_bit"], "bit": dec["bits"] & 1,
-                         "fork": int(dut.pm_dp_commit_fork.value), "last": dec["last"]}
-                self.events["commit"].append((self.cycle, event))
-                if not self.present["leaf"] and self.pm_q is not None:
-                    pm_pending = event
-            self.sample_trace()
+            self.trace.sample(self.cycle)
 
             if int(dut.seq_crc_end.value):
                 item = self.items[len(self.ended)]
@@ -623,19 +314,8 @@ class Bench:
             task.cancel()
 
     def stream_errors(self, require_trace):
-        """Errors of every stream; the trace streams only when the design has them or they are required."""
-        errors = []
-        if require_trace and not self.has_trace:
-            missing = [f"{unit}.{prefix}{name}" for unit, prefix, group in
-                       (("u_pm_unit", "sel_", self.sel), ("u_pm_unit", "leaf_", self.leaf),
-                        ("u_crc_unit", "trace_", self.crc)) for name, h in group.items() if h is None]
-            errors.append(f"trace signals missing: {missing}")
-        names = ["llr"] + [name for name, present in self.present.items() if present]
-        if LEAVES == "bit" and all(item.list_size == 1 for item in self.items):
-            names.append("commit")
-        for name in names:
-            errors += match_stream(name, self.items, self.starts, self.events[name])
-        return errors
+        commits = LEAVES == "bit" and all(item.list_size == 1 for item in self.items)
+        return self.trace.stream_errors(self.items, require_trace, commits)
 
 
 def record_errors(dut, items, records):

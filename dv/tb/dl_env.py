@@ -11,6 +11,7 @@ from lmt_model import search as search_model
 
 from axil import OKAY, SLVERR, AxilManager, AxilMonitor
 from axis import AxisMonitor, AxisSource, Packet
+from core_trace import TopTrace
 from dl_stimulus import clean_transmissions
 from regs import REGS, get_field, put_field
 from watchdog import Watchdog
@@ -51,7 +52,7 @@ def describe(words):
 
 
 class DlEnv:
-    def __init__(self, dut, seed=1, axil_gaps=0, stream_gaps=0, watchdog_cycles=400_000, features=None):
+    def __init__(self, dut, seed=1, axil_gaps=0, stream_gaps=0, watchdog_cycles=400_000, features=None, trace=False):
         self.dut = dut
         self.clock = dut.clk
         self.features = features or search_model.Features.current()
@@ -73,6 +74,8 @@ class DlEnv:
         self.axil_monitor = AxilMonitor(dut, self.clock, dut.rst_n)
         self.stream_monitor = AxisMonitor(dut, self.clock, dut.rst_n)
         self.watchdog = Watchdog(CLOCK_PS, watchdog_cycles)
+        # trace compares every selection, leaf PM, leaf LLR and CRC state of the core with the model
+        self.trace = TopTrace(dut, LEAVES) if trace else None
 
     @property
     def cycle(self):
@@ -166,8 +169,13 @@ class DlEnv:
         if response != OKAY:
             raise ScoreboardError(f"submit of tag {case.descriptor.tag} answered {response}")
         llrs = case.packet_llrs() if packet else None
+        decodes = [] if self.trace is not None else None
         expected = [record.to_words() for record in
-                    search_model.run(case.descriptor, llrs, features=self.features, leaves=LEAVES)]
+                    search_model.run(case.descriptor, llrs, features=self.features, leaves=LEAVES,
+                                     trace=decodes is not None, decodes=decodes)]
+        tag = case.descriptor.tag & 0xFF
+        for candidate, result in decodes or []:
+            self.trace.expect(result, f"search {tag} candidate {candidate}", key=(tag, candidate))
         if llrs is not None and case.descriptor.header_valid() and len(llrs) <= 8 * 1024:
             self._check_transmitted(case, expected)
         entry = SearchEntry(case=case, packet_llrs=llrs, expected=expected, submit_cycle=self.cycle)
@@ -326,6 +334,8 @@ class DlEnv:
     def check(self):
         problems = list(self.errors)
         problems += self.axil_monitor.errors + self.stream_monitor.errors
+        if self.trace is not None:
+            problems += self.trace.check()
         if self.stream_monitor.beats != self.stream.sent_beats:
             problems.append(f"stream: monitor counted {self.stream_monitor.beats} beats, source sent {self.stream.sent_beats}")
         for entry in self.done:

@@ -13,6 +13,7 @@ from lmt_model import channel, construct, encode, uplink
 from axi4_mem import (DESCRIPTOR_ID, LLR_ID, Axi4ManagerChecker, Axi4Memory, JobWindow, MemoryTiming,
                       OrderingMonitor)
 from axil import OKAY, AxilManager, AxilMonitor
+from core_trace import TopTrace
 from regs import REGS, get_field
 from watchdog import Watchdog
 
@@ -49,6 +50,7 @@ class UlJob:
     ring_index: int = None
     window: JobWindow = None
     expected: uplink.UlResult = None
+    decode: object = None
     checked: bool = False
 
     @property
@@ -56,10 +58,14 @@ class UlJob:
         """The descriptor as the block decodes its words, so out-of-range fields wrap as in hardware."""
         return uplink.UlDescriptor.from_words(self.descriptor.to_words())
 
-    def expectation(self):
-        if self.expected is None:
+    def expectation(self, trace=False):
+        """The model's result; with trace the decode itself is kept too, for the core trace monitor."""
+        if self.expected is None or (trace and self.decode is None and self.expected.decoded):
+            decodes = []
             self.expected = uplink.run(self.seen_descriptor, self.llrs[: max(self.seen_descriptor.e_size, 0)],
-                                       ilv_supported=self.ilv_supported, read_error=self.read_error, leaves=LEAVES)
+                                       ilv_supported=self.ilv_supported, read_error=self.read_error, leaves=LEAVES,
+                                       trace=trace, decodes=decodes)
+            self.decode = decodes[0] if decodes else None
         return self.expected
 
     def label(self):
@@ -113,7 +119,7 @@ def make_job(generator, k_size, e_size, crc_length=11, ilv=False, list_size=1, e
 
 
 class UlEnv:
-    def __init__(self, dut, seed=1, timing=None, axil_gaps=0, watchdog_cycles=300_000):
+    def __init__(self, dut, seed=1, timing=None, axil_gaps=0, watchdog_cycles=300_000, trace=False):
         self.dut = dut
         self.clock = dut.clk
         self.seed = seed
@@ -143,6 +149,8 @@ class UlEnv:
         self.memory.observers.append(self.checker)
         self.memory.listeners.append(self.ordering)
         self.watchdog = Watchdog(CLOCK_PS, watchdog_cycles)
+        # trace compares every selection, leaf PM, leaf LLR and CRC state of the core with the model
+        self.trace = TopTrace(dut, LEAVES) if trace else None
 
     @property
     def cycle(self):
@@ -296,7 +304,9 @@ class UlEnv:
         descriptor_address = self.ring_base + DESCRIPTOR_BYTES * self.producer
         self.memory.write_words(descriptor_address, descriptor.to_words())
 
-        words = len(job.expectation().to_words())
+        words = len(job.expectation(trace=self.trace is not None).to_words())
+        if self.trace is not None and job.decode is not None:
+            self.trace.expect(job.decode, job.label())
         job.window = JobWindow(sequence=job.sequence, ring_index=job.ring_index,
                                descriptor_address=descriptor_address, llr_start=llr_address & ~7,
                                llr_end=(llr_address + e_size + 7) & ~7, result_start=result_start,
@@ -439,6 +449,8 @@ class UlEnv:
     def check(self):
         problems = list(self.errors)
         problems += self.axil_monitor.errors + self.checker.errors + self.ordering.errors
+        if self.trace is not None:
+            problems += self.trace.check()
         if problems:
             raise ScoreboardError(f"{len(problems)} problem(s):\n" + "\n".join(problems[:20]))
 

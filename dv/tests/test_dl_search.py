@@ -307,7 +307,7 @@ async def perf_search_mix(dut):
 @cocotb.test()
 async def perf_search_mix_target(dut):
     """The stated target: the mix at L = 8 within 32,000 cycles, with early_stop = 1 and with early_stop = 0."""
-    env = DlEnv(dut, seed=11, features=Features())
+    env = DlEnv(dut, seed=11, features=Features(), trace=True)
     await env.start()
     activity = DecoderActivity(dut)
     activity.start()
@@ -329,8 +329,8 @@ async def perf_search_mix_target(dut):
 
 
 # features not built yet: expectations at the requested settings
-async def feature_search(dut, config, features, transmissions, spans, seed, k_size=64):
-    env = DlEnv(dut, seed=seed, features=features)
+async def feature_search(dut, config, features, transmissions, spans, seed, k_size=64, trace=False):
+    env = DlEnv(dut, seed=seed, features=features, trace=trace)
     await env.start()
     await env.configure(config)
     generator = np.random.default_rng(seed)
@@ -371,13 +371,13 @@ async def list_size_4(dut):
 @cocotb.test()
 async def list_size_8(dut):
     sent = [Transmission(index, RNTI, -1.0) for index in range(6)]
-    await feature_search(dut, Config(list_size=8, pm_gap_min=8), Features(), sent, LIST_SPANS, 22)
+    await feature_search(dut, Config(list_size=8, pm_gap_min=8), Features(), sent, LIST_SPANS, 22, trace=True)
 
 
 @cocotb.test()
 async def early_termination(dut):
     sent = hits(0, 3) + [Transmission(1, OTHER_RNTI, HIGH_SNR), Transmission(2, None)]
-    await feature_search(dut, Config(list_size=8, early_stop=True), Features(), sent, LIST_SPANS, 23)
+    await feature_search(dut, Config(list_size=8, early_stop=True), Features(), sent, LIST_SPANS, 23, trace=True)
 
 
 @cocotb.test()
@@ -396,7 +396,7 @@ async def duplicate_hits(dut):
 @cocotb.test()
 async def shared_llr_reuse(dut):
     """Candidates with the same span and code reuse one rate recovery; records must not change."""
-    env = DlEnv(dut, seed=25, features=Features(cfg_applied=True, dup_check=True))
+    env = DlEnv(dut, seed=25, features=Features(cfg_applied=True, dup_check=True), trace=True)
     await env.start()
     await env.configure(Config(list_size=8, early_stop=True))
     generator = np.random.default_rng(25)

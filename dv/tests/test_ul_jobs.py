@@ -145,8 +145,8 @@ async def interleaved_read_data(dut):
                     f"bursts answered out of order {env.memory.reordered}")
 
 
-async def back_to_back_low_half(dut, list_size):
-    env = UlEnv(dut, seed=7)
+async def back_to_back_low_half(dut, list_size, trace=False):
+    env = UlEnv(dut, seed=7, trace=trace)
     await env.start()
     generator = np.random.default_rng(7)
     pairs = [((250, 256), (31, 600)), ((500, 512), (18, 40)), ((120, 128), (40, 8192)),
@@ -167,7 +167,7 @@ async def traceback_overlap(dut):
 @cocotb.test()
 async def traceback_overlap_list_size_8(dut):
     """The same pairs at L = 8, where the traceback walks eight-way slot logs."""
-    await back_to_back_low_half(dut, 8)
+    await back_to_back_low_half(dut, 8, trace=True)
 
 
 @cocotb.test()
@@ -201,8 +201,8 @@ async def placement_and_pages(dut):
     await env.finish()
 
 
-async def decode_with(dut, seed, specs):
-    env = UlEnv(dut, seed=seed, watchdog_cycles=600_000)
+async def decode_with(dut, seed, specs, trace=False):
+    env = UlEnv(dut, seed=seed, watchdog_cycles=600_000, trace=trace)
     await env.start()
     generator = np.random.default_rng(seed)
     jobs = []
@@ -231,14 +231,14 @@ async def list_sizes(dut):
     for list_size in (2, 4, 8):
         low = {"list_size": list_size, "ebn0_db": 0.5}
         specs += [(120, 1600, low), (40, 300, low), (500, 1024, low), (21, 60, low)]
-    await decode_with(dut, 12, specs)
+    await decode_with(dut, 12, specs, trace=True)
 
 
 @cocotb.test()
 async def ilv_mixed_list_sizes(dut):
     """ilv = 1 and ilv = 0 jobs alternating at every list size, with AXI backpressure and read-data gaps."""
     timing = MemoryTiming.random(latency=(1, 24), stall=30, gap=30)
-    env = UlEnv(dut, seed=13, timing=timing, axil_gaps=20, watchdog_cycles=900_000)
+    env = UlEnv(dut, seed=13, timing=timing, axil_gaps=20, watchdog_cycles=900_000, trace=True)
     await env.start(ring_size=6)
     generator = np.random.default_rng(13)
     codes = [(120, 1600), (40, 300), (370, 1600), (64, 3000), (25, 70), (512, 1060), (200, 8192), (31, 32)]

@@ -31,10 +31,11 @@ export SYNTH_HIERARCHICAL = 1
 # and Yosys does not infer them as memories. The FIFO entries and the RAM
 # wrappers' behavioral arrays are mapped to flip-flops by
 # synth_canonicalize.tcl before synthesis. The constant tables of lmt_rom are
-# still counted as memories (the reliability ROM is 9,216 bits and the CRC
-# interleaver ROM 8,320), and they become logic, so the flow's limit is raised
-# to let them through.
-export SYNTH_MEMORY_MAX_BITS = 16384
+# still counted as memories, and they become logic, so the flow's limit is
+# raised to let them through. The largest is the reliability ROM at
+# N_MAX = 1024 (256 x 80 = 20,480 bits in lmt_ul, 9,216 in lmt_dl), and the
+# CRC interleaver ROM has 8,320.
+export SYNTH_MEMORY_MAX_BITS = 32768
 export SYNTH_CANONICALIZE_TCL = $(LMT_ROOT)/syn/synth_canonicalize.tcl
 
 # SRAM macros that lmt_ram_1p and lmt_ram_2p can instantiate

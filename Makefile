@@ -90,10 +90,14 @@ $(ELAB): elab-%:
 
 # synth
 # The stock OpenROAD flow synthesizes each top at full size with the SRAM
-# macros, and OpenSTA times the netlist at the slow corner. It runs outside
-# CI. FLOW_HOME and PDK_ROOT point at the flow and the PDK.
+# macros, and OpenROAD buffers the netlist without placement and times it
+# at the slow corner. It runs outside CI. FLOW_HOME and PDK_ROOT point at
+# the flow and the PDK.
 SYNTH_CORES ?= 3
-STA ?= sta
+OPENROAD ?= openroad
+SYNTH_LEFS = $(FLOW_HOME)/platforms/ihp-sg13g2/lef/sg13g2_tech.lef \
+  $(FLOW_HOME)/platforms/ihp-sg13g2/lef/sg13g2_stdcell.lef \
+  $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_*.lef)
 SLOW_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
   $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
 
@@ -110,8 +114,8 @@ $(SYNTH): synth-%:
 	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk LMT_TOP=$* LMT_ROOT=$(CURDIR) \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/synth/$* NUM_CORES=$(SYNTH_CORES) synth
 	LMT_TOP=$* STA_NETLIST=$(BUILD)/synth/$*/results/ihp-sg13g2/$*/base/1_2_yosys.v \
-	  STA_SDC=syn/constraints.sdc STA_REPORTS=$(BUILD)/synth/$*/sta STA_LIBS="$(SLOW_LIBS)" \
-	  $(STA) -no_init -exit syn/sta_synth.tcl > $(BUILD)/synth/$*/sta/sta.log 2>&1
+	  STA_SDC=syn/constraints.sdc STA_REPORTS=$(BUILD)/synth/$*/sta STA_LIBS="$(SLOW_LIBS)" STA_LEFS="$(SYNTH_LEFS)" \
+	  $(OPENROAD) -no_init -exit syn/sta_synth.tcl > $(BUILD)/synth/$*/sta/sta.log 2>&1
 	$(PYTHON) syn/synth_report.py --top $* $(BUILD)/synth/$* | tee $(BUILD)/synth/$*/report.txt
 
 # tests

@@ -3,6 +3,9 @@
 set top $::env(LMT_TOP)
 set out $::env(STA_REPORTS)
 
+foreach lef $::env(STA_LEFS) {
+  read_lef $lef
+}
 foreach lib $::env(STA_LIBS) {
   read_liberty $lib
 }
@@ -16,6 +19,14 @@ set sta_recovery_removal_checks_enabled 0
 
 # unclocked pins, ports without delays, unconstrained endpoints, loops
 check_setup -verbose > $out/sta_check_setup.rpt
+
+# Yosys maps wide muxes to mux4 cells that its ABC pass never sees, so their
+# select nets reach the timer unbuffered (one nand3 drove 2,069 selects in
+# lmt_psum). We keep the raw figure and then buffer by fanout, slew and
+# capacitance only, without placement and without timing repair.
+report_worst_slack -max -digits 3 > $out/sta_worst_slack_raw.rpt
+set_max_fanout 16 [current_design]
+repair_design -pre_placement
 
 report_worst_slack -max -digits 3 > $out/sta_worst_slack.rpt
 report_tns -digits 3 > $out/sta_tns.rpt

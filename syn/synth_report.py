@@ -174,6 +174,7 @@ def report(top, folder, depth, list_failing):
 
     setup_issues = [line for line in read(sta / "sta_check_setup.rpt") if line.strip()]
     worst = one_value(read(sta / "sta_worst_slack.rpt"), r"^worst slack max (-?[\d.]+)$", "sta_worst_slack")
+    raw = one_value(read(sta / "sta_worst_slack_raw.rpt"), r"^worst slack max (-?[\d.]+)$", "sta_worst_slack_raw")
     tns = one_value(read(sta / "sta_tns.rpt"), r"^tns max (-?[\d.]+)$", "sta_tns")
     worst_paths = parse_paths(read(sta / "sta_worst_paths.rpt"), "sta_worst_paths")
     failing = parse_paths(read(sta / "sta_failing_paths.rpt"), "sta_failing_paths")
@@ -185,7 +186,8 @@ def report(top, folder, depth, list_failing):
     print(f"== {top}, slow corner (1.08 V, 125 C), clock {PERIOD_NS} ns")
     print(f"cells {total['cells']}, flip-flops {total['flops']}, latches {total['latches']}, "
           f"area {total['area']:.0f} um2, macros {total['macros']} (about {total['macro_area']:.3g} um2)")
-    print(f"worst setup slack {worst:.3f} ns, total negative slack {tns:.3f} ns, failing endpoints {len(failing)}")
+    print(f"worst setup slack {worst:.3f} ns after buffering ({raw:.3f} ns before), "
+          f"total negative slack {tns:.3f} ns, failing endpoints {len(failing)}")
     for line in setup_issues:
         print(f"constraint check: {line.strip()}")
 

@@ -58,7 +58,11 @@ module lmt_psum
 );
 
   localparam int N_MAX_LOG = $clog2(N_MAX);
-  localparam int PSUM_W = N_MAX - 1;
+  // Rows are N_MAX bits (the top bit unused) so that a copy is selected by a
+  // power-of-two stride, which keeps the row muxes free of multipliers.
+  localparam int PSUM_W = N_MAX;
+  localparam int LEFT_W = N_MAX / 2;
+  localparam int LEFT_CHUNKS = LEFT_W / PE_PER_GROUP;
   localparam int LEAF_LOG_MAX = $clog2(LEAF_MAX);
   localparam int LOG_W = $bits(lmt_slot_log_t);
   localparam int USERS_W = 2;
@@ -117,27 +121,30 @@ module lmt_psum
   assign psum_seq_msg_free[0] = (users_q[0] == '0);
   assign psum_seq_msg_free[1] = (users_q[1] == '0);
 
-  // left partial sums of G steps, bit i of the stage for lane i of the step
+  // Left partial sums of G steps, bit i of the stage for lane i of the step.
+  // We pick the stage in every copy first, since it is common to all groups,
+  // then each group's copy and chunk. Bits past the stage read as zero.
   logic [N_LOG_W-1:0] left_stage;
-  logic [SLOT_W-1:0] left_copy;
-  int left_bit;
+  logic [L_MAX-1:0][N_MAX_LOG-1:0][LEFT_W-1:0] left_slice;
+  logic [L_MAX-1:0][LEFT_CHUNKS-1:0][PE_PER_GROUP-1:0] left_stage_bits;
+  logic [L_MAX-1:0][PE_PER_GROUP-1:0] left_word;
 
   assign left_stage = seq_dp_step_stage_s1 - N_LOG_W'(1);
 
+  for (genvar q = 0; q < L_MAX; q++) begin : g_left_copy
+    for (genvar t = 0; t < N_MAX_LOG; t++) begin : g_left_stage
+      assign left_slice[q][t] = LEFT_W'(psum_q[q][stage_offset(t)+:(1<<t)]);
+    end
+    assign left_stage_bits[q] = left_slice[q][left_stage[$clog2(N_MAX_LOG)-1:0]];
+  end
+
   always_comb begin
     psum_pe_beta = '0;
-    left_copy = '0;
-    left_bit = 0;
-    if (seq_dp_step_valid_s1 && seq_dp_step_g_s1) begin
-      for (int g = 0; g < PE_GROUPS; g++) begin
-        left_copy = ptr_q[seq_dp_grp_slot_s1[g]][left_stage[$clog2(N_MAX_LOG)-1:0]];
-        for (int l = 0; l < PE_PER_GROUP; l++) begin
-          left_bit = int'(seq_dp_grp_chunk_s1[g]) * PE_PER_GROUP + l;
-          if (seq_dp_grp_valid_s1[g] && (left_bit < (1 << left_stage))) begin
-            psum_pe_beta[g*PE_PER_GROUP+l] =
-                psum_q[left_copy][stage_offset(int'(left_stage))+left_bit];
-          end
-        end
+    for (int g = 0; g < PE_GROUPS; g++) begin
+      left_word[g] = left_stage_bits[ptr_q[seq_dp_grp_slot_s1[g]][left_stage[$clog2(N_MAX_LOG)-1:0]]
+          ][seq_dp_grp_chunk_s1[g][$clog2(LEFT_CHUNKS)-1:0]];
+      if (seq_dp_step_valid_s1 && seq_dp_step_g_s1 && seq_dp_grp_valid_s1[g]) begin
+        psum_pe_beta[g*PE_PER_GROUP+:PE_PER_GROUP] = left_word[g];
       end
     end
   end

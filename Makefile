@@ -20,10 +20,20 @@ SYNTH := $(addprefix synth-,$(TOPS))
 # pytest-xdist workers; JOBS=0 runs in one process
 JOBS ?= auto
 
-# Each test module stays on one worker, because a unit testbench builds into
-# a folder of its own without a lock.
+# Verilator's make picks up OBJCACHE. Every testbench and every mutant copy
+# compiles the same Verilator runtime, which ccache then serves from build/ccache.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_MAXSIZE := 4G
+endif
+
+# Every testbench builds under a file lock, so any case can run on any worker.
+# Workers take one case at a time, longest first (dv/conftest.py).
 PYTEST := $(PYTHON) -m pytest
-PYTEST_ARGS ?= -n $(JOBS) --dist loadfile -rfEX -p no:cacheprovider
+PYTEST_ARGS ?= -n $(JOBS) --dist load --maxschedchunk 1 -rfEX -p no:cacheprovider
 
 # run_pytest name, paths, extra arguments
 # pytest exits with 5 when it collects nothing, which must never pass.

@@ -3,7 +3,7 @@ Verification plan
 
 We verify Lumut-SCL against one transaction-level reference, the fixed-point Python model in dv/model. The model is written from the specification and is bit-exact in every decision, path metric and result record. Encoded inputs come from py3gpp (CRC, polar encoding and repetition rate matching), and the testbench builds the steps that py3gpp 0.6.0 lacks on py3gpp's own tables: the DCI payload, the puncturing and shortening frozen-set adjustment, rate matching below N and the coded-bit interleaver. Expected values come from the model or py3gpp and never from the design. Cycle counts in the records are checked against the bounds the specification states, never against the model, because the model has no notion of cycles.
 
-All simulation runs under Verilator with assertions enabled (``--assert``), with X values and uninitialized state randomized, on fixed seeds. Each top is built once into build/sim_<top> under a file lock and shared by its top-level test modules. Every test module runs on one pytest-xdist worker (``--dist loadfile``), because a unit testbench builds into a folder of its own without a lock.
+All simulation runs under Verilator with assertions enabled (``--assert``), with X values and uninitialized state randomized, on fixed seeds. Each top is built once into build/sim_<top> and each unit testbench into build/unit/<top>_<key>, where the key is a hash of its sources, parameters and arguments. A build runs under a file lock, so the test modules that build the same testbench share it (the core and leaf benches both simulate lmt_core), and any case can run on any pytest-xdist worker. The workers take one case at a time, the longest first (``--dist load --maxschedchunk 1`` and the duration list in dv/conftest.py). When ccache is installed, the Makefile hands it to Verilator's make, because every build and every mutant copy compiles the same Verilator runtime. Its cache is build/ccache.
 
 The random initial state of a top-level case comes from one of two seeds, 1 or 2 (``+verilator+seed``). The rule is fixed: a case runs under seed 1 when the CRC-32 of its name (as ``zlib.crc32`` computes it) is even and under seed 2 when it is odd, which puts about half of the cases of each module under each seed without running any case twice. ``LMT_INIT_SEED=n`` runs every case under seed n instead, for example to run the whole suite under the other seed.
 
@@ -88,7 +88,7 @@ Every result record must carry the model's status, PM gap and payload, and the c
    * - test_core_list[special_leaves_lL]
      - Built with ``SPECIAL_LEAVES = 1`` and checked against the model with special leaves. A fixed set of codes brings every leaf class at every size the variant reaches (REP and R1 from 2 to 32, SPC from 4 to 32, R0 up to 128 on the downlink and 256 on the uplink, the largest that any code reaches), and the test checks that against the model's schedules. Each code runs with AWGN, noise and saturated LLRs, with the corner codes, and the test requires SPC leaves of odd and even parity and equal magnitudes among the three smallest of SPC and R1 leaves.
    * - test_core_perf
-     - Marked ``perf``. Decode cycles per codeword for every N at L = 1, 2, 4 and 8 with bit and with special leaves, next to the PE budget (the sum of ceil(a M / 64) over the steps, with a the active paths, plus one cycle before an F step that reads RAM) and the sequencer's schedule waits (``sched_wait_cycles_q``). The table is printed and written to build/unit_core. Nothing is asserted beyond the records, because the specification states no cycle figure per codeword.
+     - Marked ``perf``. Decode cycles per codeword for every N at L = 1, 2, 4 and 8 with bit and with special leaves, next to the PE budget (the sum of ceil(a M / 64) over the steps, with a the active paths, plus one cycle before an F step that reads RAM) and the sequencer's schedule waits (``sched_wait_cycles_q``). The table is printed and written to build/unit_core/<configuration>/perf_cycles. Nothing is asserted beyond the records, because the specification states no cycle figure per codeword.
 
 Top-level tests
 ---------------

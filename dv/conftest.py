@@ -1,23 +1,81 @@
 import sys
 from pathlib import Path
 
-import pytest
-
 DV = Path(__file__).resolve().parent
-MODEL = str(DV / "model")
-if MODEL not in sys.path:
-    sys.path.insert(0, MODEL)
+for folder in (str(DV / "model"), str(DV / "tb")):
+    if folder not in sys.path:
+        sys.path.insert(0, folder)
+
+# Simulation seconds of the longest cases on one loaded core, builds left out.
+# Any case not listed counts as short.
+DURATIONS = {
+    "unit/core/test_core.py::test_core_decisions[1024]": 90,
+    "unit/core/test_core.py::test_core_list[list_corners_l4-1024-bit]": 75,
+    "unit/core/test_core.py::test_core_list[list_corners_l2-1024-bit]": 70,
+    "unit/core/test_core.py::test_core_list[list_corners_l8-1024-bit]": 70,
+    "unit/core/test_core.py::test_core_list[list_corners_l1-1024-bit]": 60,
+    "unit/leaf/test_leaf_core.py::test_leaf_core_bit_leaves[1024]": 50,
+    "unit/core/test_core.py::test_core_list[special_leaves_l1-1024-special]": 50,
+    "unit/core/test_core.py::test_core_list[list_random_l8-1024-bit]": 48,
+    "unit/core/test_core.py::test_core_decisions[512]": 45,
+    "unit/survivor_sel/test_survivor_sel.py::test_survivor_sel[exhaustive_small_lists]": 45,
+    "tests/test_ul_jobs.py::test_ul_jobs[ilv_mixed_list_sizes]": 42,
+    "tests/test_dl_search.py::test_dl_search[candidate_sweep]": 40,
+    "unit/core/test_core.py::test_core_list[special_leaves_l1-512-special]": 40,
+    "unit/core/test_core.py::test_core_list[list_corners_l8-512-bit]": 40,
+    "unit/core/test_core.py::test_core_list[list_corners_l4-512-bit]": 38,
+    "unit/core/test_core.py::test_core_perf[1024-bit]": 38,
+    "tests/test_dl_search.py::test_dl_search[perf_search_mix_target]": 35,
+    "unit/core/test_core.py::test_core_list[list_random_l4-1024-bit]": 35,
+    "unit/core/test_core.py::test_core_list[list_random_l2-1024-bit]": 34,
+    "unit/core/test_core.py::test_core_list[list_corners_l2-512-bit]": 34,
+    "unit/core/test_core.py::test_core_list[list_random_l1-1024-bit]": 33,
+    "unit/code_ctor/test_code_ctor.py::test_code_ctor[1024]": 35,
+    "unit/code_ctor/test_code_ctor.py::test_code_ctor[512]": 30,
+    "unit/leaf/test_leaf_core.py::test_leaf_core_special_leaves[1024-1]": 30,
+    "unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[1p]": 25,
+    "unit/rate_recovery/test_rate_recovery.py::test_rate_recovery": 28,
+    "unit/crc_result/test_crc_result.py::test_crc_result": 22,
+    "unit/leaf/test_leaf.py::test_leaf_reduce": 22,
+    "tests/test_ul_jobs.py::test_ul_jobs[interleaver_reference]": 25,
+}
+SHORT = 10
+
+
+def build_group(item):
+    """The testbench build a case needs, or None for a case that builds nothing."""
+    path = item.path.relative_to(DV).as_posix()
+    if path.startswith("model/") or path == "unit/leaf/test_leaf_rules.py" or \
+            item.originalname in ("test_lint_verilator", "test_lint_slang", "test_macro_choice"):
+        return None
+    if path.startswith("tests/"):
+        return "lmt_dl" if "test_dl_" in path else "lmt_ul"
+    parameters = dict(getattr(item, "callspec", None).params) if hasattr(item, "callspec") else {}
+    if path in ("unit/core/test_core.py", "unit/leaf/test_leaf_core.py"):
+        leaves = "special" if "special" in item.originalname else parameters.get("leaves", "bit")
+        return f"lmt_core_{parameters.get('n_max')}_{leaves}"
+    return f"{path}::{item.originalname}" + "".join(f"_{parameters[name]}" for name in ("n_max", "ports") if name in parameters)
 
 
 def pytest_collection_modifyitems(config, items):
-    """Runs the simulations first and the short model tests at the end, to shorten the tail of the run.
+    """Orders the cases for the workers: first one case of every testbench, then the rest longest first.
 
-    Every test module stays on one pytest-xdist worker (--dist loadfile), because a
-    unit testbench builds into a folder of its own without a lock. The xdist_group
-    marks of --dist loadgroup would spread the top-level cases further, but
-    pytest-xdist 3.8 under pytest 9.2 ignores them here.
+    With --dist load and --maxschedchunk 1, pytest-xdist hands out the next case
+    of this order whenever a worker runs short of work. Opening every build
+    first keeps the workers from queueing on the lock of one build, and the
+    short model tests fill the tail.
     """
-    def simulated(item):
-        return "model" not in item.path.relative_to(DV).parts[:1]
+    def weight(item):
+        path = item.path.relative_to(DV)
+        if path.parts[0] == "model":
+            return 0
+        return DURATIONS.get(f"{path.as_posix()}::{item.name}", SHORT)
 
-    items.sort(key=lambda item: not simulated(item))
+    groups = {}
+    for item in sorted(items, key=weight, reverse=True):
+        groups.setdefault(build_group(item), []).append(item)
+    groups.pop(None, None)
+    openers = sorted((members[0] for members in groups.values()),
+                     key=lambda item: sum(weight(member) for member in groups[build_group(item)]), reverse=True)
+    opened = set(map(id, openers))
+    items[:] = openers + sorted((item for item in items if id(item) not in opened), key=weight, reverse=True)

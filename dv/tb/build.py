@@ -3,6 +3,7 @@
 import fcntl
 import hashlib
 import os
+import re
 import shlex
 import zlib
 from pathlib import Path
@@ -15,6 +16,8 @@ WAIVERS = ROOT / "syn" / "verilator_waivers.vlt"
 # X and uninitialized state start random, so nothing can rely on initial values
 BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 TIMESCALE = ("1ns", "1ps")
+# unit testbenches keep going past warnings, which lint reports for the shipped tops
+UNIT_ARGS = BUILD_ARGS + ["-Wno-fatal"]
 
 
 def expand_file_list(path, seen=None):
@@ -104,6 +107,55 @@ def build(top, name, parameters=None, extra_args=(), waves=None):
             log_file=directory / "build.log",
         )
     return runner
+
+
+def core_sources(rtl_root=ROOT):
+    """lmt_core.f and every checker that binds into one of its modules."""
+    rtl_root = Path(rtl_root)
+    lines = (rtl_root / "rtl" / "lmt_core.f").read_text().splitlines()
+    sources = [rtl_root / line.strip() for line in lines if line.strip() and not line.lstrip().startswith("//")]
+    modules = {source.stem for source in sources}
+    for checker in sorted((rtl_root / "rtl" / "chk").glob("lmt_*_chk.sv")):
+        target = re.search(r"^\s*bind\s+(\w+)", checker.read_text(), re.MULTILINE)
+        if target and target.group(1) in modules:
+            sources.append(checker)
+    return sources
+
+
+def build_unit(toplevel, sources, parameters=None, build_args=(), timescale=None, waves=False):
+    """Builds a unit testbench into build/unit/<toplevel>_<key> and returns its runner.
+
+    The key covers the sources, parameters and arguments, so test modules that
+    build the same testbench share one folder, and the cases of one module can
+    run on any pytest-xdist worker. The first caller builds under a file lock
+    while the others wait for it.
+    """
+    parameters = dict(parameters or {})
+    key = repr((toplevel, [str(source) for source in sources], sorted(parameters.items()),
+                [str(argument) for argument in build_args], timescale, bool(waves)))
+    directory = ROOT / "build" / "unit" / f"{toplevel}_{hashlib.sha1(key.encode()).hexdigest()[:10]}"
+    directory.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("verilator")
+    with open(directory.with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        runner.build(
+            sources=sources,
+            parameters=parameters,
+            hdl_toplevel=toplevel,
+            build_args=list(build_args),
+            build_dir=directory,
+            timescale=timescale,
+            waves=waves,
+            log_file=directory / "build.log",
+        )
+    return runner
+
+
+def build_core(n_max, leaves, rtl_root=ROOT):
+    """lmt_core with all of its checkers, as dv/unit/core and dv/unit/leaf both simulate it."""
+    parameters = {"N_MAX": n_max, "SPECIAL_LEAVES": int(leaves == "special")}
+    return build_unit("lmt_core", core_sources(rtl_root), parameters, UNIT_ARGS + ["-O2", str(WAIVERS)],
+                      timescale=TIMESCALE)
 
 
 def init_seed(testcase):

@@ -101,7 +101,8 @@ def run_test(row, tree, log, timeout):
     for name in ("LMT_BUILD", "LMT_RTL_ROOT", "PYTEST_ADDOPTS"):
         environment.pop(name, None)
     junit = tree / "junit.xml"
-    command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", "-rfE",
+    # -x ends the run at the first failing case, which already kills the mutant
+    command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-q", "-rfE", "-x",
                f"--junitxml={junit}", row["test"]]
     with log.open("w") as stream:
         process = subprocess.Popen(command, cwd=tree, env=environment, stdout=stream, stderr=subprocess.STDOUT,
@@ -197,8 +198,12 @@ def main():
         print(f"run.py: baseline of {len(tests)} tests in {time.monotonic() - start:.0f} s")
         sys.exit(1 if failed else 0)
 
+    # top-level tests build a whole top, so they start first to shorten the tail
+    order = sorted(selected, key=lambda row: (not row["test"].startswith("dv/tests/"),
+                                              not row["test"].startswith("dv/unit/core/")))
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: run_row(row, args.timeout), selected))
+        finished = {row["id"]: result for row, result in zip(order, pool.map(lambda row: run_row(row, args.timeout), order))}
+    results = [finished[row["id"]] for row in selected]
 
     counts = {}
     unaddressed = []

@@ -4,7 +4,9 @@ import os
 from pathlib import Path
 
 import pytest
-from cocotb_tools.runner import get_results, get_runner
+from cocotb_tools.runner import get_results
+
+import build
 
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -28,21 +30,19 @@ SOURCES = [
 @pytest.mark.parametrize("n_max", [512, 1024])
 def test_code_ctor(n_max):
     build_dir = ROOT / "build" / "unit_code_ctor" / f"n{n_max}"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=[ROOT / source for source in SOURCES],
-        hdl_toplevel="lmt_code_sched_harness",
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        "lmt_code_sched_harness",
+        [ROOT / source for source in SOURCES],
         parameters={"N_MAX": n_max},
         build_args=["--assert", "-Wno-fatal"],
-        build_dir=build_dir,
         timescale=("1ns", "1ps"),
-        waves=False,
     )
     results = runner.test(
         hdl_toplevel="lmt_code_sched_harness",
         test_module="code_ctor_tb",
         test_dir=HERE,
-        build_dir=build_dir,
+        build_dir=runner.build_dir,
         extra_env={"N_MAX": str(n_max), "PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])},
         waves=False,
         results_xml=str(build_dir / "results.xml"),

@@ -926,11 +926,6 @@ _register("perf_cycles", perf_cycles)
 
 
 # pytest entry
-UNITS = ["fifo", "core", "tree_seq", "llr_mem", "psum", "pm_unit", "code_ctor", "rate_recovery",
-         "crc_unit", "result_writer", "leaf_reduce", "leaf_eval", "child_sort", "survivor_sel", "path_mgr",
-         "pe_array", "crc_min_tree", "sched_build", "seq_hold"]
-
-
 def core_parameters():
     """The parameter list of lmt_core, from its header."""
     text = (RTL_ROOT / "rtl" / "lmt_core.sv").read_text()
@@ -938,44 +933,25 @@ def core_parameters():
     return set(re.findall(r"parameter\s+\w+(?:\s+\w+)?\s+(\w+)\s*=", header))
 
 
-def _runner(n_max, leaves):
-    from cocotb_tools.runner import get_runner
-
-    sources = [RTL_ROOT / line.strip()
-               for line in (RTL_ROOT / "rtl" / "lmt_core.f").read_text().splitlines()
-               if line.strip() and not line.startswith("//")]
-    sources += [path for path in (RTL_ROOT / "rtl" / "chk" / f"lmt_{unit}_chk.sv" for unit in UNITS)
-                if path.exists()]
-    assert "SPECIAL_LEAVES" in core_parameters(), "lmt_core has no SPECIAL_LEAVES parameter"
-    parameters = {"N_MAX": n_max, "SPECIAL_LEAVES": int(leaves == "special")}
-    folder = f"n{n_max}" + ("_special" if leaves == "special" else "")
-    build_dir = ROOT / "build" / "unit_core" / (folder if RTL_ROOT == ROOT else f"{folder}_copy")
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="lmt_core",
-        parameters=parameters,
-        build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-O2", "-y", str(RTL_ROOT / "rtl"),
-                    str(ROOT / "syn" / "verilator_waivers.vlt")],
-        always=False,
-    )
-    return runner, build_dir
-
-
 def _run(testcase, n_max, leaves="bit"):
     from cocotb_tools.runner import get_results
 
-    runner, build_dir = _runner(n_max, leaves)
+    import build
+
+    assert "SPECIAL_LEAVES" in core_parameters(), "lmt_core has no SPECIAL_LEAVES parameter"
+    runner = build.build_core(n_max, leaves, RTL_ROOT)
+    folder = f"n{n_max}" + ("_special" if leaves == "special" else "")
+    work_dir = ROOT / "build" / "unit_core" / (folder if RTL_ROOT == ROOT else f"{folder}_copy") / testcase
+    work_dir.mkdir(parents=True, exist_ok=True)
     results = runner.test(
         hdl_toplevel="lmt_core",
         test_module="test_core",
         testcase=testcase,
-        build_dir=build_dir,
-        test_dir=build_dir,
-        results_xml=str(build_dir / f"{testcase}.xml"),
+        build_dir=runner.build_dir,
+        test_dir=work_dir,
+        results_xml=str(work_dir / "results.xml"),
         extra_env={"PYTHONPATH": str(HERE), "LMT_N_MAX": str(n_max), "LMT_LEAVES": leaves,
-                   "LMT_PERF_DIR": str(build_dir)},
+                   "LMT_PERF_DIR": str(work_dir)},
     )
     total, failed = get_results(results)
     assert total > 0 and failed == 0, f"{testcase}: {failed} of {total} failed"
@@ -1020,6 +996,6 @@ def test_core_perf(n_max, leaves):
         _run("perf_cycles", n_max, leaves)
     finally:
         table = ROOT / "build" / "unit_core" / (f"n{n_max}" + ("_special" if leaves == "special" else "")) / \
-            f"perf_{leaves}.txt"
+            "perf_cycles" / f"perf_{leaves}.txt"
         if table.exists():
             print(table.read_text())

@@ -727,7 +727,9 @@ async def back_to_back_cycles(dut):
 
 
 def test_crc_result():
-    from cocotb_tools.runner import get_results, get_runner
+    from cocotb_tools.runner import get_results
+
+    import build
 
     sources = [
         ROOT / "rtl" / "lmt_pkg.sv",
@@ -741,13 +743,12 @@ def test_crc_result():
         HERE / "lmt_crc_rw_harness.sv",
     ]
     build_dir = ROOT / "build" / "unit_crc_result"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="lmt_crc_rw_harness",
-        build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        "lmt_crc_rw_harness",
+        sources,
         parameters={"N_MAX": N_MAX},
+        build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
         timescale=("1ns", "1ps"),
     )
     python_path = os.pathsep.join([str(HERE), str(ROOT / "dv" / "model"),
@@ -756,7 +757,7 @@ def test_crc_result():
     results = runner.test(
         hdl_toplevel="lmt_crc_rw_harness",
         test_module="test_crc_result",
-        build_dir=build_dir,
+        build_dir=runner.build_dir,
         test_dir=build_dir,
         extra_env={"PYTHONPATH": python_path},
     )

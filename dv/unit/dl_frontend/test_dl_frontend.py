@@ -469,7 +469,7 @@ async def test_summary_waits_for_room(dut):
 
 
 def test_dl_frontend():
-    from cocotb_tools.runner import get_runner
+    import build
 
     sources = [ROOT / "rtl" / name for name in (
         "lmt_pkg.sv", "lmt_ram_1p.sv", "lmt_ram_2p.sv", "lmt_reset_sync.sv", "lmt_fifo.sv",
@@ -479,9 +479,8 @@ def test_dl_frontend():
         "chk/lmt_dl_chk.sv")]
     sources.insert(5, HERE / "lmt_core_stub.sv")
     build_dir = Path(os.environ.get("LMT_BUILD", ROOT / "build")) / "dl" / "dl_frontend"
-    runner = get_runner("verilator")
-    runner.build(sources=sources, hdl_toplevel="lmt_dl", build_dir=build_dir,
-                 build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"], always=True)
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit("lmt_dl", sources, build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"])
     runner.test(hdl_toplevel="lmt_dl", test_module="test_dl_frontend", test_dir=HERE,
                 results_xml=str(build_dir / "results.xml"),
-                build_dir=build_dir)
+                build_dir=runner.build_dir)

@@ -354,23 +354,23 @@ async def eval_every_class_and_size(dut):
 # pytest entry points
 
 def _run(toplevel, sources, name, testcase_filter=None):
-    from cocotb_tools.runner import get_results, get_runner
+    from cocotb_tools.runner import get_results
+
+    import build
 
     build_dir = ROOT / "build" / name
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_dir=build_dir,
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        toplevel,
+        sources,
         build_args=["--assert", "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
                     str(ROOT / "syn" / "verilator_waivers.vlt")],
         timescale=("1ns", "1ps"),
-        log_file=build_dir / "build.log",
     )
     results = runner.test(
         hdl_toplevel=toplevel,
         test_module="test_leaf",
-        build_dir=build_dir,
+        build_dir=runner.build_dir,
         test_dir=build_dir,
         test_filter=testcase_filter,
         extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])},

@@ -250,45 +250,27 @@ async def core_leaf_reductions(dut):
     assert not problems, "\n".join(problems)
 
 
-def _build_parameters(n_max, leaves):
-    text = (ROOT / "rtl" / "lmt_core.sv").read_text()
-    assert re.search(r"\bSPECIAL_LEAVES\b", text), "lmt_core has no SPECIAL_LEAVES parameter yet"
-    parameters = {"N_MAX": n_max, "SPECIAL_LEAVES": int(leaves == "special")}
-    return parameters
-
-
 def _run(n_max, leaves, list_size):
-    from cocotb_tools.runner import get_results, get_runner
+    from cocotb_tools.runner import get_results
 
-    sources = [ROOT / line.strip() for line in (ROOT / "rtl" / "lmt_core.f").read_text().splitlines()
-               if line.strip() and not line.startswith("//")]
-    # the bound checkers of every unit in the core
-    core_files = {Path(line.strip()).name for line in (ROOT / "rtl" / "lmt_core.f").read_text().splitlines()}
-    sources += [path for path in sorted((ROOT / "rtl" / "chk").glob("lmt_*_chk.sv"))
-                if path.name.replace("_chk.sv", ".sv") in core_files]
+    import build
+
+    assert re.search(r"\bSPECIAL_LEAVES\b", (ROOT / "rtl" / "lmt_core.sv").read_text()), \
+        "lmt_core has no SPECIAL_LEAVES parameter yet"
+    runner = build.build_core(n_max, leaves)
     name = f"unit_leaf_core_{leaves}_n{n_max}"
+    work_dir = ROOT / "build" / name
+    work_dir.mkdir(parents=True, exist_ok=True)
     environment = {"LMT_N_MAX": str(n_max), "LEAF_CORE_LEAVES": leaves, "LEAF_CORE_LIST": str(list_size)}
-    build_dir = ROOT / "build" / name
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="lmt_core",
-        parameters=_build_parameters(n_max, leaves),
-        build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-O2", "--x-assign", "unique", "--x-initial", "unique",
-                    str(ROOT / "syn" / "verilator_waivers.vlt")],
-        timescale=("1ns", "1ps"),
-        log_file=build_dir / "build.log",
-    )
     results = runner.test(
         hdl_toplevel="lmt_core",
         test_module="test_leaf_core",
-        build_dir=build_dir,
-        test_dir=build_dir,
-        results_xml=str(build_dir / f"results_l{list_size}.xml"),
+        build_dir=runner.build_dir,
+        test_dir=work_dir,
+        results_xml=str(work_dir / f"results_l{list_size}.xml"),
         extra_env=dict(environment, PYTHONPATH=os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])),
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+1"],
-        log_file=build_dir / f"test_l{list_size}.log",
+        log_file=work_dir / f"test_l{list_size}.log",
     )
     total, failed = get_results(results)
     assert total > 0 and failed == 0, f"{failed} of {total} failed, log in build/{name}/test_l{list_size}.log"

@@ -164,7 +164,9 @@ async def list_sel_random(dut):
 
 
 def test_list_sel():
-    from cocotb_tools.runner import get_results, get_runner
+    from cocotb_tools.runner import get_results
+
+    import build
 
     sources = [
         ROOT / "rtl" / "lmt_pkg.sv",
@@ -175,18 +177,17 @@ def test_list_sel():
         HERE / "lmt_list_sel_harness.sv",
     ]
     build_dir = ROOT / "build" / "unit_list_sel"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="lmt_list_sel_harness",
-        build_dir=build_dir,
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        "lmt_list_sel_harness",
+        sources,
         build_args=["--assert", "-Wall", "-Wno-fatal", str(ROOT / "syn" / "verilator_waivers.vlt")],
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
         hdl_toplevel="lmt_list_sel_harness",
         test_module="test_list_sel",
-        build_dir=build_dir,
+        build_dir=runner.build_dir,
         test_dir=build_dir,
         extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])},
     )

@@ -195,7 +195,9 @@ async def commits_and_left_sums(dut):
 
 
 def test_psum():
-    from cocotb_tools.runner import get_results, get_runner
+    from cocotb_tools.runner import get_results
+
+    import build
 
     sources = [
         ROOT / "rtl" / "lmt_pkg.sv",
@@ -204,13 +206,12 @@ def test_psum():
         ROOT / "rtl" / "chk" / "lmt_psum_chk.sv",
     ]
     build_dir = ROOT / "build" / "unit_psum"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="lmt_psum",
-        build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        "lmt_psum",
+        sources,
         parameters={"N_MAX": N_MAX},
+        build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
         timescale=("1ns", "1ps"),
     )
     python_path = os.pathsep.join([str(HERE), str(ROOT / "dv" / "model"),
@@ -219,7 +220,7 @@ def test_psum():
     results = runner.test(
         hdl_toplevel="lmt_psum",
         test_module="test_psum",
-        build_dir=build_dir,
+        build_dir=runner.build_dir,
         test_dir=build_dir,
         extra_env={"PYTHONPATH": python_path},
     )

@@ -54,7 +54,9 @@ def case_id(case):
 
 @pytest.mark.parametrize("ports", ["1p", "2p"])
 def test_random_traffic(ports):
-    from cocotb_tools.runner import get_results, get_runner
+    from cocotb_tools.runner import get_results
+
+    import build
 
     # the array side is the reference only if it holds no macro
     for case in CASES:
@@ -64,21 +66,19 @@ def test_random_traffic(ports):
 
     two_port = ports == "2p"
     build_dir = BUILD / ports
-    runner = get_runner("verilator")
-    runner.build(
-        sources=[WRAPPERS["1p"], WRAPPERS["2p"], *MODELS, HERE / "lmt_ram_pair_tb.sv"],
-        hdl_toplevel="lmt_ram_pair_tb",
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        "lmt_ram_pair_tb",
+        [WRAPPERS["1p"], WRAPPERS["2p"], *MODELS, HERE / "lmt_ram_pair_tb.sv"],
         parameters={"TWO_PORT": int(two_port)},
         build_args=["--assert", "-Wno-fatal", "--x-initial", "unique", "--x-assign", "unique"],
-        build_dir=build_dir,
         timescale=("1ns", "1ps"),
-        waves=False,
     )
     results = runner.test(
         hdl_toplevel="lmt_ram_pair_tb",
         test_module="ram_wrappers_tb",
         test_dir=build_dir,
-        build_dir=build_dir,
+        build_dir=runner.build_dir,
         plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"],
         extra_env={
             "TWO_PORT": str(int(two_port)),

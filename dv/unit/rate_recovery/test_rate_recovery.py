@@ -590,7 +590,7 @@ async def tail_after_last_beat(dut):
 
 
 def test_rate_recovery():
-    from cocotb_tools.runner import get_runner
+    import build
 
     sources = [
         ROOT / "rtl" / "lmt_pkg.sv",
@@ -603,20 +603,19 @@ def test_rate_recovery():
         ROOT / "rtl" / "chk" / "lmt_rate_recovery_chk.sv",
     ]
     build_dir = ROOT / "build" / "unit_rate_recovery"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="lmt_rate_recovery",
-        build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        "lmt_rate_recovery",
+        sources,
         parameters={"N_MAX": N_MAX},
+        build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
         timescale=("1ns", "1ps"),
     )
     python_path = os.pathsep.join([str(HERE), str(ROOT / "dv" / "model"), os.environ.get("PYTHONPATH", "")])
     results = runner.test(
         hdl_toplevel="lmt_rate_recovery",
         test_module="test_rate_recovery",
-        build_dir=build_dir,
+        build_dir=runner.build_dir,
         test_dir=build_dir,
         extra_env={"PYTHONPATH": python_path},
         test_filter=os.environ.get("RR_TESTS"),

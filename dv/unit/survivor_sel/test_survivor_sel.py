@@ -291,29 +291,29 @@ CHECKERS = ["lmt_child_sort_chk.sv", "lmt_survivor_sel_chk.sv"]
 
 
 def _run(testcase):
-    from cocotb_tools.runner import get_results, get_runner
+    from cocotb_tools.runner import get_results
+
+    import build
 
     assert not MISSING, NOT_ON_MAIN
     rtl = RTL_ROOT / "rtl"
     sources = [rtl / "lmt_pkg.sv", rtl / "lmt_child_sort.sv", rtl / "lmt_survivor_sel.sv"]
     sources += [rtl / "chk" / name for name in CHECKERS if (rtl / "chk" / name).exists()]
     sources.append(HERE / "lmt_survivor_sel_tb.sv")
-    build_dir = ROOT / "build" / ("unit_survivor_sel" if RTL_ROOT == ROOT else "unit_survivor_sel_copy")
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="lmt_survivor_sel_tb",
-        build_dir=build_dir,
+    work_dir = ROOT / "build" / ("unit_survivor_sel" if RTL_ROOT == ROOT else "unit_survivor_sel_copy") / testcase
+    work_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        "lmt_survivor_sel_tb",
+        sources,
         build_args=["--assert", "-Wno-fatal", "-O2", "-y", str(rtl), str(ROOT / "syn" / "verilator_waivers.vlt")],
-        always=False,
     )
     results = runner.test(
         hdl_toplevel="lmt_survivor_sel_tb",
         test_module="test_survivor_sel",
         testcase=testcase,
-        build_dir=build_dir,
-        test_dir=build_dir,
-        results_xml=str(build_dir / f"{testcase}.xml"),
+        build_dir=runner.build_dir,
+        test_dir=work_dir,
+        results_xml=str(work_dir / "results.xml"),
         extra_env={"PYTHONPATH": str(HERE)},
     )
     total, failed = get_results(results)

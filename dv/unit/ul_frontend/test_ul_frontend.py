@@ -707,7 +707,9 @@ async def last_beat_mask(dut):
 
 
 def test_ul_frontend():
-    from cocotb_tools.runner import get_results, get_runner
+    from cocotb_tools.runner import get_results
+
+    import build
 
     sources = [
         ROOT / "rtl" / "lmt_pkg.sv",
@@ -728,11 +730,10 @@ def test_ul_frontend():
         HERE / "ul_frontend_tb.sv",
     ]
     build_dir = ROOT / "build" / "ul" / "unit_ul_frontend"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="ul_frontend_tb",
-        build_dir=build_dir,
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        "ul_frontend_tb",
+        sources,
         build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
         timescale=("1ns", "1ps"),
         waves=bool(os.environ.get("UL_FRONTEND_WAVES")),
@@ -741,7 +742,7 @@ def test_ul_frontend():
     results = runner.test(
         hdl_toplevel="ul_frontend_tb",
         test_module="test_ul_frontend",
-        build_dir=build_dir,
+        build_dir=runner.build_dir,
         test_dir=build_dir,
         extra_env={"PYTHONPATH": python_path},
         test_filter=os.environ.get("UL_FRONTEND_TESTS"),

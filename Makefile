@@ -33,7 +33,7 @@ endif
 # Every testbench builds under a file lock, so any case can run on any worker.
 # Workers take one case at a time, longest first (dv/conftest.py).
 PYTEST := $(PYTHON) -m pytest
-PYTEST_ARGS ?= -n $(JOBS) --dist load --maxschedchunk 1 -rfEX -p no:cacheprovider
+PYTEST_ARGS ?= -n $(JOBS) --dist load --maxschedchunk 1 -rfEsxX -p no:cacheprovider
 
 # run_pytest name, paths, extra arguments
 # pytest exits with 5 when it collects nothing, which must never pass.

@@ -21,7 +21,8 @@ run. A row leaves it only if its mutant does not build or its line is gone from 
 only add rows. At most two survivors may be waived, each with its reason in the result column. A survivor or
 time-out whose result begins with "known issue" is listed with its reason and the test that would kill it, and
 does not fail the run. A test column may be corrected when the row's test was the wrong pick, and the result
-says so.
+says so. It may also be narrowed to one case of its test when that case alone kills the row, which saves a
+build, and the result says that too. The run of a row stops at its first failing case.
 
 
 .. list-table::
@@ -43,8 +44,8 @@ says so.
      - invert-condition
      - ``if (job_q.crc_ilv) begin``
      - ``if (!(job_q.crc_ilv)) begin``
-     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - killed (test failed; line moved to 384)
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor[512]``
+     - killed (test failed; line moved to 384); test corrected from test_code_ctor to test_code_ctor[512], which kills it alone
    * - M02
      - rtl/lmt_code_ctor.sv:471
      - code_ctor
@@ -52,8 +53,8 @@ says so.
      - add-to-sub
      - ``assign col_rd_slot = crc_ctor_col_addr + K_W'(col_rd_skew);``
      - ``assign col_rd_slot = crc_ctor_col_addr - K_W'(col_rd_skew);``
-     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - killed (test failed; line moved to 506)
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor[512]``
+     - killed (test failed; line moved to 506); test corrected from test_code_ctor to test_code_ctor[512], which kills it alone
    * - M03
      - rtl/lmt_crc_cols.sv:180
      - code_ctor
@@ -61,8 +62,8 @@ says so.
      - stuck-at-zero
      - ``il_column[l] = entry[CRC_MAX-1:0];``
      - ``il_column[l] = '0;``
-     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - killed (test failed)
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor[512]``
+     - killed (test failed); test corrected from test_code_ctor to test_code_ctor[512], which kills it alone
    * - M04
      - rtl/lmt_crc_cols.sv:198
      - code_ctor
@@ -70,8 +71,8 @@ says so.
      - hold
      - ``il_issued_q <= '0;``
      - ``il_issued_q <= il_issued_q;``
-     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - killed (cycle watchdog)
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor[512]``
+     - killed (cycle watchdog); test corrected from test_code_ctor to test_code_ctor[512], which kills it alone
    * - M05
      - rtl/lmt_csr_dl.sv:230
      - dl_frontend
@@ -115,8 +116,8 @@ says so.
      - hold
      - ``log_count_q[seq_dp_prep.msg_half] <= '0;``
      - ``log_count_q[seq_dp_prep.msg_half] <= log_count_q[seq_dp_prep.msg_half];``
-     - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk; line moved to 110)
+     - ``dv/unit/core/test_core.py::test_core_random[512]``
+     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk; line moved to 110); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M10
      - rtl/lmt_psum.sv:177
      - core
@@ -124,8 +125,8 @@ says so.
      - and-to-or
      - ``assign chain = g_chain[t-1].chain && pm_dp_commit.first_bit[t-1];``
      - ``assign chain = g_chain[t-1].chain || pm_dp_commit.first_bit[t-1];``
-     - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk.g_store[0]; line moved to 189)
+     - ``dv/unit/core/test_core.py::test_core_random[512]``
+     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk.g_store[0]; line moved to 189); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M11
      - rtl/lmt_ram_2p.sv:82
      - ram_wrappers
@@ -214,8 +215,8 @@ says so.
      - invert-condition
      - ``if (sched_release) begin``
      - ``if (!(sched_release)) begin``
-     - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 154)
+     - ``dv/unit/core/test_core.py::test_core_random[512]``
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 154); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M21
      - rtl/lmt_tree_seq.sv:253
      - core
@@ -223,8 +224,8 @@ says so.
      - stuck-at-1
      - ``start_q <= 1'b0;``
      - ``start_q <= 1'b1;``
-     - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_lmt_core_chk; line moved to 227)
+     - ``dv/unit/core/test_core.py::test_core_random[512]``
+     - killed (assertion in lmt_core.u_lmt_core_chk; line moved to 227); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M22
      - rtl/lmt_tree_seq.sv:297
      - core
@@ -232,8 +233,8 @@ says so.
      - stuck-at-0
      - ``counting_q <= 1'b1;``
      - ``counting_q <= 1'b0;``
-     - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (test failed; line moved to 273)
+     - ``dv/unit/core/test_core.py::test_core_random[512]``
+     - killed (test failed; line moved to 273); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M23
      - rtl/lmt_tree_seq.sv:343
      - core
@@ -241,8 +242,8 @@ says so.
      - hold
      - ``queue_rd_q <= '0;``
      - ``queue_rd_q <= queue_rd_q;``
-     - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 327)
+     - ``dv/unit/core/test_core.py::test_core_random[512]``
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 327); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M24
      - rtl/lmt_tree_seq.sv:352
      - core
@@ -250,8 +251,8 @@ says so.
      - hold
      - ``queue_count_q <= '0;``
      - ``queue_count_q <= queue_count_q;``
-     - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 328)
+     - ``dv/unit/core/test_core.py::test_core_random[512]``
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 328); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M25
      - rtl/lmt_tree_seq.sv:373
      - core
@@ -259,8 +260,8 @@ says so.
      - hold
      - ``queue_q[queue_wr_q] <= sched_rd_leaf;``
      - ``queue_q[queue_wr_q] <= queue_q[queue_wr_q];``
-     - ``dv/unit/core/test_core.py::test_core_random``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 349)
+     - ``dv/unit/core/test_core.py::test_core_random[512]``
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 349); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M26
      - rtl/lmt_tree_seq.sv:466
      - core

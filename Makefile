@@ -20,8 +20,8 @@ SYNTH := $(addprefix synth-,$(TOPS))
 # pytest-xdist workers; JOBS=0 runs in one process
 JOBS ?= auto
 
-# Verilator's make picks up OBJCACHE. Every testbench and every mutant copy
-# compiles the same Verilator runtime, which ccache then serves from build/ccache.
+# Verilator's make picks up OBJCACHE. With ccache the Verilator runtime is
+# compiled once, and a mutant copy recompiles only the files its change touches.
 ifneq ($(shell command -v ccache),)
 export OBJCACHE := ccache
 export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
@@ -31,7 +31,8 @@ export CCACHE_MAXSIZE := 4G
 endif
 
 # Every testbench builds under a file lock, so any case can run on any worker.
-# Workers take one case at a time, longest first (dv/conftest.py).
+# Workers take one case at a time, one case of every testbench first and then
+# the longest (dv/conftest.py).
 PYTEST := $(PYTHON) -m pytest
 PYTEST_ARGS ?= -n $(JOBS) --dist load --maxschedchunk 1 -rfEsxX -p no:cacheprovider
 

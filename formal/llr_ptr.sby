@@ -1,0 +1,17 @@
+# copy-on-write pointers at N = 32, unbounded by property-directed reachability
+[options]
+mode prove
+timeout 60
+
+[engines]
+abc pdr
+
+[script]
+read_slang lmt_pkg.sv lmt_ram_1p.sv lmt_llr_mem.sv lmt_llr_ptr_fv.sv --top lmt_llr_ptr_fv
+prep -top lmt_llr_ptr_fv
+
+[files]
+../rtl/lmt_pkg.sv
+../rtl/lmt_ram_1p.sv
+../rtl/lmt_llr_mem.sv
+lmt_llr_ptr_fv.sv

@@ -1,0 +1,121 @@
+// Survivor selection against a rank reference, from two ordered child lists
+module lmt_survivor_sel_fv
+  import lmt_pkg::*;
+#(
+  parameter int LIST_LOG2 = 2
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic in_valid,
+  input lmt_child_t [L_MAX-1:0] in_kept,
+  input lmt_child_t [L_MAX-1:0] in_alt
+);
+
+  localparam int LIST_SIZE = 1 << LIST_LOG2;
+  localparam int CHILDREN = 2 * L_MAX;
+
+  typedef lmt_child_t [L_MAX-1:0] child_list_t;
+
+  logic set_valid;
+  child_list_t set_child;
+  logic [L_MAX-1:0][SLOT_W-1:0] set_rank;
+  logic out_valid;
+  child_list_t out_child;
+
+  lmt_survivor_sel u_survivor_sel (
+    .clk(clk),
+    .rst_n(rst_n),
+    .list_log2(LIST_LOG_W'(LIST_LOG2)),
+    .in_valid(in_valid),
+    .in_kept(in_kept),
+    .in_alt(in_alt),
+    .set_valid(set_valid),
+    .set_child(set_child),
+    .set_rank(set_rank),
+    .out_valid(out_valid),
+    .out_child(out_child)
+  );
+
+  // both lists in key order, as the sorters deliver them, and children only
+  // at the L list positions
+  always_comb begin
+    for (int k = LIST_SIZE; k < L_MAX; k++) begin
+      assume (!in_kept[k].valid && !in_alt[k].valid);
+    end
+    for (int k = 0; k + 1 < L_MAX; k++) begin
+      assume (child_key(in_kept[k]) <= child_key(in_kept[k+1]));
+      assume (child_key(in_alt[k]) <= child_key(in_alt[k+1]));
+    end
+  end
+
+  // reference: rank of every child among all of them by key, ties to the lower index
+  lmt_child_t [CHILDREN-1:0] every_child;
+  logic [CHILDREN-1:0][$clog2(CHILDREN):0] rank;
+  child_list_t expected;
+
+  always_comb begin
+    every_child = {in_alt, in_kept};
+    for (int c = 0; c < CHILDREN; c++) begin
+      rank[c] = '0;
+      for (int d = 0; d < CHILDREN; d++) begin
+        if ((child_key(every_child[d]) < child_key(every_child[c]))
+            || ((child_key(every_child[d]) == child_key(every_child[c])) && (d < c))) begin
+          rank[c] += 1'b1;
+        end
+      end
+    end
+    expected = '0;
+    for (int k = 0; k < LIST_SIZE; k++) begin
+      for (int c = 0; c < CHILDREN; c++) begin
+        if (every_child[c].valid && (rank[c] == k)) begin
+          expected[k] = every_child[c];
+        end
+      end
+    end
+    for (int k = L_MAX - 1; k >= 0; k--) begin
+      expected[k].pm = expected[k].pm - expected[0].pm;
+    end
+  end
+
+  logic [1:0] expected_valid_q;
+  child_list_t [1:0] expected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expected_valid_q <= '0;
+    end else begin
+      expected_valid_q <= {expected_valid_q[0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expected_q <= {expected_q[0], expected};
+  end
+
+  // reset in the first cycle only
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    assume (rst_n == started);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      assert (out_valid == expected_valid_q[1]);
+      if (out_valid) begin
+        for (int k = 0; k < L_MAX; k++) begin
+          assert (out_child[k].valid == expected_q[1][k].valid);
+          if (expected_q[1][k].valid) begin
+            assert (out_child[k] == expected_q[1][k]);
+          end
+        end
+      end
+    end
+  end
+
+endmodule

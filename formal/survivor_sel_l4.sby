@@ -1,0 +1,18 @@
+# survivor selection exact at L = 4 from two ordered lists; two register
+# stages, so four steps from reset check every input
+[options]
+mode bmc
+depth 4
+timeout 60
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang lmt_pkg.sv lmt_survivor_sel.sv lmt_survivor_sel_fv.sv --top lmt_survivor_sel_fv -G LIST_LOG2=2
+prep -top lmt_survivor_sel_fv
+
+[files]
+../rtl/lmt_pkg.sv
+../rtl/lmt_survivor_sel.sv
+lmt_survivor_sel_fv.sv

@@ -16,6 +16,7 @@ LINT_VERILATOR := $(addprefix lint-verilator-,$(TOPS))
 LINT_SLANG := $(addprefix lint-slang-,$(TOPS))
 ELAB := $(addprefix elab-,$(TOPS))
 SYNTH := $(addprefix synth-,$(TOPS))
+FORMAL := $(addprefix formal-,$(basename $(notdir $(wildcard formal/*.sby))))
 
 # pytest-xdist workers; JOBS=0 runs in one process
 JOBS ?= auto
@@ -39,7 +40,7 @@ define run_pytest
 endef
 
 .PHONY: all format lint lint-tables elab test test-model test-unit test-top perf bler mutants clean
-.PHONY: synth $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH)
+.PHONY: synth formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
 
 all: lint test elab
 
@@ -113,6 +114,20 @@ $(SYNTH): synth-%:
 	  STA_SDC=syn/constraints.sdc STA_REPORTS=$(BUILD)/synth/$*/sta STA_LIBS="$(SLOW_LIBS)" \
 	  $(STA) -no_init -exit syn/sta_synth.tcl > $(BUILD)/synth/$*/sta/sta.log 2>&1
 	$(PYTHON) syn/synth_report.py --top $* $(BUILD)/synth/$*
+
+# formal
+# One SymbiYosys run per file in formal/, each with its own timeout. sby exits
+# non-zero on a failure, an error, a timeout or an undecided result.
+SBY ?= sby
+
+formal: $(FORMAL)
+
+$(FORMAL): formal-%:
+	@mkdir -p $(BUILD)/formal
+	rm -rf $(BUILD)/formal/$*
+	cd formal && $(SBY) -f -d $(CURDIR)/$(BUILD)/formal/$* $*.sby > /dev/null || status=$$?; \
+	grep -h "DONE\|summary: engine" $(CURDIR)/$(BUILD)/formal/$*/logfile.txt; \
+	exit $${status:-0}
 
 # tests
 test:

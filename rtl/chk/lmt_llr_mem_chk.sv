@@ -2,7 +2,8 @@
 module lmt_llr_mem_chk
   import lmt_pkg::*;
 #(
-  parameter int RAM_ADDR_W = 6
+  parameter int RAM_ADDR_W = 6,
+  parameter int N_MAX_LOG = 10
 ) (
   input logic clk,
   input logic rst_n,
@@ -23,7 +24,15 @@ module lmt_llr_mem_chk
   input logic pm_dp_commit_valid,
   input logic pm_dp_commit_fork,
   input logic [L_MAX-1:0] commit_slot_valid,
-  input logic [L_MAX-1:0][SLOT_W-1:0] commit_src_slot
+  input logic [L_MAX-1:0][SLOT_W-1:0] commit_src_slot,
+  input logic wr_rows_s1,
+  input logic [N_LOG_W-1:0] wr_stage_s1,
+  input logic [PE_GROUPS-1:0][SLOT_W-1:0] wr_slot_s1,
+  input logic rd_rows_s1,
+  input logic [N_LOG_W-1:0] rd_stage_s1,
+  input logic [PE_GROUPS-1:0][SLOT_W-1:0] rd_slot_s1,
+  input logic [PE_GROUPS-1:0][SLOT_W-1:0] rd_copy_s1,
+  input logic [L_MAX-1:0][N_MAX_LOG-1:0][SLOT_W-1:0] ptr_q
 );
 
   // assertions start at the first reset, because state before it is random
@@ -86,10 +95,71 @@ module lmt_llr_mem_chk
       pm_dp_commit_valid && commit_slot_valid[q] |-> slot_held_q[commit_src_slot[q]]);
   end
 
+  // Copy-on-write: the ghost keeps, per slot and stage, the copy that holds the
+  // rows the slot's path wrote or inherited, and whether another path has
+  // written that copy since. A read must find its own intact rows.
+  localparam int STAGE_W = $clog2(N_MAX_LOG);
+
+  logic [L_MAX-1:0][N_MAX_LOG-1:0][SLOT_W-1:0] owner_q;
+  logic [L_MAX-1:0][N_MAX_LOG-1:0] intact_q;
+  logic [L_MAX-1:0] written;
+
+  always_comb begin
+    written = '0;
+    for (int g = 0; g < PE_GROUPS; g++) begin
+      if (wr_rows_s1 && wr_valid_s1[g]) begin
+        written[wr_slot_s1[g]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_q  <= '0;
+      intact_q <= '0;
+    end else if (seq_dp_start) begin
+      intact_q <= '0;
+    end else begin
+      if (pm_dp_commit_valid && pm_dp_commit_fork) begin
+        for (int q = 0; q < L_MAX; q++) begin
+          if (commit_slot_valid[q]) begin
+            owner_q[q]  <= owner_q[commit_src_slot[q]];
+            intact_q[q] <= intact_q[commit_src_slot[q]];
+          end
+        end
+      end
+      if (wr_rows_s1) begin
+        for (int q = 0; q < L_MAX; q++) begin
+          if (written[q]) begin
+            owner_q[q][wr_stage_s1[STAGE_W-1:0]]  <= SLOT_W'(q);
+            intact_q[q][wr_stage_s1[STAGE_W-1:0]] <= 1'b1;
+          end else if (written[owner_q[q][wr_stage_s1[STAGE_W-1:0]]]) begin
+            intact_q[q][wr_stage_s1[STAGE_W-1:0]] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar g = 0; g < PE_GROUPS; g++) begin : g_rows
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rd_rows_s1 && wr_valid_s1[g]
+      |-> intact_q[rd_slot_s1[g]][rd_stage_s1[STAGE_W-1:0]]
+          && (rd_copy_s1[g] == owner_q[rd_slot_s1[g]][rd_stage_s1[STAGE_W-1:0]]));
+  end
+
+  for (genvar q = 0; q < L_MAX; q++) begin : g_owner
+    for (genvar s = 1; s < N_MAX_LOG; s++) begin : g_stage
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        intact_q[q][s] |-> ptr_q[q][s] == owner_q[q][s]);
+    end
+  end
+
 endmodule
 
 bind lmt_llr_mem lmt_llr_mem_chk #(
-  .RAM_ADDR_W(RAM_ADDR_W)
+  .RAM_ADDR_W(RAM_ADDR_W),
+  .N_MAX_LOG (N_MAX_LOG)
 ) u_lmt_llr_mem_chk (
   .clk(clk),
   .rst_n(rst_n),
@@ -110,5 +180,13 @@ bind lmt_llr_mem lmt_llr_mem_chk #(
   .pm_dp_commit_valid(pm_dp_commit_valid),
   .pm_dp_commit_fork(pm_dp_commit_fork),
   .commit_slot_valid(pm_dp_commit.slot_valid),
-  .commit_src_slot(pm_dp_commit.src_slot)
+  .commit_src_slot(pm_dp_commit.src_slot),
+  .wr_rows_s1(dst_s1 != SRC_NONE),
+  .wr_stage_s1(wr_stage_s1),
+  .wr_slot_s1(seq_dp_grp_slot_s1),
+  .rd_rows_s1((src_s1_q == SRC_RAM) || (src_s1_q == SRC_REG)),
+  .rd_stage_s1(rd_stage_s1),
+  .rd_slot_s1(seq_dp_grp_slot_s1),
+  .rd_copy_s1(copy_s1_q),
+  .ptr_q(ptr_q)
 );

@@ -79,6 +79,43 @@ module lmt_survivor_sel_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid && out_child[0].valid |-> out_child[0].pm == '0);
 
+  // exact merge: ranks over all children by key, ties to the lower index
+  localparam int CHILDREN = 2 * L_MAX;
+
+  lmt_child_t [CHILDREN-1:0] every_child;
+  lmt_child_t [L_MAX-1:0] expected_child;
+  int child_rank[CHILDREN];
+
+  always_comb begin
+    every_child = {in_alt, in_kept};
+    for (int c = 0; c < CHILDREN; c++) begin
+      child_rank[c] = 0;
+      for (int d = 0; d < CHILDREN; d++) begin
+        if ((child_key(every_child[d]) < child_key(every_child[c]))
+            || ((child_key(every_child[d]) == child_key(every_child[c])) && (d < c))) begin
+          child_rank[c] += 1;
+        end
+      end
+    end
+    expected_child = '0;
+    for (int k = 0; k < L_MAX; k++) begin
+      for (int c = 0; c < CHILDREN; c++) begin
+        if (every_child[c].valid && (child_rank[c] == k) && ((k >> list_log2) == 0)) begin
+          expected_child[k] = every_child[c];
+        end
+      end
+    end
+    for (int k = L_MAX - 1; k >= 0; k--) begin
+      expected_child[k].pm = expected_child[k].pm - expected_child[0].pm;
+    end
+  end
+
+  for (genvar k = 0; k < L_MAX; k++) begin : g_exact
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |=> ##1
+      out_child[k].valid == $past(expected_child[k].valid, 2)
+      && (!out_child[k].valid || (out_child[k] == $past(expected_child[k], 2))));
+  end
+
   // as many survivors as valid children, up to L
   logic [L_MAX-1:0] in_kept_mask;
   logic [L_MAX-1:0] in_alt_mask;

@@ -188,7 +188,45 @@ Targets
      - 0.3 dB loss
      - make bler (outside CI)
 
-``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1. Coverage and formal proofs are added once every unit runs at the top level.
+``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1. Coverage is added once every unit runs at the top level.
+
+Formal proofs
+-------------
+
+``make formal`` runs four SymbiYosys proofs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has a timeout of 60 s, and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The whole run took 84 s on one core of a loaded machine (``time make formal``). Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 20 40
+
+   * - Proof
+     - What is proved
+     - Method
+     - Assumptions
+   * - child_sort
+     - lmt_child_sort puts any eight children in key order and keeps the number of valid children.
+     - BMC of 3 steps from reset. The unit is one register stage with no feedback, so this covers every input.
+     - None.
+   * - survivor_sel_l4
+     - At L = 4, out_child is exactly the first L of all 16 children in the total key order (valid, pm, kind, parent), each PM less the first one's, with valid = 0 elsewhere.
+     - BMC of 4 steps from reset, which covers every input of the two feed-forward stages.
+     - Both lists in key order, which child_sort proves, and valid children only at the four list positions, as the PM unit builds them.
+   * - path_mgr
+     - The list map and the composed sources (below), at L = 1, 2 and 4, through any sequence of fork steps, commits and job starts.
+     - k-induction of depth 3, unbounded.
+     - Survivor sets of the shape survivor selection delivers: min(L, 2a) children of the a valid positions with distinct (parent, kind), ranked with distinct ranks below that count.
+   * - llr_ptr
+     - The copy-on-write rule (below) in lmt_llr_mem at N = 32, at every list size, through any number of decodes.
+     - Property-directed reachability (abc pdr), unbounded.
+     - A depth-first walk of F and G steps over aligned leaves of 1 to 16 bits, every block covering all valid list positions, with any stalls. A forking leaf is followed by one commit whose paths come from any slots that held a path before the leaf, and the list grows by at most two fork steps a leaf.
+
+The list map is exact. After every fork step the valid positions are 0 to a-1 and sit on distinct slots, which are the first a of the order 0, 4, 2, 6, 1, 5, 3, 7, and a never falls within a codeword. From the first fork step of a leaf to its commit, src_slot of the slot that holds position p is the slot that p's ancestor held when the leaf began.
+
+The copy-on-write rule is stated against a ghost. For every slot and stage the ghost keeps the copy holding the rows that the slot's path wrote or inherited, and whether another path has written that copy since. Every read of a stage by a valid group must use that copy (``copy_s1_q``), its rows must be intact, and ``ptr_q`` must name the same copy for as long as they are. For example, after a fork at L = 2 slot 4 shares slot 0's rows at every stage. The next G step writes both slots' own copies of its stage, and from then on slot 4 reads its own rows at that stage and slot 0's rows above it.
+
+Each property is also a concurrent assertion in the unit's bound checker, which every simulation with the unit runs: the sorter order and count in lmt_child_sort_chk, the exact merge in lmt_survivor_sel_chk (at every list size), the list map in lmt_path_mgr_chk, and the copy-on-write rule in lmt_llr_mem_chk, where RAM stages are checked too. Yosys takes only single-expression properties, so the harnesses state the same properties as immediate assertions.
+
+Three limits apply. The path manager also passes at L = 8 by the same induction, but it takes about five minutes, so ``make formal`` stops at L = 4 and L = 8 is left to simulation. A proof of both sorters and the merge together did not finish in 200 s with any of the solvers, so the sorter and the merge are proved apart, and the sorter proof shows order and count but not that the output is a permutation of the input (its compare-exchange structure ensures it). The composed-source property has no checker assertion yet, because a version of it failed in test_dl_search[list_size_8] one cycle after the second fork step of a leaf, in a step that the formal harness accepts, and the cause is not found.
 
 Mutants
 -------
@@ -220,9 +258,9 @@ Invariants
    * - Invariant
      - Checked in
    * - After each selection the survivors are distinct (parent, bit) pairs.
-     - The model checks it under its debug flag, dv/unit/survivor_sel checks the selected set against the key order, and dv/unit/core compares every selection with the model.
+     - The model checks it under its debug flag, dv/unit/survivor_sel checks the selected set against the key order, and dv/unit/core compares every selection with the model. The survivor_sel_l4 proof proves the selection exact at L = 4.
    * - The path pointer map is a permutation of the list after every step.
-     - rtl/chk/lmt_pm_unit_chk.sv and lmt_core_chk.sv assert that valid list positions map to distinct slots, and dv/unit/core checks after every CRC decision that the valid slots hold exactly the model's list positions.
+     - rtl/chk/lmt_pm_unit_chk.sv and lmt_core_chk.sv assert that valid list positions map to distinct slots, and dv/unit/core checks after every CRC decision that the valid slots hold exactly the model's list positions. The path_mgr and llr_ptr proofs prove the map and the copy-on-write pointers unbounded.
    * - Renormalization never reorders metrics.
      - The model checks it under its debug flag, and dv/unit/survivor_sel checks every output list in key order after renormalization.
    * - Exactly one summary per descriptor (or one result per uplink descriptor), within the stated cycle bound.
@@ -231,4 +269,4 @@ Invariants
 Running
 -------
 
-``make test`` runs the model, unit and top-level tests in one pytest run. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.
+``make test`` runs the model, unit and top-level tests in one pytest run, and ``make formal`` the proofs. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.

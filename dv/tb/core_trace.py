@@ -143,10 +143,16 @@ class TraceJob:
         self.leaves = leaves
         self.label = label
         self.expected, self.needed = expected_streams(result, list_size, leaves, commits)
+        self.cut = False
 
     @property
     def terminated(self):
-        return self.model.status == decoder.EARLY_TERMINATED
+        return self.cut or self.model.status == decoder.EARLY_TERMINATED
+
+    def cut_short(self):
+        """A reset ended this decode, so any prefix of its events is right."""
+        self.cut = True
+        self.needed = {name: 0 for name in self.expected}
 
     def describe(self):
         code = self.code
@@ -391,12 +397,16 @@ class TopTrace:
     when the expectation has one, and in order otherwise.
     """
 
+    # a decode that ended this close to a reset may still owe its last trace events
+    RESET_MARGIN = 16
+
     def __init__(self, dut, leaves):
         self.dut = dut
+        self.core = dut.u_core
         self.leaves = leaves
-        self.trace = CoreTrace(dut.u_core, tokens=True)
+        self.trace = CoreTrace(self.core, tokens=True)
         self.expected = []
-        self.resets = 0
+        self.closed_errors = []
         self.task = cocotb.start_soon(self._run())
 
     def expect(self, result, label, key=None):
@@ -412,19 +422,27 @@ class TopTrace:
             await FallingEdge(clock)
             cycle += 1
             if not int(rst_n.value):
-                if not in_reset and self.trace.tokens:
-                    self.resets += 1
+                if not in_reset:
+                    self._close(cycle)
                 in_reset = True
                 continue
             in_reset = False
             self.trace.sample(cycle)
+
+    def _close(self, cycle):
+        """A reset ends the decodes in flight, and the environment drops the jobs it had queued, so we check
+        what was seen up to here and start afresh."""
+        if self.trace.tokens:
+            self.closed_errors += self._compare(reset_cycle=cycle)
+        self.trace = CoreTrace(self.core, tokens=True)
+        self.expected = []
 
     def stop(self):
         if self.task is not None:
             self.task.cancel()
             self.task = None
 
-    def _items(self, errors):
+    def _items(self, errors, reset):
         waiting = list(self.expected)
         items = []
         for cycle, token in self.trace.tokens:
@@ -442,24 +460,32 @@ class TopTrace:
                               f"{item.describe()}")
                 return None
             items.append(item)
-        for _, item in waiting:
-            errors.append(f"trace: no job token for {item.describe()}")
+        if not reset:
+            for _, item in waiting:
+                errors.append(f"trace: no job token for {item.describe()}")
         return items
+
+    def _compare(self, reset_cycle=None):
+        errors = []
+        if not self.trace.has_trace:
+            return self.trace.stream_errors([], require_trace=True)
+        items = self._items(errors, reset_cycle is not None)
+        if items is None:
+            return errors
+        if reset_cycle is None:
+            if len(self.trace.starts) != len(items):
+                errors.append(f"trace: {len(self.trace.starts)} decode starts for {len(items)} job tokens")
+        else:
+            complete = len([end for end, _ in self.trace.ends if end + self.RESET_MARGIN < reset_cycle])
+            for item in items[complete:]:
+                item.cut_short()
+            items = items[: len(self.trace.starts)]
+        counts = ", ".join(f"{len(events)} {name}" for name, events in self.trace.events.items() if events)
+        ending = "up to a reset" if reset_cycle is not None else "to the end"
+        cocotb.log.info(f"trace {ending}: {len(items)} jobs, {sum(item.terminated for item in items)} "
+                        f"early-terminated or cut by the reset, events compared: {counts}")
+        return errors + self.trace.stream_errors(items, require_trace=True)
 
     def check(self):
         """Error lines of the trace comparison of every job handed to the core so far."""
-        errors = []
-        if self.resets:
-            errors.append("trace: reset after the first job token, and the monitor does not follow decodes "
-                          "across a reset")
-        if not self.trace.has_trace:
-            return errors + self.trace.stream_errors([], require_trace=True)
-        items = self._items(errors)
-        if items is None:
-            return errors
-        if len(self.trace.starts) != len(items):
-            errors.append(f"trace: {len(self.trace.starts)} decode starts for {len(items)} job tokens")
-        counts = ", ".join(f"{len(events)} {name}" for name, events in self.trace.events.items() if events)
-        cocotb.log.info(f"trace: {len(items)} jobs, {sum(item.terminated for item in items)} early-terminated, "
-                        f"events compared: {counts}")
-        return errors + self.trace.stream_errors(items, require_trace=True)
+        return self.closed_errors + self._compare()

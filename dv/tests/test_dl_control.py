@@ -450,7 +450,7 @@ async def reset_mid_search(dut):
 @cocotb.test()
 async def reset_mid_search_list_size_8(dut):
     """Reset while an L = 8 search decodes; STATUS is read in the first cycle after reset, then another N decodes."""
-    env = DlEnv(dut, seed=47, features=Features(cfg_applied=True, dup_check=True))
+    env = DlEnv(dut, seed=47, features=Features(cfg_applied=True, dup_check=True), trace=True)
     await env.start()
     config = Config(list_size=8, pm_gap_min=24)
     await env.configure(config)

@@ -566,7 +566,7 @@ async def reset_mid_ilv_list_size_8(dut):
     """Reset in an ilv = 1, L = 8 job's LLR fetch and in its write-back; a register read and a doorbell are
     presented in the first cycle after reset ends, then a new ring decodes."""
     env = UlEnv(dut, seed=42, timing=MemoryTiming.random(latency=(4, 30), stall=20, gap=10),
-                watchdog_cycles=600_000)
+                watchdog_cycles=600_000, trace=True)
     await env.start()
     generator = np.random.default_rng(42)
 

@@ -95,7 +95,7 @@ Top-level tests
 
 Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The four modules are dv/tests/test_dl_search.py, test_dl_control.py, test_ul_jobs.py and test_ul_control.py, each with its cases as pytest parameters.
 
-A case can also turn on the core trace monitor (``DlEnv`` or ``UlEnv`` with ``trace=True``). This is the monitor of the core testbench (dv/tb/core_trace.py), placed on the core instance ``u_core`` of the top, and it compares the leaf LLRs, selections, leaf PMs and CRC state of every job the core decodes with the model's trace, with the same rules as in the core testbench. The environment hands it the model's decode of every job it expects the core to run: on lmt_dl every decoded candidate of a search in dispatch order, with early-dropped candidates checked up to their drop and candidates that reuse shared LLRs checked like any other, and on lmt_ul every decoded job, ilv = 1 included. The monitor pairs them with the job tokens the core accepts, by search tag and candidate on lmt_dl and in ring order on lmt_ul, and also checks K, E and L of each token. A reset ends the comparison of the jobs seen so far, where a decode in flight may stop anywhere, and the monitor starts again with the jobs submitted after it. A job with an LLR read error is still decoded by the core from whatever the buffer holds, and a job replayed after a halt is decoded twice, so cases with either leave the monitor off.
+A case can also turn on the core trace monitor (``DlEnv`` or ``UlEnv`` with ``trace=True``). This is the monitor of the core testbench (dv/tb/core_trace.py), placed on the core instance ``u_core`` of the top, and it compares the leaf LLRs, selections, leaf PMs and CRC state of every job the core decodes with the model's trace, with the same rules as in the core testbench. The environment hands it the model's decode of every job it expects the core to run: on lmt_dl every decoded candidate of a search in dispatch order, with early-dropped candidates checked up to their drop and candidates that reuse shared LLRs checked like any other, and on lmt_ul every decoded job, ilv = 1 included. The monitor pairs them with the job tokens the core accepts, by search tag and candidate on lmt_dl and in ring order on lmt_ul, and also checks K, E and L of each token. A reset ends the comparison of the jobs seen so far, where a decode in flight may stop anywhere, and the monitor starts again with the jobs submitted after it. A job with an LLR read error is still decoded by the core from whatever the buffer holds, and the monitor does not follow the jobs that a halt and restart replay, so cases with either leave it off.
 
 The trace is on in test_dl_search[perf_search_mix_target], [list_size_8], [early_termination] and [shared_llr_reuse], test_dl_control[reset_mid_search_list_size_8], test_ul_jobs[list_sizes], [ilv_mixed_list_sizes] and [traceback_overlap_list_size_8], and test_ul_control[reset_mid_ilv_list_size_8]. Between them these bring 116 downlink candidates at L = 8, 45 of them early-terminated and six reusing shared LLRs, 56 uplink jobs at L = 1 to 8 with ilv = 0 and 1, and in each top an L = 8 decode cut by a reset.
 

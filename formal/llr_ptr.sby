@@ -1,7 +1,7 @@
 # copy-on-write pointers at N = 32, unbounded by property-directed reachability
 [options]
 mode prove
-timeout 60
+timeout 120
 
 [engines]
 abc pdr

@@ -18,6 +18,11 @@ BUILD_ARGS = ["--assert", "--x-assign", "unique", "--x-initial", "unique"]
 TIMESCALE = ("1ns", "1ps")
 # unit testbenches keep going past warnings, which lint reports for the shipped tops
 UNIT_ARGS = BUILD_ARGS + ["-Wno-fatal"]
+# LMT_COVERAGE=1 builds the tops with line coverage into their own folders, and
+# every top-level case writes build/coverage/<module>.<case>.dat (make coverage)
+COVERAGE = bool(int(os.environ.get("LMT_COVERAGE", "0")))
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_DIR = ROOT / "build" / "coverage"
 
 
 def expand_file_list(path, seen=None):
@@ -88,6 +93,8 @@ def build(top, name, parameters=None, extra_args=(), waves=None):
     if WAIVERS.is_file():
         sources = sources + [VerilatorControlFile(WAIVERS)]
     waves = bool(int(os.environ.get("WAVES", "0"))) if waves is None else waves
+    if COVERAGE:
+        extra_args = list(extra_args) + COVERAGE_ARGS
     directory = sim_dir(top, parameters, extra_args, waves)
     directory.mkdir(parents=True, exist_ok=True)
     build_dir(name).mkdir(parents=True, exist_ok=True)
@@ -180,6 +187,12 @@ def run(runner, top, name, module, testcase, seed=1, extra_env=None):
     results = build_dir(name) / "results" / f"{testcase}.xml"
     results.parent.mkdir(parents=True, exist_ok=True)
     (build_dir(name) / "logs").mkdir(parents=True, exist_ok=True)
+    plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{init_seed(testcase)}"]
+    if COVERAGE:
+        COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
+        coverage_file = COVERAGE_DIR / f"{module}.{testcase}.dat"
+        coverage_file.unlink(missing_ok=True)
+        plusargs.append(f"+verilator+coverage+file+{coverage_file}")
     try:
         runner.test(
             test_module=module,
@@ -190,7 +203,7 @@ def run(runner, top, name, module, testcase, seed=1, extra_env=None):
             test_filter=rf"^{module}\.{testcase}$",
             seed=seed,
             extra_env=environment,
-            plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{init_seed(testcase)}"],
+            plusargs=plusargs,
             results_xml=str(results),
             timescale=TIMESCALE,
             log_file=build_dir(name) / "logs" / f"{testcase}.log",

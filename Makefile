@@ -49,7 +49,7 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf bler mutants clean
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler mutants clean
 .PHONY: synth $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH)
 
 all: lint test elab
@@ -147,6 +147,17 @@ perf:
 	  echo "make perf: FAILED, measured nothing, no test under dv/tests or dv/unit/core is marked perf"; \
 	  exit 1; \
 	fi; \
+	exit $$status
+
+# coverage
+# The top-level tests run against coverage builds of both tops, and the report
+# merges the data of every case. A failing case still leaves its data, and the
+# target fails after the report.
+coverage:
+	rm -rf $(BUILD)/coverage
+	@status=0; \
+	LMT_COVERAGE=1 $(MAKE) --no-print-directory test-top || status=$$?; \
+	$(PYTHON) dv/tb/coverage_report.py --junit $(BUILD)/pytest/test-top.xml $(BUILD)/coverage || status=$$?; \
 	exit $$status
 
 # mutants

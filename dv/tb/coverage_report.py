@@ -1,0 +1,156 @@
+#!/usr/bin/env python3
+"""Merges the top-level coverage data and reports line and branch coverage per RTL file."""
+
+import argparse
+import subprocess
+import sys
+import xml.etree.ElementTree as ElementTree
+from collections import defaultdict
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+
+# Line points are Verilator's v_line page: statement blocks, case items and
+# elsif arms. Branch points are the arms of every decision: the v_branch page
+# (if and else of each if, both arms of each ?:) plus the case items and
+# if/else arms that Verilator files under v_line.
+LINE_BRANCH_KINDS = ("if", "else", "elsif", "case")
+
+
+def expected_cases(junit):
+    """Data file names of every case that ran, from the pytest report."""
+    names = []
+    for case in ElementTree.parse(junit).getroot().iter("testcase"):
+        if case.find("skipped") is not None:
+            continue
+        module = case.get("classname").rsplit(".", 1)[-1]
+        name = case.get("name")
+        if "[" not in name:
+            continue
+        names.append(f"{module}.{name[name.index('[') + 1:-1]}.dat")
+    return names
+
+
+def read_points(path):
+    """Coverage points of a Verilator data file as (keys, count) pairs."""
+    points = []
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        text, _, count = line[3:].rpartition("' ")
+        keys = {}
+        for field in text.split("\x01")[1:]:
+            key, _, value = field.partition("\x02")
+            keys[key] = value
+        points.append((keys, int(count)))
+    return points
+
+
+def read_exclusions():
+    """Excluded points as {(file, line): reason}; a reason is required."""
+    exclusions = {}
+    if not EXCLUSIONS.is_file():
+        return exclusions
+    for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
+        line = line.split("#")[0].strip()
+        if not line:
+            continue
+        location, _, reason = line.partition(" ")
+        file, _, lines = location.partition(":")
+        if not reason.strip() or not lines:
+            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} needs file:line and a reason")
+        first, _, last = lines.partition("-")
+        for source_line in range(int(first), int(last or first) + 1):
+            exclusions[(file, source_line)] = reason.strip()
+    return exclusions
+
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:5.1f}" if total else "  n/a"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("data", type=Path, help="folder of the per-case .dat files")
+    parser.add_argument("--junit", type=Path, help="pytest report; every case in it must have left its data")
+    parser.add_argument("--min", type=float, default=0.0, help="fail when the total line or branch figure is lower")
+    arguments = parser.parse_args()
+
+    # data files
+    files = sorted(arguments.data.glob("test_*.dat")) if arguments.data.is_dir() else []
+    if not files:
+        sys.exit(f"coverage: FAILED, no coverage data in {arguments.data}")
+    if arguments.junit:
+        if not arguments.junit.is_file():
+            sys.exit(f"coverage: FAILED, pytest report {arguments.junit} is missing")
+        missing = sorted(set(expected_cases(arguments.junit)) - {path.name for path in files})
+        if missing:
+            sys.exit("coverage: FAILED, no data from " + ", ".join(missing))
+
+    # merge and annotate
+    merged = arguments.data / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged)] + [str(path) for path in files], check=True)
+    subprocess.run(["verilator_coverage", "--annotate", str(arguments.data / "annotated"), "--annotate-min", "1",
+                    str(merged)], check=True, stdout=subprocess.DEVNULL)
+
+    # points per source location, summed over instances
+    counts = defaultdict(int)
+    user_points = defaultdict(int)
+    for keys, count in read_points(merged):
+        source = Path(keys.get("f", ""))
+        if source.is_absolute() and source.is_relative_to(ROOT):
+            source = source.relative_to(ROOT)
+        source = source.as_posix()
+        if keys.get("page", "").startswith("v_user"):
+            user_points[(source, keys.get("l"), keys.get("o"))] += count
+            continue
+        page = keys.get("page", "").split("/")[0]
+        if page not in ("v_line", "v_branch"):
+            continue
+        # checkers are not design, and the SRAM macro models stand in for hard macros
+        if not source.startswith("rtl/") or source.startswith("rtl/chk/"):
+            continue
+        counts[(source, int(keys.get("l", 0)), keys.get("n", ""), page, keys.get("o", ""))] += count
+    if not counts:
+        sys.exit(f"coverage: FAILED, {merged} holds no line or branch points of rtl/")
+
+    # per file
+    exclusions = read_exclusions()
+    table = defaultdict(lambda: [0, 0, 0, 0])
+    excluded = 0
+    missed_lines = []
+    for (source, line, _, page, kind), count in sorted(counts.items()):
+        if (source, line) in exclusions:
+            excluded += 1
+            continue
+        row = table[source]
+        if page == "v_line":
+            row[0] += count > 0
+            row[1] += 1
+        if page == "v_branch" or kind in LINE_BRANCH_KINDS:
+            row[2] += count > 0
+            row[3] += 1
+        if not count:
+            missed_lines.append(f"{source}:{line} {page} {kind}")
+    total = [sum(row[index] for row in table.values()) for index in range(4)]
+
+    report = [f"{'file':32} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}"]
+    for source, row in sorted(table.items()):
+        report.append(f"{source:32} {row[0]:6}/{row[1]:<6} {percent(row[0], row[1]):>6} "
+                      f"{row[2]:6}/{row[3]:<6} {percent(row[2], row[3]):>6}")
+    report.append(f"{'total':32} {total[0]:6}/{total[1]:<6} {percent(total[0], total[1]):>6} "
+                  f"{total[2]:6}/{total[3]:<6} {percent(total[2], total[3]):>6}")
+    report.append(f"{len(files)} cases merged, {excluded} points excluded, {len(user_points)} user cover points "
+                  f"({sum(1 for count in user_points.values() if count)} hit)")
+    (arguments.data / "summary.txt").write_text("\n".join(report) + "\n")
+    (arguments.data / "missed.txt").write_text("\n".join(missed_lines) + "\n")
+    print("\n".join(report))
+
+    low = [name for name, (hit, points) in (("line", total[:2]), ("branch", total[2:])) if 100.0 * hit < arguments.min * points]
+    if low:
+        sys.exit(f"coverage: FAILED, total {' and '.join(low)} coverage below {arguments.min:g} %")
+
+
+if __name__ == "__main__":
+    main()

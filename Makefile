@@ -157,7 +157,7 @@ coverage:
 	rm -rf $(BUILD)/coverage
 	@status=0; \
 	LMT_COVERAGE=1 $(MAKE) --no-print-directory test-top || status=$$?; \
-	$(PYTHON) dv/tb/coverage_report.py --junit $(BUILD)/pytest/test-top.xml $(BUILD)/coverage || status=$$?; \
+	$(PYTHON) dv/tb/coverage_report.py --min 90 --junit $(BUILD)/pytest/test-top.xml $(BUILD)/coverage || status=$$?; \
 	exit $$status
 
 # mutants

@@ -16,6 +16,7 @@ EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
 # (if and else of each if, both arms of each ?:) plus the case items and
 # if/else arms that Verilator files under v_line.
 LINE_BRANCH_KINDS = ("if", "else", "elsif", "case")
+POINT_KINDS = ("block", "if", "else", "elsif", "case", "cond_then", "cond_else")
 
 
 def expected_cases(junit):
@@ -48,22 +49,29 @@ def read_points(path):
 
 
 def read_exclusions():
-    """Excluded points as {(file, line): reason}; a reason is required."""
-    exclusions = {}
+    """Excluded points as {(file, line): [(kind or None, reason)]}; a reason is required."""
+    exclusions = defaultdict(list)
     if not EXCLUSIONS.is_file():
         return exclusions
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         line = line.split("#")[0].strip()
         if not line:
             continue
-        location, _, reason = line.partition(" ")
+        location, _, rest = line.partition(" ")
         file, _, lines = location.partition(":")
-        if not reason.strip() or not lines:
-            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} needs file:line and a reason")
+        kind, _, reason = rest.strip().partition(" ")
+        if kind not in POINT_KINDS:
+            kind, reason = None, rest.strip()
+        if not reason.strip() or not lines or not (ROOT / file).is_file():
+            sys.exit(f"coverage: {EXCLUSIONS.name} line {number} needs an existing file:line and a reason")
         first, _, last = lines.partition("-")
         for source_line in range(int(first), int(last or first) + 1):
-            exclusions[(file, source_line)] = reason.strip()
+            exclusions[(file, source_line)].append((kind, reason.strip()))
     return exclusions
+
+
+def excluded_by(exclusions, source, line, kind):
+    return any(excluded_kind in (None, kind) for excluded_kind, _ in exclusions.get((source, line), ()))
 
 
 def percent(hit, total):
@@ -119,10 +127,12 @@ def main():
     exclusions = read_exclusions()
     table = defaultdict(lambda: [0, 0, 0, 0])
     excluded = 0
+    excluded_hit = 0
     missed_lines = []
     for (source, line, _, page, kind), count in sorted(counts.items()):
-        if (source, line) in exclusions:
-            excluded += 1
+        if excluded_by(exclusions, source, line, kind):
+            excluded += count == 0
+            excluded_hit += count > 0
             continue
         row = table[source]
         if page == "v_line":
@@ -141,8 +151,8 @@ def main():
                       f"{row[2]:6}/{row[3]:<6} {percent(row[2], row[3]):>6}")
     report.append(f"{'total':32} {total[0]:6}/{total[1]:<6} {percent(total[0], total[1]):>6} "
                   f"{total[2]:6}/{total[3]:<6} {percent(total[2], total[3]):>6}")
-    report.append(f"{len(files)} cases merged, {excluded} points excluded, {len(user_points)} user cover points "
-                  f"({sum(1 for count in user_points.values() if count)} hit)")
+    report.append(f"{len(files)} cases merged, {excluded + excluded_hit} points excluded ({excluded_hit} of them hit), "
+                  f"{len(user_points)} user cover points ({sum(1 for count in user_points.values() if count)} hit)")
     (arguments.data / "summary.txt").write_text("\n".join(report) + "\n")
     (arguments.data / "missed.txt").write_text("\n".join(missed_lines) + "\n")
     print("\n".join(report))

@@ -133,6 +133,8 @@ def main():
         if excluded_by(exclusions, source, line, kind):
             excluded += count == 0
             excluded_hit += count > 0
+            if count:
+                print(f"coverage: excluded point {source}:{line} {kind} was hit, check its exclusion")
             continue
         row = table[source]
         if page == "v_line":

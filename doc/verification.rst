@@ -192,17 +192,48 @@ Targets
      - 0.3 dB loss
      - make bler (outside CI)
 
-``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1. Coverage and formal proofs are added once every unit runs at the top level.
+``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1.
 
 Mutants
 -------
 
 doc/mutants.rst lists 32 deliberate one-line faults, 30 drawn once by syn/mutants/draw.py across the RTL units, half in control logic, and two more drawn with a second seed when the lines of M14 and M16 were gone from the RTL. ``make mutants`` applies each to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run 29 are killed, M14 and M16 have left the table, and M17 survives, waived with its reason (a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof). M09, M10 and M26, which survived while only list size 1 was built, are now killed, M26 by the special-leaf list case named in its row.
 
-Cover points
-------------
+Coverage
+--------
 
-These are planned. No coverage is collected yet.
+``make coverage`` runs the top-level tests (dv/tests) against coverage builds of both tops and merges what every case collected. With ``LMT_COVERAGE=1``, dv/tb/build.py adds ``--coverage-line --coverage-user`` to the top builds, which then live in their own build/sim_<top>_<hash> folders, and each case writes build/coverage/<module>.<case>.dat. dv/tb/coverage_report.py merges the files with verilator_coverage into build/coverage/merged.dat, writes annotated sources to build/coverage/annotated and prints one row per file of rtl/. It fails when a case of the pytest report left no data file, when nothing under rtl/ was collected, or when the total line or branch figure is below 90 %. build/coverage/missed.txt lists every point that was never hit.
+
+The two figures count Verilator's points, summed over every instance of a file in both tops:
+
+- A line point is a statement block, a case item or an else-if arm (Verilator's v_line points). Continuous assignments carry no point, so files made only of assignments and instances (lmt_dl, lmt_ul, lmt_axi_mgr and the packages without functions) have no row.
+- A branch point is one arm of a decision: the if and the else of every if, both arms of every ``?:``, and every case item. An if without an else still has its else point.
+
+Toggle and expression coverage are not collected. rtl/chk is left out because the checkers are testbench code, and dv/macro_models because the SRAM models stand in for hard macros.
+
+Points that can never be hit, or that Verilator cannot count, are listed with their reasons in dv/coverage_exclusions.txt. There are four groups: blocks that end in a function return, which Verilator 5.052 never counts even when they run, constant functions evaluated only at elaboration (the RAM wrappers' macro choice), an unused package function, and default arms of state cases and CRC options that the tops cannot reach. An excluded point that is hit is printed, so a stale entry shows up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - make coverage, 81 top-level cases
+     - Lines
+     - Branches
+   * - All points
+     - 795 of 835 (95.2 %)
+     - 1,504 of 1,565 (96.1 %)
+   * - Less the exclusions
+     - 795 of 796 (99.9 %)
+     - 1,504 of 1,512 (99.5 %)
+
+Every file is at 96 % or more after the exclusions. The eight points left (build/coverage/missed.txt) are not excluded because they are not yet understood well enough:
+
+- Two look reachable and need a test. A code-constructor job can match the previous table while that table is at its maximum user count (lmt_code_ctor), and the CRC unit can wait in its drain state for a path still in flight (lmt_crc_unit).
+- The A = 0 arms of the result writer (two points) are probably unreachable, because A is at least 12 in both tops.
+- The LLR memory write to stage 0 (lmt_llr_mem), the schedule build aborted by a released half (lmt_sched_build) and the uplink flush of a record that did not come from the core (lmt_ul_writeback, two points) still need to be analysed.
+
+The test plan's cover points below are not yet written as SystemVerilog cover properties, so no user points are collected. When they are added to the checkers, ``--coverage-user`` counts them and the report prints how many were hit:
 
 - Each rate-matching mode, and E just above and below N.
 - Each N from 32 to 1024.
@@ -235,4 +266,4 @@ Invariants
 Running
 -------
 
-``make test`` runs the model, unit and top-level tests in one pytest run. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.
+``make test`` runs the model, unit and top-level tests in one pytest run. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements, ``make coverage`` the top-level tests with coverage (outside CI). A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.

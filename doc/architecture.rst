@@ -394,8 +394,9 @@ schedule. An even entry and the odd entry after it share a word, and a write
 masks the other half, so the traceback reads two entries a cycle.
 
 The RAM wrappers hold a behavioral model in simulation. For the IHP SG13G2
-build a wrapper maps an array to the PDK's SRAM macros; the two-port macros have
-no collision logic, so no unit reads an address in the cycle it is written.
+build a wrapper maps an array to the PDK's SRAM macros. The two-port macros have
+no collision logic, so no unit may read an address in the cycle it is written.
+The checkers bound to both tops assert this for every LLR buffer bank.
 
 Traceback and payload
 ~~~~~~~~~~~~~~~~~~~~~

@@ -197,7 +197,7 @@ Targets
 Formal proofs
 -------------
 
-``make formal`` runs four SymbiYosys proofs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has a timeout of 60 s, and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The whole run took 84 s on one core of a loaded machine (``time make formal``). Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
+``make formal`` runs four SymbiYosys proofs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has a timeout of 60 s (120 s for llr_ptr), and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The whole run took 84 s and 94 s in two runs on one core of a machine with a load average of about 15 (``time make formal``), and llr_ptr alone takes 50 to 65 s of that. Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
 
 .. list-table::
    :header-rows: 1

@@ -16,6 +16,7 @@ LINT_VERILATOR := $(addprefix lint-verilator-,$(TOPS))
 LINT_SLANG := $(addprefix lint-slang-,$(TOPS))
 ELAB := $(addprefix elab-,$(TOPS))
 SYNTH := $(addprefix synth-,$(TOPS))
+FORMAL := $(addprefix formal-,$(basename $(notdir $(wildcard formal/*.sby))))
 
 # pytest-xdist workers; JOBS=0 runs in one process
 JOBS ?= auto
@@ -49,8 +50,8 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf bler mutants clean
-.PHONY: synth $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH)
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler mutants clean
+.PHONY: synth formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
 
 all: lint test elab
 
@@ -125,6 +126,20 @@ $(SYNTH): synth-%:
 	  $(STA) -no_init -exit syn/sta_synth.tcl > $(BUILD)/synth/$*/sta/sta.log 2>&1
 	$(PYTHON) syn/synth_report.py --top $* $(BUILD)/synth/$* | tee $(BUILD)/synth/$*/report.txt
 
+# formal
+# One SymbiYosys run per file in formal/, each with its own timeout. sby exits
+# non-zero on a failure, an error, a timeout or an undecided result.
+SBY ?= sby
+
+formal: $(FORMAL)
+
+$(FORMAL): formal-%:
+	@mkdir -p $(BUILD)/formal
+	rm -rf $(BUILD)/formal/$*
+	cd formal && $(SBY) -f -d $(CURDIR)/$(BUILD)/formal/$* $*.sby > /dev/null || status=$$?; \
+	grep -h "DONE\|summary: engine" $(CURDIR)/$(BUILD)/formal/$*/logfile.txt; \
+	exit $${status:-0}
+
 # tests
 test:
 	$(call run_pytest,test,dv,-m "not bler")
@@ -147,6 +162,17 @@ perf:
 	  echo "make perf: FAILED, measured nothing, no test under dv/tests or dv/unit/core is marked perf"; \
 	  exit 1; \
 	fi; \
+	exit $$status
+
+# coverage
+# The top-level tests run against coverage builds of both tops, and the report
+# merges the data of every case. A failing case still leaves its data, and the
+# target fails after the report.
+coverage:
+	rm -rf $(BUILD)/coverage
+	@status=0; \
+	LMT_COVERAGE=1 $(MAKE) --no-print-directory test-top || status=$$?; \
+	$(PYTHON) dv/tb/coverage_report.py --min 90 --junit $(BUILD)/pytest/test-top.xml $(BUILD)/coverage || status=$$?; \
 	exit $$status
 
 # mutants

@@ -16,14 +16,26 @@ LINT_VERILATOR := $(addprefix lint-verilator-,$(TOPS))
 LINT_SLANG := $(addprefix lint-slang-,$(TOPS))
 ELAB := $(addprefix elab-,$(TOPS))
 SYNTH := $(addprefix synth-,$(TOPS))
+FORMAL := $(addprefix formal-,$(basename $(notdir $(wildcard formal/*.sby))))
 
 # pytest-xdist workers; JOBS=0 runs in one process
 JOBS ?= auto
 
-# Each test module stays on one worker, because a unit testbench builds into
-# a folder of its own without a lock.
+# Verilator's make picks up OBJCACHE. With ccache the Verilator runtime is
+# compiled once, and a mutant copy recompiles only the files its change touches.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR := $(CURDIR)/$(BUILD)/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_MAXSIZE := 4G
+endif
+
+# Every testbench builds under a file lock, so any case can run on any worker.
+# Workers take one case at a time, one case of every testbench first and then
+# the longest (dv/conftest.py).
 PYTEST := $(PYTHON) -m pytest
-PYTEST_ARGS ?= -n $(JOBS) --dist loadfile -rfEX -p no:cacheprovider
+PYTEST_ARGS ?= -n $(JOBS) --dist load --maxschedchunk 1 -rfEsxX -p no:cacheprovider
 
 # run_pytest name, paths, extra arguments
 # pytest exits with 5 when it collects nothing, which must never pass.
@@ -38,8 +50,8 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf bler mutants clean
-.PHONY: synth $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH)
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler mutants clean
+.PHONY: synth formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
 
 all: lint test elab
 
@@ -114,6 +126,20 @@ $(SYNTH): synth-%:
 	  $(STA) -no_init -exit syn/sta_synth.tcl > $(BUILD)/synth/$*/sta/sta.log 2>&1
 	$(PYTHON) syn/synth_report.py --top $* $(BUILD)/synth/$* | tee $(BUILD)/synth/$*/report.txt
 
+# formal
+# One SymbiYosys run per file in formal/, each with its own timeout. sby exits
+# non-zero on a failure, an error, a timeout or an undecided result.
+SBY ?= sby
+
+formal: $(FORMAL)
+
+$(FORMAL): formal-%:
+	@mkdir -p $(BUILD)/formal
+	rm -rf $(BUILD)/formal/$*
+	cd formal && $(SBY) -f -d $(CURDIR)/$(BUILD)/formal/$* $*.sby > /dev/null || status=$$?; \
+	grep -h "DONE\|summary: engine" $(CURDIR)/$(BUILD)/formal/$*/logfile.txt; \
+	exit $${status:-0}
+
 # tests
 test:
 	$(call run_pytest,test,dv,-m "not bler")
@@ -136,6 +162,17 @@ perf:
 	  echo "make perf: FAILED, measured nothing, no test under dv/tests or dv/unit/core is marked perf"; \
 	  exit 1; \
 	fi; \
+	exit $$status
+
+# coverage
+# The top-level tests run against coverage builds of both tops, and the report
+# merges the data of every case. A failing case still leaves its data, and the
+# target fails after the report.
+coverage:
+	rm -rf $(BUILD)/coverage
+	@status=0; \
+	LMT_COVERAGE=1 $(MAKE) --no-print-directory test-top || status=$$?; \
+	$(PYTHON) dv/tb/coverage_report.py --min 90 --junit $(BUILD)/pytest/test-top.xml $(BUILD)/coverage || status=$$?; \
 	exit $$status
 
 # mutants

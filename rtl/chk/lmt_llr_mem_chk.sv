@@ -113,6 +113,34 @@ module lmt_llr_mem_chk
     end
   end
 
+  // The next ghost is built in variables first, so that no copy reads a slot
+  // that an earlier loop iteration has already written.
+  logic [L_MAX-1:0][N_MAX_LOG-1:0][SLOT_W-1:0] owner_next;
+  logic [L_MAX-1:0][N_MAX_LOG-1:0] intact_next;
+
+  always_comb begin
+    owner_next  = owner_q;
+    intact_next = intact_q;
+    if (pm_dp_commit_valid && pm_dp_commit_fork) begin
+      for (int q = 0; q < L_MAX; q++) begin
+        if (commit_slot_valid[q]) begin
+          owner_next[q]  = owner_q[commit_src_slot[q]];
+          intact_next[q] = intact_q[commit_src_slot[q]];
+        end
+      end
+    end
+    if (wr_rows_s1) begin
+      for (int q = 0; q < L_MAX; q++) begin
+        if (written[q]) begin
+          owner_next[q][wr_stage_s1[STAGE_W-1:0]]  = SLOT_W'(q);
+          intact_next[q][wr_stage_s1[STAGE_W-1:0]] = 1'b1;
+        end else if (written[owner_next[q][wr_stage_s1[STAGE_W-1:0]]]) begin
+          intact_next[q][wr_stage_s1[STAGE_W-1:0]] = 1'b0;
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       owner_q  <= '0;
@@ -120,24 +148,8 @@ module lmt_llr_mem_chk
     end else if (seq_dp_start) begin
       intact_q <= '0;
     end else begin
-      if (pm_dp_commit_valid && pm_dp_commit_fork) begin
-        for (int q = 0; q < L_MAX; q++) begin
-          if (commit_slot_valid[q]) begin
-            owner_q[q]  <= owner_q[commit_src_slot[q]];
-            intact_q[q] <= intact_q[commit_src_slot[q]];
-          end
-        end
-      end
-      if (wr_rows_s1) begin
-        for (int q = 0; q < L_MAX; q++) begin
-          if (written[q]) begin
-            owner_q[q][wr_stage_s1[STAGE_W-1:0]]  <= SLOT_W'(q);
-            intact_q[q][wr_stage_s1[STAGE_W-1:0]] <= 1'b1;
-          end else if (written[owner_q[q][wr_stage_s1[STAGE_W-1:0]]]) begin
-            intact_q[q][wr_stage_s1[STAGE_W-1:0]] <= 1'b0;
-          end
-        end
-      end
+      owner_q  <= owner_next;
+      intact_q <= intact_next;
     end
   end
 

@@ -4,13 +4,17 @@ module lmt_path_mgr_chk
 (
   input logic clk,
   input logic rst_n,
+  input logic seq_dp_start,
   input logic set_valid,
+  input logic set_first_step,
   input lmt_child_t [L_MAX-1:0] set_child,
+  input logic [L_MAX-1:0][SLOT_W-1:0] set_rank,
   input logic [L_MAX-1:0][SLOT_W-1:0] set_slot,
   input logic [L_MAX-1:0] pos_valid_q,
   input logic [L_MAX-1:0][SLOT_W-1:0] pos_slot_q,
   input logic [LIST_LOG_W-1:0] path_log2_q,
-  input logic [L_MAX-1:0] slot_valid_q
+  input logic [L_MAX-1:0] slot_valid_q,
+  input logic [L_MAX-1:0][SLOT_W-1:0] src_slot_q
 );
 
   // assertions start at the first reset, because state before it is random
@@ -68,16 +72,60 @@ module lmt_path_mgr_chk
     end
   end
 
+  // The slot each position's path held when its leaf began. After every fork
+  // step the composed source of a path's slot must name it.
+  logic lineage_q;
+  logic [L_MAX-1:0][SLOT_W-1:0] origin_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lineage_q <= 1'b0;
+    end else if (seq_dp_start) begin
+      lineage_q <= 1'b0;
+    end else if (set_valid) begin
+      lineage_q <= 1'b1;
+    end
+  end
+
+  // Next origins are built in a variable first, because Verilator let later
+  // iterations of a loop of nonblocking writes to origin_q read earlier ones.
+  logic [L_MAX-1:0][SLOT_W-1:0] origin_next;
+
+  always_comb begin
+    origin_next = origin_q;
+    for (int i = 0; i < L_MAX; i++) begin
+      if (set_child[i].valid) begin
+        origin_next[set_rank[i]] = set_first_step ? pos_slot_q[set_child[i].parent]
+                                                  : origin_q[set_child[i].parent];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (set_valid) begin
+      origin_q <= origin_next;
+    end
+  end
+
+  for (genvar p = 0; p < L_MAX; p++) begin : g_lineage
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      lineage_q && pos_valid_q[p] |-> src_slot_q[pos_slot_q[p]] == origin_q[p]);
+  end
+
 endmodule
 
 bind lmt_path_mgr lmt_path_mgr_chk u_lmt_path_mgr_chk (
   .clk(clk),
   .rst_n(rst_n),
+  .seq_dp_start(seq_dp_start),
   .set_valid(set_valid),
+  .set_first_step(set_first_step),
   .set_child(set_child),
+  .set_rank(set_rank),
   .set_slot(set_slot),
   .pos_valid_q(pos_valid_q),
   .pos_slot_q(pos_slot_q),
   .path_log2_q(path_log2_q),
-  .slot_valid_q(slot_valid_q)
+  .slot_valid_q(slot_valid_q),
+  .src_slot_q(src_slot_q)
 );

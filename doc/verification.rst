@@ -228,9 +228,9 @@ The list map is exact. After every fork step the valid positions are 0 to a-1 an
 
 The copy-on-write rule is stated against a ghost. For every slot and stage the ghost keeps the copy holding the rows that the slot's path wrote or inherited, and whether another path has written that copy since. Every read of a stage by a valid group must use that copy (``copy_s1_q``), its rows must be intact, and ``ptr_q`` must name the same copy for as long as they are. For example, after a fork at L = 2 slot 4 shares slot 0's rows at every stage. The next G step writes both slots' own copies of its stage, and from then on slot 4 reads its own rows at that stage and slot 0's rows above it.
 
-Each property is also a concurrent assertion in the unit's bound checker, which every simulation with the unit runs: the sorter order and count in lmt_child_sort_chk, the exact merge in lmt_survivor_sel_chk (at every list size), the list map in lmt_path_mgr_chk, and the copy-on-write rule in lmt_llr_mem_chk, where RAM stages are checked too. Yosys takes only single-expression properties, so the harnesses state the same properties as immediate assertions.
+Each property is also a concurrent assertion in the unit's bound checker, which every simulation with the unit runs: the sorter order and count in lmt_child_sort_chk, the exact merge in lmt_survivor_sel_chk (at every list size), the list map and the composed sources in lmt_path_mgr_chk, and the copy-on-write rule in lmt_llr_mem_chk, where RAM stages are checked too. Yosys takes only single-expression properties, so the harnesses state the same properties as immediate assertions. The ghosts in the checkers build their next state in variables and register it whole, because Verilator let a later iteration of a loop of nonblocking writes to a packed array read an earlier iteration's value (seen in test_dl_search[list_size_8] after the second fork step of an SPC leaf).
 
-Three limits apply. The path manager also passes at L = 8 by the same induction, but it takes about five minutes, so ``make formal`` stops at L = 4 and L = 8 is left to simulation. A proof of both sorters and the merge together did not finish in 200 s with any of the solvers, so the sorter and the merge are proved apart, and the sorter proof shows order and count but not that the output is a permutation of the input (its compare-exchange structure ensures it). The composed-source property has no checker assertion yet, because a version of it failed in test_dl_search[list_size_8] one cycle after the second fork step of a leaf, in a step that the formal harness accepts, and the cause is not found.
+Two limits apply. The path manager also passes at L = 8 by the same induction, but it takes about five minutes, so ``make formal`` stops at L = 4 and L = 8 is left to simulation. A proof of both sorters and the merge together did not finish in 200 s with any of the solvers, so the sorter and the merge are proved apart, and the sorter proof shows order and count but not that the output is a permutation of the input (its compare-exchange structure ensures it).
 
 Mutants
 -------

@@ -185,7 +185,7 @@ def report(top, folder, depth, list_failing):
 
     print(f"== {top}, slow corner (1.08 V, 125 C), clock {PERIOD_NS} ns")
     print(f"cells {total['cells']}, flip-flops {total['flops']}, latches {total['latches']}, "
-          f"area {total['area']:.0f} um2, macros {total['macros']} (about {total['macro_area']:.3g} um2)")
+          f"area {total['area']:.0f} um2, macros {total['macros']} (about {total['macro_area']:.0f} um2)")
     print(f"worst setup slack {worst:.3f} ns after buffering ({raw:.3f} ns before), "
           f"total negative slack {tns:.3f} ns, failing endpoints {len(failing)}")
     for line in setup_issues:

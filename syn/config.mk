@@ -23,11 +23,10 @@ export VERILOG_TOP_PARAMS = $(LMT_PARAMS)
 # lmt_pm_unit alone this gave 0.28 ns more slack at the same area.
 export SYNTH_ARGS = -noabc
 
-# The flow's speed script spent over 40 minutes of ABC on lmt_llr_mem alone
-# (the channel memory read mux), and lmt_psum alone took 38 minutes. The area
-# script (dch, map, then buffering and sizing against the clock) is much
-# faster on these flip-flop-array read muxes and still buffers their wide
-# select nets.
+# The flow's ABC speed script spent over 40 minutes on lmt_llr_mem alone
+# (the channel memory read mux) in a full-size run, so we use the area
+# script (dch, map, then buffering and sizing against the clock), which also
+# buffers the wide select nets of the flip-flop-array read muxes.
 export ABC_AREA = 1
 
 # Keep every module, so that area and flip-flops can be reported per unit.

@@ -25,8 +25,10 @@ export SYNTH_ARGS = -noabc
 
 # The flow's ABC speed script spent over 40 minutes on lmt_llr_mem alone
 # (the channel memory read mux) in a full-size run, so we use the area
-# script (dch, map, then buffering and sizing against the clock), which also
-# buffers the wide select nets of the flip-flop-array read muxes.
+# script. On lmt_pm_unit alone it took 3.6 minutes of Yosys instead of 5.9,
+# with 15 % less area and +1.57 ns of slack instead of +1.04 after
+# sta_synth.tcl's buffering. It leaves wide select nets unbuffered (-23 ns
+# before that buffering), so the raw slack means little.
 export ABC_AREA = 1
 
 # Keep every module, so that area and flip-flops can be reported per unit.

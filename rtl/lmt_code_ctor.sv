@@ -430,6 +430,30 @@ module lmt_code_ctor
     end
   end
 
+  // The map write is registered to keep the payload-index lookup, the scan and the bank
+  // decode out of the RAM's address path. The last write lands in the cycle that build_end
+  // can first assert, so a half is complete before any reader holds it.
+  logic [LANES-1:0] map_wr_we_q;
+  logic map_wr_half_q;
+  logic [LANES-1:0][BANK_ADDR_W-1:0] map_wr_addr_q;
+  logic [LANES-1:0][POS_W-1:0] map_wr_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      map_wr_we_q <= '0;
+    end else begin
+      map_wr_we_q <= (state_q == ST_BUILD) ? map_bank_we : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|map_bank_we) begin
+      map_wr_half_q <= build_half_q;
+      map_wr_addr_q <= map_bank_addr;
+      map_wr_data_q <= map_bank_data;
+    end
+  end
+
   // frozen map halves
   logic [1:0][63:0] frz_rdata;
   logic frz_half_q;
@@ -504,7 +528,7 @@ module lmt_code_ctor
       assign col_rd = crc_ctor_col_rd_en && (crc_ctor_col_half == 1'(h));
       assign col_rd_skew = 3'(b) - crc_ctor_col_addr[2:0];
       assign col_rd_slot = crc_ctor_col_addr + K_W'(col_rd_skew);
-      assign map_we = map_bank_we[b] && (build_half_q == 1'(h)) && (state_q == ST_BUILD);
+      assign map_we = map_wr_we_q[b] && (map_wr_half_q == 1'(h));
       assign map_rd = rw_ctor_map_rd_en && (rw_ctor_map_half == 1'(h));
       assign map_rd_skew = 3'(b) - rw_ctor_map_addr[2:0];
       assign map_rd_slot = rw_ctor_map_addr + K_W'(map_rd_skew);
@@ -529,9 +553,9 @@ module lmt_code_ctor
         .clk(clk),
         .req(map_we || map_rd),
         .we(map_we),
-        .addr(map_we ? map_bank_addr[b] : BANK_ADDR_W'(map_rd_slot >> 3)),
+        .addr(map_we ? map_wr_addr_q[b] : BANK_ADDR_W'(map_rd_slot >> 3)),
         .wmask('1),
-        .wdata(map_bank_data[b]),
+        .wdata(map_wr_data_q[b]),
         .rdata(map_rdata[h][b])
       );
     end

@@ -110,5 +110,5 @@ bind lmt_code_ctor lmt_code_ctor_chk #(
   .user_remove(user_remove),
   .building(state_q == ST_BUILD),
   .build_half_q(build_half_q),
-  .table_we(scan_frz_we || (|col_bank_we) || (|map_bank_we))
+  .table_we(scan_frz_we || (|col_bank_we) || (|map_bank_we) || (|map_wr_we_q))
 );

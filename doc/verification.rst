@@ -192,17 +192,86 @@ Targets
      - 0.3 dB loss
      - make bler (outside CI)
 
-``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1. Coverage and formal proofs are added once every unit runs at the top level.
+``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1.
+
+Formal proofs
+-------------
+
+``make formal`` runs four SymbiYosys proofs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has a timeout of 60 s (120 s for llr_ptr), and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The whole run took 84 s and 94 s in two runs on one core of a machine with a load average of about 15 (``time make formal``), and llr_ptr alone takes 50 to 65 s of that. Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 20 40
+
+   * - Proof
+     - What is proved
+     - Method
+     - Assumptions
+   * - child_sort
+     - lmt_child_sort puts any eight children in key order and keeps the number of valid children.
+     - BMC of 3 steps from reset. The unit is one register stage with no feedback, so this covers every input.
+     - None.
+   * - survivor_sel_l4
+     - At L = 4, out_child is exactly the first L of all 16 children in the total key order (valid, pm, kind, parent), each PM less the first one's, with valid = 0 elsewhere.
+     - BMC of 4 steps from reset, which covers every input of the two feed-forward stages.
+     - Both lists in key order, which child_sort proves, and valid children only at the four list positions, as the PM unit builds them.
+   * - path_mgr
+     - The list map and the composed sources (below), at L = 1, 2 and 4, through any sequence of fork steps, commits and job starts.
+     - k-induction of depth 3, unbounded.
+     - Survivor sets of the shape survivor selection delivers: min(L, 2a) children of the a valid positions with distinct (parent, kind), ranked with distinct ranks below that count.
+   * - llr_ptr
+     - The copy-on-write rule (below) in lmt_llr_mem at N = 32, at every list size, through any number of decodes.
+     - Property-directed reachability (abc pdr), unbounded.
+     - A depth-first walk of F and G steps over aligned leaves of 1 to 16 bits, every block covering all valid list positions, with any stalls. A forking leaf is followed by one commit whose paths come from any slots that held a path before the leaf, and the list grows by at most two fork steps a leaf.
+
+The list map is exact. After every fork step the valid positions are 0 to a-1 and sit on distinct slots, which are the first a of the order 0, 4, 2, 6, 1, 5, 3, 7, and a never falls within a codeword. From the first fork step of a leaf to its commit, src_slot of the slot that holds position p is the slot that p's ancestor held when the leaf began.
+
+The copy-on-write rule is stated against a ghost. For every slot and stage the ghost keeps the copy holding the rows that the slot's path wrote or inherited, and whether another path has written that copy since. Every read of a stage by a valid group must use that copy (``copy_s1_q``), its rows must be intact, and ``ptr_q`` must name the same copy for as long as they are. For example, after a fork at L = 2 slot 4 shares slot 0's rows at every stage. The next G step writes both slots' own copies of its stage, and from then on slot 4 reads its own rows at that stage and slot 0's rows above it.
+
+Each property is also a concurrent assertion in the unit's bound checker, which every simulation with the unit runs: the sorter order and count in lmt_child_sort_chk, the exact merge in lmt_survivor_sel_chk (at every list size), the list map and the composed sources in lmt_path_mgr_chk, and the copy-on-write rule in lmt_llr_mem_chk, where RAM stages are checked too. Yosys takes only single-expression properties, so the harnesses state the same properties as immediate assertions. The ghosts in the checkers build their next state in variables and register it whole, because Verilator let a later iteration of a loop of nonblocking writes to a packed array read an earlier iteration's value (seen in test_dl_search[list_size_8] after the second fork step of an SPC leaf).
+
+Two limits apply. The path manager also passes at L = 8 by the same induction, but it takes about five minutes, so ``make formal`` stops at L = 4 and L = 8 is left to simulation. A proof of both sorters and the merge together did not finish in 200 s with any of the solvers, so the sorter and the merge are proved apart, and the sorter proof shows order and count but not that the output is a permutation of the input (its compare-exchange structure ensures it).
 
 Mutants
 -------
 
 doc/mutants.rst lists 32 deliberate one-line faults, 30 drawn once by syn/mutants/draw.py across the RTL units, half in control logic, and two more drawn with a second seed when the lines of M14 and M16 were gone from the RTL. ``make mutants`` applies each to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run 29 are killed, M14 and M16 have left the table, and M17 survives, waived with its reason (a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof). M09, M10 and M26, which survived while only list size 1 was built, are now killed, M26 by the special-leaf list case named in its row.
 
-Cover points
-------------
+Coverage
+--------
 
-These are planned. No coverage is collected yet.
+``make coverage`` runs the top-level tests (dv/tests) against coverage builds of both tops and merges what every case collected. With ``LMT_COVERAGE=1``, dv/tb/build.py adds ``--coverage-line --coverage-user`` to the top builds, which then live in their own build/sim_<top>_<hash> folders, and each case writes build/coverage/<module>.<case>.dat. dv/tb/coverage_report.py merges the files with verilator_coverage into build/coverage/merged.dat, writes annotated sources to build/coverage/annotated and prints one row per file of rtl/. It fails when a case of the pytest report left no data file, when nothing under rtl/ was collected, or when the total line or branch figure is below 90 %. build/coverage/missed.txt lists every point that was never hit.
+
+The two figures count Verilator's points, summed over every instance of a file in both tops:
+
+- A line point is a statement block, a case item or an else-if arm (Verilator's v_line points). Continuous assignments carry no point, so files made only of assignments and instances (lmt_dl, lmt_ul, lmt_axi_mgr and the packages without functions) have no row.
+- A branch point is one arm of a decision: the if and the else of every if, both arms of every ``?:``, and every case item. An if without an else still has its else point.
+
+Toggle and expression coverage are not collected. rtl/chk is left out because the checkers are testbench code, and dv/macro_models because the SRAM models stand in for hard macros.
+
+Points that can never be hit, or that Verilator cannot count, are listed with their reasons in dv/coverage_exclusions.txt. There are four groups: blocks that end in a function return, which Verilator 5.052 never counts even when they run, constant functions evaluated only at elaboration (the RAM wrappers' macro choice), an unused package function, and default arms of state cases and CRC options that the tops cannot reach. An excluded point that is hit is printed, so a stale entry shows up.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - make coverage, 81 top-level cases
+     - Lines
+     - Branches
+   * - All points
+     - 795 of 835 (95.2 %)
+     - 1,504 of 1,565 (96.1 %)
+   * - Less the exclusions
+     - 795 of 796 (99.9 %)
+     - 1,504 of 1,512 (99.5 %)
+
+Every file is at 96 % or more after the exclusions. The eight points left (build/coverage/missed.txt) are not excluded because they are not yet understood well enough:
+
+- Two look reachable and need a test. A code-constructor job can match the previous table while that table is at its maximum user count (lmt_code_ctor), and the CRC unit can wait in its drain state for a path still in flight (lmt_crc_unit).
+- The A = 0 arms of the result writer (two points) are probably unreachable, because A is at least 12 in both tops.
+- The LLR memory write to stage 0 (lmt_llr_mem), the schedule build aborted by a released half (lmt_sched_build) and the uplink flush of a record that did not come from the core (lmt_ul_writeback, two points) still need to be analysed.
+
+The test plan's cover points below are not yet written as SystemVerilog cover properties, so no user points are collected. When they are added to the checkers, ``--coverage-user`` counts them and the report prints how many were hit:
 
 - Each rate-matching mode, and E just above and below N.
 - Each N from 32 to 1024.
@@ -224,9 +293,9 @@ Invariants
    * - Invariant
      - Checked in
    * - After each selection the survivors are distinct (parent, bit) pairs.
-     - The model checks it under its debug flag, dv/unit/survivor_sel checks the selected set against the key order, and dv/unit/core compares every selection with the model.
+     - The model checks it under its debug flag, dv/unit/survivor_sel checks the selected set against the key order, and dv/unit/core compares every selection with the model. The survivor_sel_l4 proof proves the selection exact at L = 4.
    * - The path pointer map is a permutation of the list after every step.
-     - rtl/chk/lmt_pm_unit_chk.sv and lmt_core_chk.sv assert that valid list positions map to distinct slots, and dv/unit/core checks after every CRC decision that the valid slots hold exactly the model's list positions.
+     - rtl/chk/lmt_pm_unit_chk.sv and lmt_core_chk.sv assert that valid list positions map to distinct slots, and dv/unit/core checks after every CRC decision that the valid slots hold exactly the model's list positions. The path_mgr and llr_ptr proofs prove the map and the copy-on-write pointers unbounded.
    * - Renormalization never reorders metrics.
      - The model checks it under its debug flag, and dv/unit/survivor_sel checks every output list in key order after renormalization.
    * - Exactly one summary per descriptor (or one result per uplink descriptor), within the stated cycle bound.
@@ -235,4 +304,4 @@ Invariants
 Running
 -------
 
-``make test`` runs the model, unit and top-level tests in one pytest run. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.
+``make test`` runs the model, unit and top-level tests in one pytest run, and ``make formal`` the proofs. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements, ``make coverage`` the top-level tests with coverage (outside CI). A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.

@@ -58,8 +58,9 @@ module lmt_psum
 );
 
   localparam int N_MAX_LOG = $clog2(N_MAX);
-  // Rows are N_MAX bits (the top bit unused) so that a copy is selected by a
-  // power-of-two stride, which keeps the row muxes free of multipliers.
+  // A row holds N_MAX - 1 bits. Its read view is padded to N_MAX so that a copy
+  // is selected by a power-of-two stride, which keeps the row muxes free of
+  // multipliers.
   localparam int PSUM_W = N_MAX;
   localparam int LEFT_W = N_MAX / 2;
   localparam int LEFT_CHUNKS = LEFT_W / PE_PER_GROUP;
@@ -88,7 +89,8 @@ module lmt_psum
     return word;
   endfunction
 
-  logic [L_MAX-1:0][PSUM_W-1:0] psum_q;
+  logic [L_MAX-1:0][PSUM_W-2:0] psum_q;
+  logic [L_MAX-1:0][PSUM_W-1:0] psum_row;
   logic [L_MAX-1:0][N_MAX_LOG-1:0][SLOT_W-1:0] ptr_q;
   logic msg_half_q;
   logic [1:0][USERS_W-1:0] users_q;
@@ -127,13 +129,17 @@ module lmt_psum
   logic [N_LOG_W-1:0] left_stage;
   logic [L_MAX-1:0][N_MAX_LOG-1:0][LEFT_W-1:0] left_slice;
   logic [L_MAX-1:0][LEFT_CHUNKS-1:0][PE_PER_GROUP-1:0] left_stage_bits;
-  logic [L_MAX-1:0][PE_PER_GROUP-1:0] left_word;
+  logic [PE_GROUPS-1:0][PE_PER_GROUP-1:0] left_word;
 
   assign left_stage = seq_dp_step_stage_s1 - N_LOG_W'(1);
 
+  for (genvar q = 0; q < L_MAX; q++) begin : g_row
+    assign psum_row[q] = {1'b0, psum_q[q]};
+  end
+
   for (genvar q = 0; q < L_MAX; q++) begin : g_left_copy
     for (genvar t = 0; t < N_MAX_LOG; t++) begin : g_left_stage
-      assign left_slice[q][t] = LEFT_W'(psum_q[q][stage_offset(t)+:(1<<t)]);
+      assign left_slice[q][t] = LEFT_W'(psum_row[q][stage_offset(t)+:(1<<t)]);
     end
     assign left_stage_bits[q] = left_slice[q][left_stage[$clog2(N_MAX_LOG)-1:0]];
   end
@@ -155,13 +161,13 @@ module lmt_psum
 
   for (genvar q = 0; q < L_MAX; q++) begin : g_slot
     logic [SLOT_W-1:0] parent;
-    logic [PSUM_W-1:0] view;
+    logic [PSUM_W-2:0] view;
 
     assign parent = pm_dp_commit.src_slot[q];
     assign leaf_beta[q] = leaf_transform(pm_dp_commit.bits[q], pm_dp_commit_size_log2);
 
     for (genvar t = 0; t < N_MAX_LOG; t++) begin : g_view
-      assign view[stage_offset(t)+:(1<<t)] = psum_q[ptr_q[parent][t]][stage_offset(t)+:(1<<t)];
+      assign view[stage_offset(t)+:(1<<t)] = psum_row[ptr_q[parent][t]][stage_offset(t)+:(1<<t)];
     end
 
     // beta: partial sums of the node at stage t, chain: that node is on the right chain of a

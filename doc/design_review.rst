@@ -21,7 +21,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - At L = 4 the survivors have metrics 0, 1, 2 and 9, and a rate-0 leaf adds 0, 9, 0 and 0. The kept list 0, 10, 2, 9 is out of order, and the merge keeps 10 instead of 9. A missing path in the middle of the list fails the same way.
      - serious
      - The PM unit sorts both child lists with an L-input sorting network each, and invalid children order last.
-     - dv/unit/survivor_sel (every input over PMs 0 to 2 with invalid children at L = 1, 2 and 4, random inputs at L = 8) passes, and so do test_dl_search[list_size_2], [list_size_4] and [list_size_8], test_ul_jobs[list_sizes] and the core list cases, which compare every selection with the model. The checkers of the sorter and survivor selection assert that their outputs are in key order.
+     - dv/unit/survivor_sel (every input over PMs 0 to 2 with invalid children at L = 1, 2 and 4, random inputs at L = 8) passes, and so do test_dl_search[list_size_2], [list_size_4] and [list_size_8], test_ul_jobs[list_sizes] and the core list cases, which compare every selection with the model. The checkers of the sorter and survivor selection assert that their outputs are in key order, and survivor selection's checker that its output is exactly the first L of all 16 children. make formal proves the sorter's order for any input and the exact merge at L = 4 (formal/child_sort.sby, formal/survivor_sel_l4.sby).
    * - Bank collisions after paths drop
      - At L = 8 a CRC check drops six paths, and the two survivors, now with four PE groups each, need banks 1 to 4 and 2 to 5 in the same cycle.
      - serious
@@ -51,7 +51,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - A 10-bit saturating add plus six compare-exchange levels is about 60 gate levels, 9 to 18 ns against a 15.6 ns clock.
      - serious
      - The PM update of a fork step moves to the stage before the sort, so the sort stage holds only the compare-exchange levels.
-     - The PM update sits in the stage before the sort in lmt_pm_unit. The full-size make synth of both tops did not finish this session. A synthesis of lmt_child_sort alone at the slow corner gives about 10 ns of logic from its inputs to its flops, so the sort stage fits only because its inputs come from flops. Not covered by a full-size timing run yet.
+     - The PM update sits in the stage before the sort in lmt_pm_unit. Synthesized alone through the flow's configuration at the slow corner, lmt_child_sort has about 10 ns of logic from its inputs to its flops, and lmt_pm_unit with both sorters, survivor selection and the path manager has +2.19 ns of register-to-register slack at 15.625 ns. Not covered by a full-size timing run, because make synth of the two tops has not finished (README known issues).
    * - Target job outside the subset
      - (K = 371, E = 1,600) has A = 360 and E ≥ 1,088, which the standard segments, and every standard CRC-6 payload has parity-check bits.
      - minor

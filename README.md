@@ -49,19 +49,19 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record, and the core testbench also compares every selection, leaf metric and CRC state with the model's trace. No top-level test is an expected failure. Both cycle targets are met in simulation. `make synth` exists but the full-size synthesis of either top did not finish in this round, so nothing is known yet about timing at full size. `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. The core testbench and nine top-level cases (L = 8 searches with early drops and shared LLRs, uplink jobs at L = 1 to 8 with ilv = 0 and 1, and a reset in each top) also compare every leaf LLR, selection, leaf metric and CRC state with the model's trace. No test is an expected failure, and both cycle targets are met in simulation. Four SymbiYosys proofs pass (`make formal`), and the top-level tests reach 99.9 % of the line points and 99.5 % of the branch points of rtl/ after the listed exclusions (`make coverage`). The full-size synthesis of the two tops has not finished yet, so their area and full-size timing are not known (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration.
 
 ## Running the checks
 
 ```
-make lint test elab
+make lint test elab formal coverage
 ```
 
-`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `bash .ci/run` installs the Python packages it needs (pinned versions), then runs the same three targets and `make mutants`, with as many workers as the machine has cores. Verilator, slang and Yosys must already be on PATH. `make perf` runs the cycle measurements, `make bler` the bit-error-rate comparison (hours, outside CI), and `make synth` the OpenROAD flow's synthesis of both tops on IHP SG13G2 with a slow-corner OpenSTA report (outside CI, needs `FLOW_HOME` and `PDK_ROOT`).
+`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `formal` runs the SymbiYosys proofs in formal/, and `coverage` runs the top-level tests again on coverage builds of both tops and fails below 90 % of line or branch points. `bash .ci/run` installs the packages it needs (pinned Python versions, and ccache with apt when it is missing), then runs these five targets and `make mutants`, with as many workers as the machine has cores. Verilator, slang, Yosys and SymbiYosys must already be on PATH. `make perf` runs the cycle measurements, `make bler` the bit-error-rate comparison (hours, outside CI), and `make synth` the OpenROAD flow's synthesis of both tops on IHP SG13G2 with a slow-corner OpenSTA report after fanout buffering (outside CI, needs `FLOW_HOME` and `PDK_ROOT`).
 
 ## Measured results
 
-All figures are clock cycles in simulation, measured by `make perf` (whose tests are also part of `make test`).
+The cycle figures are clock cycles in simulation, measured by `make perf` (whose tests are also part of `make test`).
 
 | what | measured | target |
 |---|---|---|
@@ -73,6 +73,9 @@ All figures are clock cycles in simulation, measured by `make perf` (whose tests
 | decode cycles at N = 1024, special leaves, L = 2 / 4 | 615 / 697 | none |
 | decode cycles per codeword, bit leaves (`SPECIAL_LEAVES = 0`), N = 32 ... 1024, L = 1 / L = 8 | 156 / 255 / 462 / 828 / 1,664 / 3,144 and 193 / 310 / 559 / 996 / 2,031 / 3,860 | none |
 | lmt_dl, early drop to the next candidate's first step | 8 | a few cycles, as doc/interface.rst states |
+| coverage of rtl/ by the 81 top-level cases, line / branch points, 64 points excluded with reasons (`make coverage`) | 796 of 797 (99.9 %) / 1,508 of 1,516 (99.5 %) | 90 % |
+| SymbiYosys proofs: sorter order, exact merge at L = 4, path manager list map at L ≤ 4, copy-on-write pointers at N = 32 (`make formal`) | 4 of 4 pass, 125 s on two cores in CI | all pass |
+| full-size synthesis and slow-corner timing of lmt_dl and lmt_ul at 15.625 ns (`make synth`) | not finished (see known issues) | no negative slack |
 
 The decode cycles come from `test_core_perf` in dv/unit/core (uplink codes, one code per N, schedule waits 5 to 15 cycles on the first job after reset and none after it). The search-mix and uplink figures come from `test_dl_search[perf_search_mix_target]` and `test_ul_perf[perf_target]`.
 
@@ -80,16 +83,20 @@ The model's BLER comparison has only been run in reduced form (2,000 and 4,000 f
 
 ## Known issues
 
-- The full-size `make synth` of both tops did not finish in this round: the first attempts stalled in Yosys on the RAM wrappers' per-bit write ports (fixed in syn/synth_canonicalize.tcl), a second run did not finish on the loaded machine, and the last run of lmt_dl got through Yosys's synthesis in 42 minutes and then stopped at the flow's memory-size check, because the two constant ROMs of code construction (9,216 and 8,320 bits) count as memories. syn/config.mk now raises that limit, and the run has not been repeated since. There are no cell counts, area or full-size slack figures, and no path is known to fail. Synthesized alone at the slow corner, the child sorter has about 10 ns of logic from its inputs to its flops, the PM unit +13.1 ns and survivor selection +12.2 ns of register-to-register slack. The leaf reduction, the channel-memory read mux, the search controller's 64-input minimum tree and the partial-sum chain have not been timed.
-- CI took 29 minutes on eight cores (`bash .ci/run` on a clean clone with CI=true, with the synthesis of both tops running beside it): lint 43 s, the test stage 21 minutes for 343 tests, elaboration beside it, and the mutant stage 7.5 minutes. The test stage waits for dv/unit/core, whose 36 cases stay on one worker (20 minutes), because pytest-xdist 3.8 under pytest 9.2 ignores the group marks that would split it by configuration. The tests sum to 64 minutes of worker time, so two cores should need about 80 minutes in all, inside the 120-minute limit but without a wide margin. The two-core time has not been measured.
+- The full-size `make synth` of either top has not finished, so there is no cell count, area or full-size slack for lmt_dl or lmt_ul, and the paths between units are untimed. In `make synth-lmt_dl`, ABC's technology mapping reaches lmt_llr_mem after about 45 minutes, whose flip-flop channel memory and path-LLR register stages with their 64-LLR read muxes come to 641,030 logic nodes before mapping. With the flow's speed script, ABC had not finished that module after 100 minutes. With the area script, which syn/config.mk now selects, it had not finished after 25 minutes when this release was cut. In `make synth-lmt_ul` it reaches the same module after about an hour, with 859,941 logic nodes. The flip-flop arrays with wide read muxes (channel memory, partial sums, message rows) are the cause, and moving the channel memory into SRAM macros or narrowing its reads is the next step, which has not been started. The partial sums alone came to 4.61 mm² before buffering when synthesized on their own.
+- Each unit was also synthesized alone through the same flow configuration (syn/config.mk with `LMT_TOP` set to the unit and `LMT_FLIST` to its file list) and timed at the slow corner with zero port delays, in an SDC that is not kept in the repository, so no make target reproduces these figures. Two paths failed and were fixed in the RTL at no cycle cost: the leaf reduction's second cycle (−1.15 ns, now +2.44 ns) and the partial-sum G-step read, whose copy index was a multiplier (+4.94 ns, now +8.53 ns after buffering). No unit fails alone now. The closest are the PM unit with both sorters, survivor selection and the path manager (+2.19 ns register to register) and code construction (+2.31 ns). The path sequencer and lmt_llr_mem have not been timed alone. The SRAM macros' clock-to-output at the slow corner is 5.0 to 7.4 ns, which leaves about 8 ns of logic behind every macro read.
+- `make synth` times the netlist after OpenROAD has buffered it for fanout only (no placement and no timing repair). Before buffering, one select net of a wide flip-flop read drives about 2,000 mux cells, so the raw slack, which the report keeps as one line, means nothing. Reset recovery and removal are not checked before placement.
+- CI on two cores was measured with `bash .ci/run` on a clean clone (CI=true, `taskset -c 0,1`, the synthesis runs on the other cores): 2,610 s in all, with lint 10 s, test 1,403 s for 343 tests (elaboration beside it), formal 125 s, coverage 438 s and mutants 630 s. That run was of the commit before the last partial-sum change, and its elaboration failed on the spare row bit that the change removed. The landed commit was run on four cores (`taskset -c 4-7`): 1,426 s in all, with lint 12 s, test 773 s (elaboration beside it, passed), formal 93 s, coverage 216 s and mutants 329 s (29 killed, M17 waived). Lint, test and elaboration on eight idle cores have not been measured this round.
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192), because rows are gathered only once complete, at the rate the channel memory takes them.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles.
-- In lmt_dl nothing but the plan's rule stops a read of an LLR buffer entry in the cycle it is written, where the two-port macro's output would be undefined. lmt_ul asserts it.
-- The top-level environments compare every record with the model but not the per-selection trace. The core testbench does, and there the CRC state is compared as a set over the valid paths, because the CRC unit's list positions can be newer than a decision waiting in the PM unit's queue.
+- The core trace monitor runs in the core testbench and in nine top-level cases, not in all of them. It does not follow a job with an LLR read error, which the core decodes from whatever the buffer holds, or the jobs that a halt and restart replay. In both places the CRC state is compared as a set over the valid paths, because the CRC unit's list positions can be newer than a decision waiting in the PM unit's queue.
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode. The schedule builder starts only after the information scan, about K/8 cycles later than it could.
 - Bit-leaf decoding at L = 1 got slower with the list PM unit (2,143 to 3,144 cycles at N = 1024), because every information bit now passes the two-cycle leaf reduction and a registered commit.
-- Coverage and formal proofs are not set up yet.
-- Mutants (`make mutants`): of the 32 rows of doc/mutants.rst, 29 are killed, M14 and M16 left the table because their lines are gone (two rows were drawn with a second seed to replace them), and M17 survives, waived on reasoning without an equivalence proof.
+- The path manager is proved only up to L = 4 (L = 8 passed the same induction once in about five minutes, and is left to the checker in simulation). The sorters and the merge are proved apart, and the sorter proof does not show that its output is a permutation of its input. The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf.
+- Under Verilator 5.052 a checker's loop of nonblocking writes into a packed array (x_q[i] <= x_q[f(i)]) read a value written by an earlier iteration of the same loop, which SystemVerilog does not allow. The checkers now build such state in a variable. lmt_llr_mem updates its copy pointers with a loop of the same shape. The copy-on-write assertion, whose ghost is built safely, passes in every test, but the generated code has not been inspected, so simulation and synthesis could still differ there.
+- One line point and eight branch points of rtl/ have neither a test nor an exclusion (the coverage section of the test plan lists them; two look reachable). The test plan's cover points are not yet written as cover properties. Verilator 5.052 never counts a block that ends in a function return, so those blocks are excluded rather than measured.
+- Mutants (`make mutants`): of the 32 rows of doc/mutants.rst, 29 are killed, M14 and M16 left the table because their lines are gone, and M17 survives, waived on reasoning without an equivalence proof. M05 is killed only by the downlink environment's 400,000-cycle watchdog, which makes it the longest row.
+- dv/unit/leaf keeps its own copy of the struct packing helpers that dv/tb/core_trace.py now holds.
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.
 
 ## Test inputs and py3gpp
@@ -108,9 +115,10 @@ lmt_ul covers only the uplink control payloads that need neither parity-check bi
 | rtl/gen/ | generated constant tables and the script that writes them |
 | rtl/chk/ | bound checker modules with the concurrent assertions |
 | dv/model/ | fixed-point Python model and its self-tests |
-| dv/tb/ | cocotb testbench components shared by the top-level tests |
+| dv/tb/ | cocotb testbench components shared by the tests (builds, environments, core trace monitor, coverage report) |
 | dv/tests/ | top-level cocotb tests; every input is generated by the tests from py3gpp and the model, so no input files are kept |
 | dv/unit/ | unit testbenches of the hardest units |
 | doc/ | specification, architecture, verification plan and design review |
-| syn/ | lint waivers and elaboration script |
+| syn/ | lint waivers, elaboration script, synthesis configuration, constraints and report script, mutant scripts |
+| formal/ | SymbiYosys proofs and their harnesses |
 | sw/ | register header for software |

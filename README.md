@@ -93,7 +93,7 @@ The model's BLER comparison has only been run in reduced form (2,000 and 4,000 f
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode. The schedule builder starts only after the information scan, about K/8 cycles later than it could.
 - Bit-leaf decoding at L = 1 got slower with the list PM unit (2,143 to 3,144 cycles at N = 1024), because every information bit now passes the two-cycle leaf reduction and a registered commit.
 - The path manager is proved only up to L = 4 (L = 8 passed the same induction once in about five minutes, and is left to the checker in simulation). The sorters and the merge are proved apart, and the sorter proof does not show that its output is a permutation of its input. The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf.
-- Under Verilator 5.052 a checker's loop of nonblocking writes into a packed array (x_q[i] <= x_q[f(i)]) read a value written by an earlier iteration of the same loop, which SystemVerilog does not allow. The checkers now build such state in a variable. lmt_llr_mem updates its copy pointers with a loop of the same shape. The copy-on-write assertion, whose ghost is built safely, passes in every test, but the generated code has not been inspected, so simulation and synthesis could still differ there.
+- Under Verilator 5.052 a checker's loop of nonblocking writes into a packed array (x_q[i] <= x_q[f(i)]) read a value written by an earlier iteration of the same loop, which SystemVerilog does not allow. The checkers now build such state in a variable. lmt_llr_mem updates its copy pointers with a loop of the same shape. The copy-on-write assertion, whose ghost is built safely, passes in every test, and a reduced copy of that block (the row-copy loop with the per-group stage writes, 2,000 random forks, not kept in the repository) simulated as SystemVerilog requires. The generated code of lmt_llr_mem itself has not been inspected.
 - One line point and eight branch points of rtl/ have neither a test nor an exclusion (the coverage section of the test plan lists them; two look reachable). The test plan's cover points are not yet written as cover properties. Verilator 5.052 never counts a block that ends in a function return, so those blocks are excluded rather than measured.
 - Mutants (`make mutants`): of the 32 rows of doc/mutants.rst, 29 are killed, M14 and M16 left the table because their lines are gone, and M17 survives, waived on reasoning without an equivalence proof. M05 is killed only by the downlink environment's 400,000-cycle watchdog, which makes it the longest row.
 - dv/unit/leaf keeps its own copy of the struct packing helpers that dv/tb/core_trace.py now holds.

@@ -991,8 +991,26 @@ uplink. On the downlink it has the RNTI in its last 16 bits: RNTI bit 15 lines
 up with ``p[8]`` and RNTI bit 0 with ``p[23]``.
 
 The uplink uses CRC-11 and CRC-6 of 38.212 section 5.1 and the downlink CRC-24C.
-Code construction stores one syndrome column per information bit in decoding
-order, and the initial syndrome covers the 24 leading ones.
+A syndrome is held with bit i as the coefficient of x^i, so bit L_crc - 1 lines
+up with ``p[0]``.
+
+On the downlink, code construction writes one syndrome column per information
+bit in decoding order into a table, and the initial syndrome covers the 24
+leading ones. The table depends on K alone, so the candidates of a search share
+one copy.
+
+The uplink has no CRC interleaver, so its information bits are decided in CRC
+order and the true column of the information bit of rank j (j = 0 for the
+first information bit of the job, in decoding order) is x^(K-1-j) mod g. We use
+x^(-j) mod g instead, which needs no table: the CRC unit starts a running
+column at 1 with the job's first information bit and multiplies it by x^-1 mod
+g for each information bit after it (g has a constant term, so x^-1 mod g
+exists). The uplink syndrome is therefore x^-(K-1) times the CRC register
+above, with an initial syndrome of 0. It is zero exactly when the CRC register
+is, which is the only test the uplink makes, and it is the value that the model
+keeps for every uplink path. For example, with CRC-6 (g = x^6 + x^5 + 1) the
+columns of ranks 0, 1 and 2 are 1, x^5 + x^4 and x^4 + x^3, that is 0x01, 0x30
+and 0x18.
 
 Syndrome bit m is final after the last information bit, in decoding order,
 whose column has bit m set. A path fails when one of its final syndrome bits

@@ -46,6 +46,10 @@ package lmt_pkg;
   localparam int CRC_IDX_W = 5;
   localparam int RNTI_W = 16;
 
+  // interleaved CRC codeword of the downlink, payload and CRC bits
+  localparam int K_MAX_DL = 164;
+  localparam int PAY_IDX_W = 8;
+
   // job identity
   localparam int TAG_W = 8;
   localparam int CAND_W = 6;

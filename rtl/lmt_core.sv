@@ -10,7 +10,8 @@ module lmt_core
 #(
   parameter int N_MAX = 1024,
   parameter bit IHP_MACRO = 1'b0,
-  parameter bit SPECIAL_LEAVES = 1'b1
+  parameter bit SPECIAL_LEAVES = 1'b1,
+  parameter bit CRC_ILV = 1'b0
 ) (
   input logic clk,
   input logic rst_n,
@@ -57,16 +58,25 @@ module lmt_core
   logic [N_LOG_W-1:0] seq_ctor_frz_addr;
   logic [63:0] ctor_seq_frz_data;
   logic [1:0][N_MAX/64-1:0] ctor_seq_frz_full;
-  logic crc_ctor_col_rd_en;
-  logic crc_ctor_col_half;
-  logic [K_W-1:0] crc_ctor_col_addr;
-  lmt_crc_col_t [LANES-1:0] ctor_crc_col;
-  logic rw_ctor_map_rd_en;
-  logic rw_ctor_map_half;
-  logic [K_W-1:0] rw_ctor_map_addr;
-  logic [LANES-1:0][POS_W-1:0] ctor_rw_map_pos;
+  logic rw_ctor_frz_rd_en;
+  logic rw_ctor_frz_half;
+  logic [N_LOG_W-1:0] rw_ctor_frz_addr;
+  logic [63:0] ctor_rw_frz_data;
   logic rw_ctor_tbl_release;
   logic rw_ctor_tbl_release_half;
+
+  // downlink CRC tables
+  logic ctor_cols_req_valid;
+  logic cols_ctor_req_ready;
+  logic [K_W-1:0] ctor_cols_k;
+  logic [CRC_MAX-1:0] cols_ctor_init;
+  logic crc_cols_rd_en;
+  logic [K_W-1:0] crc_cols_rd_addr;
+  lmt_crc_col_t [LANES-1:0] cols_crc_col;
+  logic rw_cols_pay_rd_en;
+  logic [K_W-1:0] rw_cols_pay_addr;
+  logic [LANES-1:0][PAY_IDX_W-1:0] cols_rw_pay;
+  logic rw_cols_release;
 
   // channel memory
   logic [LANES-1:0] rr_ch_wr_en;
@@ -156,7 +166,8 @@ module lmt_core
 
   // preparation
   lmt_code_ctor #(
-    .N_MAX(N_MAX)
+    .N_MAX  (N_MAX),
+    .CRC_ILV(CRC_ILV)
   ) u_code_ctor (
     .clk(clk),
     .rst_n(rst_n),
@@ -174,17 +185,47 @@ module lmt_core
     .seq_ctor_frz_addr(seq_ctor_frz_addr),
     .ctor_seq_frz_data(ctor_seq_frz_data),
     .ctor_seq_frz_full(ctor_seq_frz_full),
-    .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
-    .crc_ctor_col_half(crc_ctor_col_half),
-    .crc_ctor_col_addr(crc_ctor_col_addr),
-    .ctor_crc_col(ctor_crc_col),
-    .rw_ctor_map_rd_en(rw_ctor_map_rd_en),
-    .rw_ctor_map_half(rw_ctor_map_half),
-    .rw_ctor_map_addr(rw_ctor_map_addr),
-    .ctor_rw_map_pos(ctor_rw_map_pos),
+    .rw_ctor_frz_rd_en(rw_ctor_frz_rd_en),
+    .rw_ctor_frz_half(rw_ctor_frz_half),
+    .rw_ctor_frz_addr(rw_ctor_frz_addr),
+    .ctor_rw_frz_data(ctor_rw_frz_data),
+    .ctor_cols_req_valid(ctor_cols_req_valid),
+    .cols_ctor_req_ready(cols_ctor_req_ready),
+    .ctor_cols_k(ctor_cols_k),
+    .cols_ctor_init(cols_ctor_init),
     .rw_ctor_tbl_release(rw_ctor_tbl_release),
     .rw_ctor_tbl_release_half(rw_ctor_tbl_release_half)
   );
+
+  // One copy of the downlink column and payload-index tables, shared by
+  // every job of the same K. The uplink has no tables: its CRC unit steps a
+  // running column and its payload is the information bits in order.
+  if (CRC_ILV) begin : g_cols
+    lmt_crc_cols u_crc_cols (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctor_cols_req_valid(ctor_cols_req_valid),
+      .cols_ctor_req_ready(cols_ctor_req_ready),
+      .ctor_cols_k(ctor_cols_k),
+      .cols_ctor_init(cols_ctor_init),
+      .crc_cols_rd_en(crc_cols_rd_en),
+      .crc_cols_rd_addr(crc_cols_rd_addr),
+      .cols_crc_col(cols_crc_col),
+      .rw_cols_pay_rd_en(rw_cols_pay_rd_en),
+      .rw_cols_pay_addr(rw_cols_pay_addr),
+      .cols_rw_pay(cols_rw_pay),
+      .rw_cols_release(rw_cols_release)
+    );
+  end else begin : g_no_cols
+    assign cols_ctor_req_ready = 1'b1;
+    assign cols_ctor_init = '0;
+    assign cols_crc_col = '0;
+    assign cols_rw_pay = '0;
+
+    logic unused_cols;
+    assign unused_cols = ^{ctor_cols_req_valid, ctor_cols_k, crc_cols_rd_en, crc_cols_rd_addr,
+                           rw_cols_pay_rd_en, rw_cols_pay_addr, rw_cols_release};
+  end
 
   lmt_rate_recovery #(
     .N_MAX(N_MAX)
@@ -388,7 +429,9 @@ module lmt_core
   );
 
   // result
-  lmt_crc_unit u_crc_unit (
+  lmt_crc_unit #(
+    .CRC_ILV(CRC_ILV)
+  ) u_crc_unit (
     .clk(clk),
     .rst_n(rst_n),
     .seq_crc_start(seq_crc_start),
@@ -398,10 +441,9 @@ module lmt_core
     .pm_crc_dec_valid(pm_crc_dec_valid),
     .crc_pm_dec_ready(crc_pm_dec_ready),
     .pm_crc_dec(pm_crc_dec),
-    .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
-    .crc_ctor_col_half(crc_ctor_col_half),
-    .crc_ctor_col_addr(crc_ctor_col_addr),
-    .ctor_crc_col(ctor_crc_col),
+    .crc_cols_rd_en(crc_cols_rd_en),
+    .crc_cols_rd_addr(crc_cols_rd_addr),
+    .cols_crc_col(cols_crc_col),
     .crc_seq_abort(crc_seq_abort),
     .pm_crc_slot_valid(pm_crc_slot_valid),
     .pm_crc_pm(pm_crc_pm),
@@ -413,7 +455,8 @@ module lmt_core
   );
 
   lmt_result_writer #(
-    .N_MAX(N_MAX)
+    .N_MAX  (N_MAX),
+    .CRC_ILV(CRC_ILV)
   ) u_result_writer (
     .clk(clk),
     .rst_n(rst_n),
@@ -431,10 +474,14 @@ module lmt_core
     .rw_psum_blk_slot(rw_psum_blk_slot),
     .rw_psum_blk_index(rw_psum_blk_index),
     .psum_rw_blk_bits(psum_rw_blk_bits),
-    .rw_ctor_map_rd_en(rw_ctor_map_rd_en),
-    .rw_ctor_map_half(rw_ctor_map_half),
-    .rw_ctor_map_addr(rw_ctor_map_addr),
-    .ctor_rw_map_pos(ctor_rw_map_pos),
+    .rw_ctor_frz_rd_en(rw_ctor_frz_rd_en),
+    .rw_ctor_frz_half(rw_ctor_frz_half),
+    .rw_ctor_frz_addr(rw_ctor_frz_addr),
+    .ctor_rw_frz_data(ctor_rw_frz_data),
+    .rw_cols_pay_rd_en(rw_cols_pay_rd_en),
+    .rw_cols_pay_addr(rw_cols_pay_addr),
+    .cols_rw_pay(cols_rw_pay),
+    .rw_cols_release(rw_cols_release),
     .rw_ctor_tbl_release(rw_ctor_tbl_release),
     .rw_ctor_tbl_release_half(rw_ctor_tbl_release_half),
     .rw_psum_msg_release(rw_psum_msg_release),

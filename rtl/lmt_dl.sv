@@ -212,7 +212,8 @@ module lmt_dl
 
   lmt_core #(
     .N_MAX(512),
-    .IHP_MACRO(IHP_MACRO)
+    .IHP_MACRO(IHP_MACRO),
+    .CRC_ILV(1'b1)
   ) u_core (
     .clk(clk),
     .rst_n(rst_sync_n),

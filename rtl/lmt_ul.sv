@@ -237,7 +237,8 @@ module lmt_ul
 
   lmt_core #(
     .N_MAX(1024),
-    .IHP_MACRO(IHP_MACRO)
+    .IHP_MACRO(IHP_MACRO),
+    .CRC_ILV(1'b0)
   ) u_core (
     .clk(clk),
     .rst_n(rst_sync_n),

@@ -160,7 +160,8 @@ def build_unit(toplevel, sources, parameters=None, build_args=(), timescale=None
 
 def build_core(n_max, leaves, rtl_root=ROOT):
     """lmt_core with all of its checkers, as dv/unit/core and dv/unit/leaf both simulate it."""
-    parameters = {"N_MAX": n_max, "SPECIAL_LEAVES": int(leaves == "special")}
+    # the 512 build is the downlink core, with the interleaved CRC
+    parameters = {"N_MAX": n_max, "SPECIAL_LEAVES": int(leaves == "special"), "CRC_ILV": int(n_max == 512)}
     return build_unit("lmt_core", core_sources(rtl_root), parameters, UNIT_ARGS + ["-O2", str(WAIVERS)],
                       timescale=TIMESCALE)
 

@@ -97,7 +97,7 @@ Every result record must carry the model's status, PM gap and payload, and the c
 Top-level tests
 ---------------
 
-Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The six modules are dv/tests/test_dl_search.py, test_dl_control.py, test_dl_cover.py, test_ul_jobs.py, test_ul_control.py and test_ul_cover.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage).
+Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The seven modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_ul_jobs.py, test_ul_control.py and test_ul_cover.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage).
 
 Every top-level case runs the core trace monitor. This is the monitor of the core testbench (dv/tb/core_trace.py), placed on the core instance ``u_core`` of the top, and it compares the leaf LLRs, selections, leaf PMs and CRC state of every job the core decodes with the model's trace, with the same rules as in the core testbench. The environment hands it the model's decode of every job it expects the core to run: on lmt_dl every decoded candidate of a search in dispatch order, with early-dropped candidates checked up to their drop and candidates that reuse shared LLRs checked like any other, and on lmt_ul every decoded job, ilv = 1 included. The monitor pairs them with the job tokens the core accepts, by search tag and candidate on lmt_dl and in ring order on lmt_ul, and checks K, E and L of each token. While the core is idle and no token waits, the monitor sleeps until a token is offered.
 
@@ -165,6 +165,10 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
      - Early termination at L = 8, the same DCI on several candidates (DUP and DUP_UNCHECKED), candidates that share their LLRs.
    * - test_dl_search[noise_only_list_size_8]
      - Noise and another RNTI's DCI on every candidate at L = 8, early_stop = 0 and 1, with the hit count checked against the model.
+   * - test_dl_tables[k_change_64_to_140], [k_change_164_to_36], [k_change_and_back]
+     - Searches of different K (64 then 140 at L = 1, 164 then 36 at L = 8, and 140, 64, 140 at L = 4), each descriptor written while the search before it decodes and its packet sent right behind. The test takes the summary times from ``irq`` and fails unless each submit came before the summary of the search ahead of it.
+   * - test_dl_tables[edge_k_early_stop_list_size_1], [edge_k_early_stop_list_size_8]
+     - K = 164 and K = 36 alternating with early_stop = 1 at L = 1 and L = 8, N = 64 to 512, every code once as a hit and once early-terminated by noise or another RNTI. At K = 164 the codes include SPC and R1 leaves of 32 bits (E = 164, 174, 180, 216, 257 and 432).
    * - test_dl_control[register_map], [command_strobes], [read_and_write_same_cycle], [irq_driven_reader]
      - Reset values, access types, strobes, SLVERR, interrupts.
    * - test_dl_control[access_in_first_cycle_after_reset]

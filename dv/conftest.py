@@ -26,6 +26,8 @@ DURATIONS = {
     "unit/core/test_core.py::test_core_list[list_corners_l4-512-bit]": 38,
     "unit/core/test_core.py::test_core_perf[1024-bit]": 38,
     "tests/test_dl_search.py::test_dl_search[perf_search_mix_target]": 35,
+    "tests/test_dl_tables.py::test_dl_tables[edge_k_early_stop_list_size_8]": 24,
+    "tests/test_dl_tables.py::test_dl_tables[edge_k_early_stop_list_size_1]": 21,
     "unit/core/test_core.py::test_core_list[list_random_l4-1024-bit]": 35,
     "unit/core/test_core.py::test_core_list[list_random_l2-1024-bit]": 34,
     "unit/core/test_core.py::test_core_list[list_corners_l2-512-bit]": 34,

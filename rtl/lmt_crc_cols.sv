@@ -1,12 +1,13 @@
-// Syndrome columns in decoding order
+// Downlink syndrome columns and payload indices by rank
 //
-// The column of the bit that is t places from the end of the CRC codeword is
-// x^t mod g, so without CRC interleaving we step an LFSR from x^0, eight
-// powers a cycle, and write the columns backwards from slot K-1. With the
-// interleaver every entry P of its table has the column x^(163-P) mod g for
-// any K, so we walk the constant table in order, keep the entries with
-// P >= 164-K and write them to consecutive slots. The same LFSR then computes
-// the initial syndrome of the 24 leading ones, x^K (x^24 - 1)/(x - 1) mod g.
+// One copy of the tables serves every downlink job of the table's K. Entry P
+// of the interleaver ROM has the column x^(163-P) mod g for any K, so a build
+// walks the ROM eight entries a cycle, keeps the entries with P >= 164-K and
+// writes them to consecutive ranks, banked by rank modulo eight, with the
+// payload index P - (164-K). An LFSR computes the initial syndrome of the 24
+// leading ones, x^K (x^24 - 1)/(x - 1) mod g, during the walk. A request with
+// the table's K is granted at once and counted as a user, and a request with
+// another K waits until the last user has released the table, then rebuilds it.
 module lmt_crc_cols
   import lmt_pkg::*;
   import lmt_tables_pkg::*;
@@ -14,77 +15,98 @@ module lmt_crc_cols
   input logic clk,
   input logic rst_n,
 
-  input logic ctor_cols_start,
+  // table request, one per job that leaves code construction
+  input logic ctor_cols_req_valid,
+  output logic cols_ctor_req_ready,
   input logic [K_W-1:0] ctor_cols_k,
-  input lmt_crc_e ctor_cols_crc,
-  input logic ctor_cols_ilv,
-  output logic cols_ctor_done,
   output logic [CRC_MAX-1:0] cols_ctor_init,
 
-  // column writes, slots distinct modulo eight
-  output logic [LANES-1:0] cols_ctor_col_valid,
-  output logic [LANES-1:0][K_W-1:0] cols_ctor_col_slot,
-  output lmt_crc_col_t [LANES-1:0] cols_ctor_col,
+  // syndrome columns, lane l for rank crc_cols_rd_addr + l
+  input logic crc_cols_rd_en,
+  input logic [K_W-1:0] crc_cols_rd_addr,
+  output lmt_crc_col_t [LANES-1:0] cols_crc_col,
 
-  // payload bit of each interleaved slot, lane l for slot ctor_cols_pay_slot + l
-  input logic [K_W-1:0] ctor_cols_pay_slot,
-  output logic [LANES-1:0][K_W-1:0] cols_ctor_pay,
-  output logic [K_W-1:0] cols_ctor_pay_count
+  // payload indices, lane l for rank rw_cols_pay_addr + l
+  input logic rw_cols_pay_rd_en,
+  input logic [K_W-1:0] rw_cols_pay_addr,
+  output logic [LANES-1:0][PAY_IDX_W-1:0] cols_rw_pay,
+
+  // one user released per job
+  input logic rw_cols_release
 );
 
+  localparam int ROWS = (K_MAX_DL + LANES - 1) / LANES;
+  localparam int ROW_W = $clog2(ROWS);
   localparam int IL_ADDR_W = $clog2(CRC_IL_WORDS);
-  localparam int IL_DEPTH = (CRC_IL_MAX + LANES - 1) / LANES;
-  localparam int IL_IDX_W = 8;
-  localparam int STEP_W = K_W - 2;
+  localparam int STEP_W = K_W - 3;
+  localparam int COL_W = $bits(lmt_crc_col_t);
+  localparam int USER_W = 3;
+  localparam logic [USER_W-1:0] USER_MAX = '1;
 
-  // job parameters
-  logic [K_W-1:0] k_q;
-  logic ilv_q;
-  logic [CRC_MAX-1:0] poly_q;
-  logic [CRC_MAX-1:0] len_mask_q;
-  logic [CRC_IDX_W-1:0] top_q;
-  logic [CRC_IDX_W:0] len_q;
+  typedef enum logic [1:0] {
+    ST_EMPTY,
+    ST_BUILD,
+    ST_READY
+  } state_e;
+
+  state_e state_q;
+  logic [K_W-1:0] table_k_q;
+  logic [USER_W-1:0] users_q;
+  logic k_match;
+  logic user_add;
+  logic user_remove;
+  logic build_start;
+  logic build_end;
+
+  // grant, or rebuild once the table has no users
+  assign k_match = (state_q == ST_READY) && (ctor_cols_k == table_k_q);
+  assign cols_ctor_req_ready = k_match && (users_q != USER_MAX);
+  assign build_start = ctor_cols_req_valid && !k_match && (state_q != ST_BUILD) && (users_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      k_q <= '0;
-      ilv_q <= 1'b0;
-      poly_q <= '0;
-      len_mask_q <= '0;
-      top_q <= '0;
-      len_q <= '0;
-    end else if (ctor_cols_start) begin
-      k_q   <= ctor_cols_k;
-      ilv_q <= ctor_cols_ilv;
-      unique case (ctor_cols_crc)
-        CRC_6: begin
-          poly_q <= CRC_POLY_6;
-          len_mask_q <= CRC_MAX'(24'h00003f);
-          top_q <= CRC_IDX_W'(5);
-          len_q <= (CRC_IDX_W + 1)'(6);
-        end
-        CRC_11: begin
-          poly_q <= CRC_POLY_11;
-          len_mask_q <= CRC_MAX'(24'h0007ff);
-          top_q <= CRC_IDX_W'(10);
-          len_q <= (CRC_IDX_W + 1)'(11);
+      state_q <= ST_EMPTY;
+    end else begin
+      unique case (state_q)
+        ST_BUILD: begin
+          if (build_end) begin
+            state_q <= ST_READY;
+          end
         end
         default: begin
-          poly_q <= CRC_POLY_24;
-          len_mask_q <= CRC_MAX'(24'hffffff);
-          top_q <= CRC_IDX_W'(23);
-          len_q <= (CRC_IDX_W + 1)'(24);
+          if (build_start) begin
+            state_q <= ST_BUILD;
+          end
         end
       endcase
     end
   end
 
-  // LFSR, eight powers of x a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      table_k_q <= '0;
+    end else if (build_start) begin
+      table_k_q <= ctor_cols_k;
+    end
+  end
+
+  // users
+  assign user_add = ctor_cols_req_valid && cols_ctor_req_ready;
+  assign user_remove = rw_cols_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      users_q <= '0;
+    end else if (user_add != user_remove) begin
+      users_q <= user_add ? users_q + USER_W'(1) : users_q - USER_W'(1);
+    end
+  end
+
+  // LFSR from the 24 ones, eight powers of x a cycle for K/8 + 1 cycles
   logic lfsr_active_q;
-  logic [CRC_MAX-1:0] lfsr_q;
   logic [STEP_W-1:0] step_q;
+  logic [CRC_MAX-1:0] lfsr_q;
   logic [LANES:0][CRC_MAX-1:0] power;
-  logic [LANES-1:0][K_W:0] lfsr_t;
   logic lfsr_last;
   logic [CRC_MAX-1:0] init_q;
 
@@ -93,22 +115,17 @@ module lmt_crc_cols
     value = lfsr_q;
     for (int l = 0; l <= LANES; l++) begin
       power[l] = value;
-      value = ((value << 1) & len_mask_q) ^ (value[top_q] ? poly_q : '0);
-    end
-    for (int l = 0; l < LANES; l++) begin
-      lfsr_t[l] = (K_W + 1)'({step_q, 3'(l)});
+      value = (value << 1) ^ (value[CRC_MAX-1] ? CRC_POLY_24 : '0);
     end
   end
 
-  // without the interleaver the LFSR runs ceil(K/8) cycles, with it K/8 + 1
-  assign lfsr_last = ilv_q ? (step_q == STEP_W'(k_q >> 3))
-                           : ((K_W + 1)'({step_q, 3'd0}) + (K_W + 1)'(LANES) >= (K_W + 1)'(k_q));
+  assign lfsr_last = step_q == STEP_W'(table_k_q >> 3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lfsr_active_q <= 1'b0;
       step_q <= '0;
-    end else if (ctor_cols_start) begin
+    end else if (build_start) begin
       lfsr_active_q <= 1'b1;
       step_q <= '0;
     end else if (lfsr_active_q) begin
@@ -120,12 +137,8 @@ module lmt_crc_cols
   end
 
   always_ff @(posedge clk) begin
-    if (ctor_cols_start) begin
-      unique case (ctor_cols_crc)
-        CRC_6:   lfsr_q <= ctor_cols_ilv ? CRC_MAX'(24'h00003f) : CRC_MAX'(1);
-        CRC_11:  lfsr_q <= ctor_cols_ilv ? CRC_MAX'(24'h0007ff) : CRC_MAX'(1);
-        default: lfsr_q <= ctor_cols_ilv ? CRC_MAX'(24'hffffff) : CRC_MAX'(1);
-      endcase
+    if (build_start) begin
+      lfsr_q <= '1;
     end else if (lfsr_active_q) begin
       lfsr_q <= power[LANES];
     end
@@ -134,29 +147,26 @@ module lmt_crc_cols
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_q <= '0;
-    end else if (ctor_cols_start) begin
-      init_q <= '0;
-    end else if (lfsr_active_q && ilv_q && lfsr_last) begin
-      init_q <= power[k_q[2:0]];
+    end else if (lfsr_active_q && lfsr_last) begin
+      init_q <= power[table_k_q[2:0]];
     end
   end
 
   assign cols_ctor_init = init_q;
 
-  // interleaver table walk
+  // interleaver ROM walk
   logic il_active_q;
   logic [IL_ADDR_W:0] il_issued_q;
   logic il_rd_en;
   logic [CRC_IL_WORD_W-1:0] il_rd_data;
   logic il_valid_q;
-  logic [IL_IDX_W-1:0] il_threshold_q;
-  logic [K_W-1:0] il_slot_q;
+  logic [PAY_IDX_W-1:0] il_threshold_q;
+  logic [K_W-1:0] il_rank_q;
   logic [LANES-1:0] il_keep;
-  logic [LANES-1:0][IL_IDX_W-1:0] il_value;
+  logic [LANES-1:0][PAY_IDX_W-1:0] il_value;
   logic [LANES-1:0][CRC_MAX-1:0] il_column;
   logic [LANES-1:0][K_W-1:0] il_rank;
   logic [K_W-1:0] il_keep_cnt;
-  logic il_last;
 
   assign il_rd_en = il_active_q && (il_issued_q != (IL_ADDR_W + 1)'(CRC_IL_WORDS));
 
@@ -176,15 +186,15 @@ module lmt_crc_cols
     il_keep_cnt = '0;
     for (int l = 0; l < LANES; l++) begin
       entry = il_rd_data[l*CRC_IL_ENTRY_W+:CRC_IL_ENTRY_W];
-      il_value[l] = entry[CRC_MAX+:IL_IDX_W];
+      il_value[l] = entry[CRC_MAX+:PAY_IDX_W];
       il_column[l] = entry[CRC_MAX-1:0];
       il_keep[l] = il_valid_q && entry[CRC_IL_ENTRY_W-1] && (il_value[l] >= il_threshold_q);
-      il_rank[l] = il_slot_q + il_keep_cnt;
+      il_rank[l] = il_rank_q + il_keep_cnt;
       il_keep_cnt = il_keep_cnt + K_W'(il_keep[l]);
     end
   end
 
-  assign il_last = il_valid_q && (il_issued_q == (IL_ADDR_W + 1)'(CRC_IL_WORDS)) && !il_rd_en;
+  assign build_end = il_valid_q && (il_issued_q == (IL_ADDR_W + 1)'(CRC_IL_WORDS));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,96 +202,124 @@ module lmt_crc_cols
       il_issued_q <= '0;
       il_valid_q <= 1'b0;
       il_threshold_q <= '0;
-      il_slot_q <= '0;
-    end else if (ctor_cols_start) begin
-      il_active_q <= ctor_cols_ilv;
+      il_rank_q <= '0;
+    end else if (build_start) begin
+      il_active_q <= 1'b1;
       il_issued_q <= '0;
       il_valid_q <= 1'b0;
-      il_threshold_q <= IL_IDX_W'(CRC_IL_MAX) - IL_IDX_W'(ctor_cols_k);
-      il_slot_q <= '0;
+      il_threshold_q <= PAY_IDX_W'(CRC_IL_MAX) - PAY_IDX_W'(ctor_cols_k);
+      il_rank_q <= '0;
     end else begin
       il_valid_q <= il_rd_en;
       if (il_rd_en) begin
         il_issued_q <= il_issued_q + (IL_ADDR_W + 1)'(1);
       end
       if (il_valid_q) begin
-        il_slot_q <= il_slot_q + il_keep_cnt;
+        il_rank_q <= il_rank_q + il_keep_cnt;
       end
-      if (il_last) begin
+      if (build_end) begin
         il_active_q <= 1'b0;
       end
     end
   end
 
-  assign cols_ctor_pay_count = il_slot_q;
-
-  // column write lanes
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      if (ilv_q) begin
-        cols_ctor_col_valid[l] = il_keep[l];
-        cols_ctor_col_slot[l] = il_rank[l];
-        cols_ctor_col[l].column = il_column[l];
-        cols_ctor_col[l].check = il_value[l] >= IL_IDX_W'(CRC_IL_PAYLOAD);
-        cols_ctor_col[l].check_bit = CRC_IDX_W'(IL_IDX_W'(CRC_IL_MAX - 1) - il_value[l]);
-      end else begin
-        cols_ctor_col_valid[l] = lfsr_active_q && (lfsr_t[l] < (K_W + 1)'(k_q));
-        cols_ctor_col_slot[l] = K_W'((K_W + 1)'(k_q) - (K_W + 1)'(1) - lfsr_t[l]);
-        cols_ctor_col[l].column = power[l];
-        cols_ctor_col[l].check = lfsr_t[l] < (K_W + 1)'(len_q);
-        cols_ctor_col[l].check_bit = CRC_IDX_W'(lfsr_t[l]);
-      end
-    end
-  end
-
-  // payload index of each interleaved slot, banked by slot modulo eight
-  logic [LANES-1:0][IL_DEPTH-1:0][IL_IDX_W-1:0] pay_q;
-
-  always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      if (il_keep[l]) begin
-        pay_q[il_rank[l][2:0]][il_rank[l][K_W-1:3]] <= il_value[l] - il_threshold_q;
-      end
-    end
-  end
-
-  // each bank is read once, then the lanes rotate
-  logic [LANES-1:0][IL_IDX_W-1:0] pay_bank;
+  // table writes, at most one a bank because kept lanes have consecutive ranks
+  logic [LANES-1:0] bank_we;
+  logic [LANES-1:0][ROW_W-1:0] bank_wr_row;
+  lmt_crc_col_t [LANES-1:0] bank_wr_col;
+  logic [LANES-1:0][PAY_IDX_W-1:0] bank_wr_pay;
 
   always_comb begin
-    logic [2:0] skew;
-    logic [K_W-4:0] row;
+    lmt_crc_col_t column;
     for (int b = 0; b < LANES; b++) begin
-      skew = 3'(b) - ctor_cols_pay_slot[2:0];
-      row = (K_W - 3)'((ctor_cols_pay_slot + K_W'(skew)) >> 3);
-      pay_bank[b] = (row < (K_W - 3)'(IL_DEPTH)) ? pay_q[b][row] : '0;
-    end
-    for (int l = 0; l < LANES; l++) begin
-      cols_ctor_pay[l] = K_W'(pay_bank[3'(ctor_cols_pay_slot[2:0]+3'(l))]);
+      bank_we[b] = 1'b0;
+      bank_wr_row[b] = '0;
+      bank_wr_col[b] = '0;
+      bank_wr_pay[b] = '0;
+      for (int l = 0; l < LANES; l++) begin
+        column.column = il_column[l];
+        column.check = il_value[l] >= PAY_IDX_W'(CRC_IL_PAYLOAD);
+        column.check_bit = CRC_IDX_W'(PAY_IDX_W'(CRC_IL_MAX - 1) - il_value[l]);
+        if (il_keep[l] && (il_rank[l][2:0] == 3'(b))) begin
+          bank_we[b] = 1'b1;
+          bank_wr_row[b] = bank_wr_row[b] | ROW_W'(il_rank[l] >> 3);
+          bank_wr_col[b] = bank_wr_col[b] | column;
+          bank_wr_pay[b] = bank_wr_pay[b] | (il_value[l] - il_threshold_q);
+        end
+      end
     end
   end
 
-  // done when both engines have finished
-  logic lfsr_done_q;
-  logic il_done_q;
+  // banks, where a read of eight from rank a takes bank b at rank a + (b - a) mod 8
+  logic [LANES-1:0][COL_W-1:0] col_rdata;
+  logic [LANES-1:0][PAY_IDX_W-1:0] pay_rdata;
+  logic [2:0] col_rot_q;
+  logic [2:0] pay_rot_q;
+
+  for (genvar b = 0; b < LANES; b++) begin : g_bank
+    logic [2:0] col_skew;
+    logic [K_W-1:0] col_rank;
+    logic col_rd;
+    logic [2:0] pay_skew;
+    logic [K_W-1:0] pay_rank;
+    logic pay_rd;
+
+    // ranks past the last row are beyond every K, so those lanes read nothing
+    assign col_skew = 3'(b) - crc_cols_rd_addr[2:0];
+    assign col_rank = crc_cols_rd_addr + K_W'(col_skew);
+    assign col_rd   = crc_cols_rd_en && (col_rank < K_W'(ROWS * LANES));
+    assign pay_skew = 3'(b) - rw_cols_pay_addr[2:0];
+    assign pay_rank = rw_cols_pay_addr + K_W'(pay_skew);
+    assign pay_rd   = rw_cols_pay_rd_en && (pay_rank < K_W'(ROWS * LANES));
+
+    lmt_ram_1p #(
+      .DEPTH(ROWS),
+      .WIDTH(COL_W)
+    ) u_col_ram (
+      .clk(clk),
+      .req(bank_we[b] || col_rd),
+      .we(bank_we[b]),
+      .addr(bank_we[b] ? bank_wr_row[b] : ROW_W'(col_rank >> 3)),
+      .wmask('1),
+      .wdata(bank_wr_col[b]),
+      .rdata(col_rdata[b])
+    );
+
+    lmt_ram_1p #(
+      .DEPTH(ROWS),
+      .WIDTH(PAY_IDX_W)
+    ) u_pay_ram (
+      .clk(clk),
+      .req(bank_we[b] || pay_rd),
+      .we(bank_we[b]),
+      .addr(bank_we[b] ? bank_wr_row[b] : ROW_W'(pay_rank >> 3)),
+      .wmask('1),
+      .wdata(bank_wr_pay[b]),
+      .rdata(pay_rdata[b])
+    );
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lfsr_done_q <= 1'b0;
-      il_done_q   <= 1'b0;
-    end else if (ctor_cols_start) begin
-      lfsr_done_q <= 1'b0;
-      il_done_q   <= !ctor_cols_ilv;
-    end else begin
-      if (lfsr_active_q && lfsr_last) begin
-        lfsr_done_q <= 1'b1;
-      end
-      if (il_last) begin
-        il_done_q <= 1'b1;
-      end
+      col_rot_q <= '0;
+    end else if (crc_cols_rd_en) begin
+      col_rot_q <= crc_cols_rd_addr[2:0];
     end
   end
 
-  assign cols_ctor_done = lfsr_done_q && il_done_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pay_rot_q <= '0;
+    end else if (rw_cols_pay_rd_en) begin
+      pay_rot_q <= rw_cols_pay_addr[2:0];
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      cols_crc_col[l] = col_rdata[3'(col_rot_q+3'(l))];
+      cols_rw_pay[l]  = pay_rdata[3'(pay_rot_q+3'(l))];
+    end
+  end
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/chk/lmt_code_ctor_chk.sv
+rtl/chk/lmt_crc_cols_chk.sv
 rtl/chk/lmt_core_chk.sv
 rtl/chk/lmt_crc_unit_chk.sv
 rtl/chk/lmt_csr_dl_chk.sv

@@ -1,4 +1,4 @@
-"""Builds lmt_code_ctor and the schedule builders with their checkers under Verilator and runs the cocotb tests for each N_MAX."""
+"""Builds lmt_code_ctor with the schedule builders, and lmt_crc_cols alone, with their checkers under Verilator and runs the cocotb tests."""
 
 import os
 from pathlib import Path
@@ -25,6 +25,14 @@ SOURCES = [
     "rtl/chk/lmt_sched_build_chk.sv",
     "dv/unit/code_ctor/lmt_code_sched_harness.sv",
 ]
+COLS_SOURCES = [
+    "rtl/lmt_pkg.sv",
+    "rtl/gen/lmt_tables_pkg.sv",
+    "rtl/lmt_ram_1p.sv",
+    "rtl/lmt_rom.sv",
+    "rtl/lmt_crc_cols.sv",
+    "rtl/chk/lmt_crc_cols_chk.sv",
+]
 
 
 @pytest.mark.parametrize("n_max", [512, 1024])
@@ -44,6 +52,28 @@ def test_code_ctor(n_max):
         test_dir=HERE,
         build_dir=runner.build_dir,
         extra_env={"N_MAX": str(n_max), "PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])},
+        waves=False,
+        results_xml=str(build_dir / "results.xml"),
+    )
+    tests, failures = get_results(results)
+    assert tests > 0 and failures == 0, f"{failures} of {tests} cocotb tests failed"
+
+
+def test_crc_cols():
+    build_dir = ROOT / "build" / "unit_code_ctor" / "crc_cols"
+    build_dir.mkdir(parents=True, exist_ok=True)
+    runner = build.build_unit(
+        "lmt_crc_cols",
+        [ROOT / source for source in COLS_SOURCES],
+        build_args=["--assert", "-Wno-fatal"],
+        timescale=("1ns", "1ps"),
+    )
+    results = runner.test(
+        hdl_toplevel="lmt_crc_cols",
+        test_module="crc_cols_tb",
+        test_dir=HERE,
+        build_dir=runner.build_dir,
+        extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])},
         waves=False,
         results_xml=str(build_dir / "results.xml"),
     )

@@ -32,6 +32,7 @@ DURATIONS = {
     "unit/core/test_core.py::test_core_list[list_random_l1-1024-bit]": 33,
     "unit/code_ctor/test_code_ctor.py::test_code_ctor[1024]": 35,
     "unit/code_ctor/test_code_ctor.py::test_code_ctor[512]": 30,
+    "unit/code_ctor/test_code_ctor.py::test_code_ctor_dl": 20,
     "unit/leaf/test_leaf_core.py::test_leaf_core_special_leaves[1024-1]": 30,
     "unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[1p]": 25,
     "unit/rate_recovery/test_rate_recovery.py::test_rate_recovery": 28,

@@ -1,16 +1,18 @@
 // Code construction
 //
 // Each job token gets its mother code length and rate-matching mode, which go
-// to rate recovery at once, then its tables are built into one half of the
-// double-buffered table store: the information walk and the CRC columns run
-// together, then the scan writes the frozen map, its all-frozen word summary
-// and the payload-bit map. A job whose code and CRC match the
-// previous job's shares that job's half. Every half keeps a count of the jobs
-// that use it and is rebuilt only once the count is back to zero.
+// to rate recovery at once, then the information walk and the scan build its
+// frozen map and all-frozen word summary into one half of a double-buffered
+// store. A job whose code and CRC match the previous job's shares that job's
+// half. Every half keeps a count of the jobs that use it and is rebuilt only
+// once the count is back to zero. With the interleaved CRC every job also
+// requests the column table of its K while its half is built, and its
+// sequencer token carries the initial syndrome of the grant.
 module lmt_code_ctor
   import lmt_pkg::*;
 #(
-  parameter int N_MAX = 1024
+  parameter int N_MAX   = 1024,
+  parameter bit CRC_ILV = 1'b0
 ) (
   input logic clk,
   input logic rst_n,
@@ -35,17 +37,17 @@ module lmt_code_ctor
   output logic [63:0] ctor_seq_frz_data,
   output logic [1:0][N_MAX/64-1:0] ctor_seq_frz_full,
 
-  // syndrome columns, eight consecutive information bits a read
-  input logic crc_ctor_col_rd_en,
-  input logic crc_ctor_col_half,
-  input logic [K_W-1:0] crc_ctor_col_addr,
-  output lmt_crc_col_t [LANES-1:0] ctor_crc_col,
+  // frozen map read by the result writer
+  input logic rw_ctor_frz_rd_en,
+  input logic rw_ctor_frz_half,
+  input logic [N_LOG_W-1:0] rw_ctor_frz_addr,
+  output logic [63:0] ctor_rw_frz_data,
 
-  // payload-bit map, eight consecutive payload bits a read
-  input logic rw_ctor_map_rd_en,
-  input logic rw_ctor_map_half,
-  input logic [K_W-1:0] rw_ctor_map_addr,
-  output logic [LANES-1:0][POS_W-1:0] ctor_rw_map_pos,
+  // column table of the job's K
+  output logic ctor_cols_req_valid,
+  input logic cols_ctor_req_ready,
+  output logic [K_W-1:0] ctor_cols_k,
+  input logic [CRC_MAX-1:0] cols_ctor_init,
 
   // table half released by the last reader of a job
   input logic rw_ctor_tbl_release,
@@ -54,9 +56,6 @@ module lmt_code_ctor
 
   localparam int FRZ_WORDS = N_MAX / 64;
   localparam int FRZ_ADDR_W = $clog2(FRZ_WORDS);
-  localparam int BANK_DEPTH = N_MAX / LANES;
-  localparam int BANK_ADDR_W = $clog2(BANK_DEPTH);
-  localparam int COL_W = $bits(lmt_crc_col_t);
   localparam int USER_W = 3;
   localparam logic [USER_W-1:0] USER_MAX = '1;
 
@@ -82,8 +81,6 @@ module lmt_code_ctor
   logic [K_W-1:0] prev_k_q;
   logic [E_W-1:0] prev_e_q;
   lmt_crc_e prev_crc_q;
-  logic prev_ilv_q;
-  logic [CRC_MAX-1:0] prev_init_q;
   logic walk_done_q;
   logic scan_busy_q;
   logic scan_done_q;
@@ -98,20 +95,9 @@ module lmt_code_ctor
   logic walk_done;
   logic [N_MAX-1:0] info_map;
   logic scan_done;
-  logic cols_done;
-  logic [CRC_MAX-1:0] cols_init;
-  logic [3:0] scan_cap;
-  logic [K_W-1:0] scan_slot;
-  logic [LANES-1:0] scan_pos_valid;
-  logic [LANES-1:0][POS_W-1:0] scan_pos;
   logic scan_frz_we;
   logic [FRZ_ADDR_W-1:0] scan_frz_addr;
   logic [63:0] scan_frz_data;
-  logic [LANES-1:0] col_valid;
-  logic [LANES-1:0][K_W-1:0] col_slot;
-  lmt_crc_col_t [LANES-1:0] col_data;
-  logic [LANES-1:0][K_W-1:0] pay_index;
-  logic [K_W-1:0] pay_count;
 
   // code parameters
   logic [CNT_W-1:0] code_prefix;
@@ -134,18 +120,18 @@ module lmt_code_ctor
       default: code_new.a_len = job_q.k - K_W'(24);
     endcase
     code_new.crc_init = '0;
-    code_new.crc_mask = job_q.crc_ilv ? CRC_MAX'(job_q.rnti) : '0;
+    code_new.crc_mask = CRC_ILV ? CRC_MAX'(job_q.rnti) : '0;
   end
 
   // reuse of the previous job's half
   assign reuse_match = prev_valid_q && (job_q.k == prev_k_q) && (job_q.e == prev_e_q)
-      && (job_q.crc == prev_crc_q) && (job_q.crc_ilv == prev_ilv_q);
+      && (job_q.crc == prev_crc_q);
   assign reuse = (state_q == ST_PARAM) && reuse_match && (users_q[last_half_q] != USER_MAX);
 
   // control
   assign build_start = (state_q == ST_WAIT) && (users_q[build_half_q] == '0);
   assign scan_start = (state_q == ST_BUILD) && walk_done_q && !scan_busy_q && !scan_done_q;
-  assign build_end = (state_q == ST_BUILD) && scan_done_q && cols_done;
+  assign build_end = (state_q == ST_BUILD) && scan_done_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,23 +216,44 @@ module lmt_code_ctor
       prev_k_q <= '0;
       prev_e_q <= '0;
       prev_crc_q <= CRC_6;
-      prev_ilv_q <= 1'b0;
-      prev_init_q <= '0;
       last_half_q <= 1'b0;
     end else if (build_end) begin
       prev_valid_q <= 1'b1;
       prev_k_q <= job_q.k;
       prev_e_q <= job_q.e;
       prev_crc_q <= job_q.crc;
-      prev_ilv_q <= job_q.crc_ilv;
-      prev_init_q <= cols_init;
       last_half_q <= build_half_q;
     end
   end
 
+  // Column table request, raised with the job's parameters and held until
+  // granted. A K change waits there for the last user of the old table.
+  logic cols_pend_q;
+  logic cols_held_q;
+  logic cols_grant;
+
+  assign cols_grant = cols_pend_q && cols_ctor_req_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cols_pend_q <= 1'b0;
+      cols_held_q <= !CRC_ILV;
+    end else if (fe_ctor_job_valid && ctor_fe_job_ready) begin
+      cols_pend_q <= CRC_ILV;
+      cols_held_q <= !CRC_ILV;
+    end else if (cols_grant) begin
+      cols_pend_q <= 1'b0;
+      cols_held_q <= 1'b1;
+    end
+  end
+
+  assign ctor_cols_req_valid = cols_pend_q;
+  assign ctor_cols_k = job_q.k;
+
   // Prepared tokens. Rate recovery needs only N and the mode, so it gets its
   // token as soon as the parameters are known; its CRC start value is not
-  // valid. The sequencer's token follows once the tables are built.
+  // valid. The sequencer's token follows once the frozen map is built and the
+  // column table granted.
   lmt_prep_t prep_param;
   lmt_prep_t rr_prep_q;
   logic leave_param;
@@ -257,17 +264,20 @@ module lmt_code_ctor
     prep_param = '0;
     prep_param.job = job_q;
     prep_param.code = code_new;
-    prep_param.code.crc_init = prev_init_q;
     prep_param.tbl_half = reuse ? last_half_q : !last_half_q;
   end
 
+  // a grant can come in the parameter cycle, so its syndrome is written last
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prep_q <= '0;
-    end else if (state_q == ST_PARAM) begin
-      prep_q <= prep_param;
-    end else if (build_end) begin
-      prep_q.code.crc_init <= cols_init;
+    end else begin
+      if (state_q == ST_PARAM) begin
+        prep_q <= prep_param;
+      end
+      if (cols_grant) begin
+        prep_q.code.crc_init <= cols_ctor_init;
+      end
     end
   end
 
@@ -291,7 +301,7 @@ module lmt_code_ctor
       end
       if (reuse || build_end) begin
         seq_pend_q <= 1'b1;
-      end else if (seq_ctor_prep_ready) begin
+      end else if (ctor_seq_prep_valid && seq_ctor_prep_ready) begin
         seq_pend_q <= 1'b0;
       end
     end
@@ -299,7 +309,7 @@ module lmt_code_ctor
 
   assign ctor_rr_prep_valid = rr_pend_q;
   assign ctor_rr_prep = rr_prep_q;
-  assign ctor_seq_prep_valid = seq_pend_q;
+  assign ctor_seq_prep_valid = seq_pend_q && cols_held_q;
   assign ctor_seq_prep = prep_q;
 
   // users per half
@@ -349,144 +359,70 @@ module lmt_code_ctor
     .walk_scan_info(info_map),
     .scan_ctor_frz_we(scan_frz_we),
     .scan_ctor_frz_addr(scan_frz_addr),
-    .scan_ctor_frz_data(scan_frz_data),
-    .ctor_scan_cap(scan_cap),
-    .scan_ctor_slot(scan_slot),
-    .scan_ctor_pos_valid(scan_pos_valid),
-    .scan_ctor_pos(scan_pos)
+    .scan_ctor_frz_data(scan_frz_data)
   );
 
-  // CRC columns
-  lmt_crc_cols u_cols (
-    .clk(clk),
-    .rst_n(rst_n),
-    .ctor_cols_start(build_start),
-    .ctor_cols_k(job_q.k),
-    .ctor_cols_crc(job_q.crc),
-    .ctor_cols_ilv(job_q.crc_ilv),
-    .cols_ctor_done(cols_done),
-    .cols_ctor_init(cols_init),
-    .cols_ctor_col_valid(col_valid),
-    .cols_ctor_col_slot(col_slot),
-    .cols_ctor_col(col_data),
-    .ctor_cols_pay_slot(scan_slot),
-    .cols_ctor_pay(pay_index),
-    .cols_ctor_pay_count(pay_count)
-  );
-
-  // Interleaved payload bits land in banks by payload index, so the scan
-  // stops at the first lane whose bank an earlier lane already writes. While
-  // the interleaver walk still runs, the scan also stays behind its slots.
-  always_comb begin
-    logic [K_W-1:0] ahead;
-    ahead = pay_count - scan_slot;
-    scan_cap = 4'd8;
-    if (job_q.crc_ilv) begin
-      for (int l = LANES - 1; l > 0; l--) begin
-        for (int j = 0; j < l; j++) begin
-          if (pay_index[j][2:0] == pay_index[l][2:0]) begin
-            scan_cap = 4'(l);
-          end
-        end
-      end
-      if (!cols_done && (ahead < K_W'(scan_cap))) begin
-        scan_cap = 4'(ahead);
-      end
-    end
-  end
-
-  // table writes, decoded per bank
-  logic [LANES-1:0][K_W-1:0] map_index;
-  logic [LANES-1:0] col_bank_we;
-  logic [LANES-1:0][BANK_ADDR_W-1:0] col_bank_addr;
-  lmt_crc_col_t [LANES-1:0] col_bank_data;
-  logic [LANES-1:0] map_bank_we;
-  logic [LANES-1:0][BANK_ADDR_W-1:0] map_bank_addr;
-  logic [LANES-1:0][POS_W-1:0] map_bank_data;
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      map_index[l] = job_q.crc_ilv ? pay_index[l] : scan_slot + K_W'(l);
-    end
-    for (int b = 0; b < LANES; b++) begin
-      col_bank_we[b]   = 1'b0;
-      col_bank_addr[b] = '0;
-      col_bank_data[b] = '0;
-      map_bank_we[b]   = 1'b0;
-      map_bank_addr[b] = '0;
-      map_bank_data[b] = '0;
-      for (int l = 0; l < LANES; l++) begin
-        if (col_valid[l] && (col_slot[l][2:0] == 3'(b))) begin
-          col_bank_we[b]   = 1'b1;
-          col_bank_addr[b] = col_bank_addr[b] | BANK_ADDR_W'(col_slot[l] >> 3);
-          col_bank_data[b] = col_bank_data[b] | col_data[l];
-        end
-        if (scan_pos_valid[l] && (map_index[l][2:0] == 3'(b))) begin
-          map_bank_we[b]   = 1'b1;
-          map_bank_addr[b] = map_bank_addr[b] | BANK_ADDR_W'(map_index[l] >> 3);
-          map_bank_data[b] = map_bank_data[b] | scan_pos[l];
-        end
-      end
-    end
-  end
-
-  // The map write is registered to keep the payload-index lookup, the scan and the bank
-  // decode out of the RAM's address path. The last write lands in the cycle that build_end
-  // can first assert, so a half is complete before any reader holds it.
-  logic [LANES-1:0] map_wr_we_q;
-  logic map_wr_half_q;
-  logic [LANES-1:0][BANK_ADDR_W-1:0] map_wr_addr_q;
-  logic [LANES-1:0][POS_W-1:0] map_wr_data_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_wr_we_q <= '0;
-    end else begin
-      map_wr_we_q <= (state_q == ST_BUILD) ? map_bank_we : '0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (|map_bank_we) begin
-      map_wr_half_q <= build_half_q;
-      map_wr_addr_q <= map_bank_addr;
-      map_wr_data_q <= map_bank_data;
-    end
-  end
-
-  // frozen map halves
-  logic [1:0][63:0] frz_rdata;
-  logic frz_half_q;
+  // Frozen map halves, one copy for the sequencer and one for the result
+  // writer, so that both can read any half in the same cycle. Both copies
+  // are written by the scan.
+  logic [1:0][63:0] frz_seq_rdata;
+  logic [1:0][63:0] frz_rw_rdata;
+  logic frz_seq_half_q;
+  logic frz_rw_half_q;
 
   for (genvar h = 0; h < 2; h++) begin : g_frz
     logic we;
-    logic rd;
+    logic seq_rd;
+    logic rw_rd;
     assign we = scan_frz_we && (build_half_q == 1'(h));
-    assign rd = seq_ctor_frz_rd_en && (seq_ctor_frz_half == 1'(h));
+    assign seq_rd = seq_ctor_frz_rd_en && (seq_ctor_frz_half == 1'(h));
+    assign rw_rd = rw_ctor_frz_rd_en && (rw_ctor_frz_half == 1'(h));
 
     lmt_ram_1p #(
       .DEPTH(FRZ_WORDS),
       .WIDTH(64)
-    ) u_ram (
+    ) u_seq_ram (
       .clk(clk),
-      .req(we || rd),
+      .req(we || seq_rd),
       .we(we),
       .addr(we ? scan_frz_addr : seq_ctor_frz_addr[FRZ_ADDR_W-1:0]),
       .wmask('1),
       .wdata(scan_frz_data),
-      .rdata(frz_rdata[h])
+      .rdata(frz_seq_rdata[h])
+    );
+
+    lmt_ram_1p #(
+      .DEPTH(FRZ_WORDS),
+      .WIDTH(64)
+    ) u_rw_ram (
+      .clk(clk),
+      .req(we || rw_rd),
+      .we(we),
+      .addr(we ? scan_frz_addr : rw_ctor_frz_addr[FRZ_ADDR_W-1:0]),
+      .wmask('1),
+      .wdata(scan_frz_data),
+      .rdata(frz_rw_rdata[h])
     );
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frz_half_q <= 1'b0;
+      frz_seq_half_q <= 1'b0;
     end else if (seq_ctor_frz_rd_en) begin
-      frz_half_q <= seq_ctor_frz_half;
+      frz_seq_half_q <= seq_ctor_frz_half;
     end
   end
 
-  assign ctor_seq_frz_data = frz_rdata[frz_half_q];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frz_rw_half_q <= 1'b0;
+    end else if (rw_ctor_frz_rd_en) begin
+      frz_rw_half_q <= rw_ctor_frz_half;
+    end
+  end
+
+  assign ctor_seq_frz_data = frz_seq_rdata[frz_seq_half_q];
+  assign ctor_rw_frz_data  = frz_rw_rdata[frz_rw_half_q];
 
   // all-frozen summary per word, for rate-0 leaves of 64 bits and more
   logic [1:0][FRZ_WORDS-1:0] frz_full_q;
@@ -503,89 +439,6 @@ module lmt_code_ctor
 
   // upper address bits are zero below N_MAX = 1024
   logic unused_frz_addr;
-  assign unused_frz_addr = ^seq_ctor_frz_addr;
-
-  // column and map banks; a read of eight from slot a takes bank b at (a + (b - a) mod 8) / 8
-  logic [1:0][LANES-1:0][COL_W-1:0] col_rdata;
-  logic [1:0][LANES-1:0][POS_W-1:0] map_rdata;
-  logic col_half_q;
-  logic [2:0] col_rot_q;
-  logic map_half_q;
-  logic [2:0] map_rot_q;
-
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    for (genvar b = 0; b < LANES; b++) begin : g_bank
-      logic col_we;
-      logic col_rd;
-      logic [2:0] col_rd_skew;
-      logic [K_W-1:0] col_rd_slot;
-      logic map_we;
-      logic map_rd;
-      logic [2:0] map_rd_skew;
-      logic [K_W-1:0] map_rd_slot;
-
-      assign col_we = col_bank_we[b] && (build_half_q == 1'(h)) && (state_q == ST_BUILD);
-      assign col_rd = crc_ctor_col_rd_en && (crc_ctor_col_half == 1'(h));
-      assign col_rd_skew = 3'(b) - crc_ctor_col_addr[2:0];
-      assign col_rd_slot = crc_ctor_col_addr + K_W'(col_rd_skew);
-      assign map_we = map_wr_we_q[b] && (map_wr_half_q == 1'(h));
-      assign map_rd = rw_ctor_map_rd_en && (rw_ctor_map_half == 1'(h));
-      assign map_rd_skew = 3'(b) - rw_ctor_map_addr[2:0];
-      assign map_rd_slot = rw_ctor_map_addr + K_W'(map_rd_skew);
-
-      lmt_ram_1p #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(COL_W)
-      ) u_col_ram (
-        .clk(clk),
-        .req(col_we || col_rd),
-        .we(col_we),
-        .addr(col_we ? col_bank_addr[b] : BANK_ADDR_W'(col_rd_slot >> 3)),
-        .wmask('1),
-        .wdata(col_bank_data[b]),
-        .rdata(col_rdata[h][b])
-      );
-
-      lmt_ram_1p #(
-        .DEPTH(BANK_DEPTH),
-        .WIDTH(POS_W)
-      ) u_map_ram (
-        .clk(clk),
-        .req(map_we || map_rd),
-        .we(map_we),
-        .addr(map_we ? map_wr_addr_q[b] : BANK_ADDR_W'(map_rd_slot >> 3)),
-        .wmask('1),
-        .wdata(map_wr_data_q[b]),
-        .rdata(map_rdata[h][b])
-      );
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      col_half_q <= 1'b0;
-      col_rot_q  <= '0;
-    end else if (crc_ctor_col_rd_en) begin
-      col_half_q <= crc_ctor_col_half;
-      col_rot_q  <= crc_ctor_col_addr[2:0];
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      map_half_q <= 1'b0;
-      map_rot_q  <= '0;
-    end else if (rw_ctor_map_rd_en) begin
-      map_half_q <= rw_ctor_map_half;
-      map_rot_q  <= rw_ctor_map_addr[2:0];
-    end
-  end
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      ctor_crc_col[l] = col_rdata[col_half_q][3'(col_rot_q+3'(l))];
-      ctor_rw_map_pos[l] = map_rdata[map_half_q][3'(map_rot_q+3'(l))];
-    end
-  end
+  assign unused_frz_addr = ^{seq_ctor_frz_addr, rw_ctor_frz_addr};
 
 endmodule

@@ -1,8 +1,9 @@
-// Code construction handshakes and table-half user counts
+// Code construction handshakes, column table requests and table-half user counts
 module lmt_code_ctor_chk
   import lmt_pkg::*;
 #(
-  parameter int USER_W = 3
+  parameter int USER_W  = 3,
+  parameter bit CRC_ILV = 1'b0
 ) (
   input logic clk,
   input logic rst_n,
@@ -19,10 +20,13 @@ module lmt_code_ctor_chk
 
   input logic seq_ctor_frz_rd_en,
   input logic seq_ctor_frz_half,
-  input logic crc_ctor_col_rd_en,
-  input logic crc_ctor_col_half,
-  input logic rw_ctor_map_rd_en,
-  input logic rw_ctor_map_half,
+  input logic rw_ctor_frz_rd_en,
+  input logic rw_ctor_frz_half,
+  input logic ctor_cols_req_valid,
+  input logic cols_ctor_req_ready,
+  input logic [K_W-1:0] ctor_cols_k,
+  input logic [K_W-1:0] job_k,
+  input logic cols_held_q,
 
   input logic [1:0][USER_W-1:0] users_q,
   input logic [1:0] user_add,
@@ -49,9 +53,25 @@ module lmt_code_ctor_chk
       fe_ctor_job
   ));
 
-  // the interleaved CRC is CRC-24C with at most 164 bits
+  // the interleaved CRC is CRC-24C with at most 164 bits, on every job of the variant that has it
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    fe_ctor_job_valid && fe_ctor_job.crc_ilv |-> fe_ctor_job.crc == CRC_24 && fe_ctor_job.k <= K_W'(164));
+    fe_ctor_job_valid |-> fe_ctor_job.crc_ilv == CRC_ILV);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    fe_ctor_job_valid && fe_ctor_job.crc_ilv |-> fe_ctor_job.crc == CRC_24 && fe_ctor_job.k <= K_W'(K_MAX_DL));
+
+  // one column table request per job, for its K, held until granted
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ctor_cols_req_valid |-> CRC_ILV && !cols_held_q && ctor_cols_k == job_k);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ctor_cols_req_valid && !cols_ctor_req_ready |=> ctor_cols_req_valid && $stable(
+      ctor_cols_k
+  ));
+
+  // the sequencer's token carries a granted table, or no initial syndrome without one
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ctor_seq_prep_valid |-> cols_held_q && !ctor_cols_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ctor_seq_prep_valid && !CRC_ILV |-> ctor_seq_prep.code.crc_init == '0);
 
   // prepared tokens held until taken
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -74,19 +94,18 @@ module lmt_code_ctor_chk
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       seq_ctor_frz_rd_en && seq_ctor_frz_half == 1'(h) |-> users_q[h] != '0);
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      crc_ctor_col_rd_en && crc_ctor_col_half == 1'(h) |-> users_q[h] != '0);
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      rw_ctor_map_rd_en && rw_ctor_map_half == 1'(h) |-> users_q[h] != '0);
+      rw_ctor_frz_rd_en && rw_ctor_frz_half == 1'(h) |-> users_q[h] != '0);
   end
 
-  // tables are written only while building a half without users
+  // the frozen map is written only while building a half without users
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     table_we |-> building && users_q[build_half_q] == '0);
 
 endmodule
 
 bind lmt_code_ctor lmt_code_ctor_chk #(
-  .USER_W(USER_W)
+  .USER_W (USER_W),
+  .CRC_ILV(CRC_ILV)
 ) u_lmt_code_ctor_chk (
   .clk(clk),
   .rst_n(rst_n),
@@ -101,14 +120,17 @@ bind lmt_code_ctor lmt_code_ctor_chk #(
   .ctor_seq_prep(ctor_seq_prep),
   .seq_ctor_frz_rd_en(seq_ctor_frz_rd_en),
   .seq_ctor_frz_half(seq_ctor_frz_half),
-  .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
-  .crc_ctor_col_half(crc_ctor_col_half),
-  .rw_ctor_map_rd_en(rw_ctor_map_rd_en),
-  .rw_ctor_map_half(rw_ctor_map_half),
+  .rw_ctor_frz_rd_en(rw_ctor_frz_rd_en),
+  .rw_ctor_frz_half(rw_ctor_frz_half),
+  .ctor_cols_req_valid(ctor_cols_req_valid),
+  .cols_ctor_req_ready(cols_ctor_req_ready),
+  .ctor_cols_k(ctor_cols_k),
+  .job_k(job_q.k),
+  .cols_held_q(cols_held_q),
   .users_q(users_q),
   .user_add(user_add),
   .user_remove(user_remove),
   .building(state_q == ST_BUILD),
   .build_half_q(build_half_q),
-  .table_we(scan_frz_we || (|col_bank_we) || (|map_bank_we) || (|map_wr_we_q))
+  .table_we(scan_frz_we)
 );

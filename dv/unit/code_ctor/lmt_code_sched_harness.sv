@@ -1,8 +1,10 @@
-// Code construction with a special-leaf and a bit-leaf schedule builder on its frozen map
+// Code construction with a special-leaf and a bit-leaf schedule builder on its frozen map,
+// and with the interleaved CRC the column table on its request port
 module lmt_code_sched_harness
   import lmt_pkg::*;
 #(
   parameter int N_MAX = 1024,
+  parameter bit CRC_ILV = 1'b0,
   localparam int FRZ_WORDS = N_MAX / 64
 ) (
   input logic clk,
@@ -25,15 +27,21 @@ module lmt_code_sched_harness
   output logic [63:0] ctor_seq_frz_data,
   output logic [1:0][FRZ_WORDS-1:0] ctor_seq_frz_full,
 
-  input logic crc_ctor_col_rd_en,
-  input logic crc_ctor_col_half,
-  input logic [K_W-1:0] crc_ctor_col_addr,
-  output lmt_crc_col_t [LANES-1:0] ctor_crc_col,
+  input logic rw_ctor_frz_rd_en,
+  input logic rw_ctor_frz_half,
+  input logic [N_LOG_W-1:0] rw_ctor_frz_addr,
+  output logic [63:0] ctor_rw_frz_data,
 
-  input logic rw_ctor_map_rd_en,
-  input logic rw_ctor_map_half,
-  input logic [K_W-1:0] rw_ctor_map_addr,
-  output logic [LANES-1:0][POS_W-1:0] ctor_rw_map_pos,
+  // column table, tied off without the interleaved CRC
+  output logic ctor_cols_req_valid,
+  output logic cols_ctor_req_ready,
+  input logic crc_cols_rd_en,
+  input logic [K_W-1:0] crc_cols_rd_addr,
+  output lmt_crc_col_t [LANES-1:0] cols_crc_col,
+  input logic rw_cols_pay_rd_en,
+  input logic [K_W-1:0] rw_cols_pay_addr,
+  output logic [LANES-1:0][PAY_IDX_W-1:0] cols_rw_pay,
+  input logic rw_cols_release,
 
   input logic rw_ctor_tbl_release,
   input logic rw_ctor_tbl_release_half,
@@ -58,9 +66,12 @@ module lmt_code_sched_harness
   logic [1:0][N_LOG_W-1:0] mode_rd_addr;
   logic [1:0] mode_leaf_valid;
   lmt_leaf_t [1:0] mode_leaf;
+  logic [K_W-1:0] ctor_cols_k;
+  logic [CRC_MAX-1:0] cols_ctor_init;
 
   lmt_code_ctor #(
-    .N_MAX(N_MAX)
+    .N_MAX  (N_MAX),
+    .CRC_ILV(CRC_ILV)
   ) u_code_ctor (
     .clk(clk),
     .rst_n(rst_n),
@@ -78,17 +89,40 @@ module lmt_code_sched_harness
     .seq_ctor_frz_addr(frz_addr),
     .ctor_seq_frz_data(ctor_seq_frz_data),
     .ctor_seq_frz_full(ctor_seq_frz_full),
-    .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
-    .crc_ctor_col_half(crc_ctor_col_half),
-    .crc_ctor_col_addr(crc_ctor_col_addr),
-    .ctor_crc_col(ctor_crc_col),
-    .rw_ctor_map_rd_en(rw_ctor_map_rd_en),
-    .rw_ctor_map_half(rw_ctor_map_half),
-    .rw_ctor_map_addr(rw_ctor_map_addr),
-    .ctor_rw_map_pos(ctor_rw_map_pos),
+    .rw_ctor_frz_rd_en(rw_ctor_frz_rd_en),
+    .rw_ctor_frz_half(rw_ctor_frz_half),
+    .rw_ctor_frz_addr(rw_ctor_frz_addr),
+    .ctor_rw_frz_data(ctor_rw_frz_data),
+    .ctor_cols_req_valid(ctor_cols_req_valid),
+    .cols_ctor_req_ready(cols_ctor_req_ready),
+    .ctor_cols_k(ctor_cols_k),
+    .cols_ctor_init(cols_ctor_init),
     .rw_ctor_tbl_release(rw_ctor_tbl_release),
     .rw_ctor_tbl_release_half(rw_ctor_tbl_release_half)
   );
+
+  if (CRC_ILV) begin : g_cols
+    lmt_crc_cols u_crc_cols (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctor_cols_req_valid(ctor_cols_req_valid),
+      .cols_ctor_req_ready(cols_ctor_req_ready),
+      .ctor_cols_k(ctor_cols_k),
+      .cols_ctor_init(cols_ctor_init),
+      .crc_cols_rd_en(crc_cols_rd_en),
+      .crc_cols_rd_addr(crc_cols_rd_addr),
+      .cols_crc_col(cols_crc_col),
+      .rw_cols_pay_rd_en(rw_cols_pay_rd_en),
+      .rw_cols_pay_addr(rw_cols_pay_addr),
+      .cols_rw_pay(cols_rw_pay),
+      .rw_cols_release(rw_cols_release)
+    );
+  end else begin : g_no_cols
+    assign cols_ctor_req_ready = 1'b0;
+    assign cols_ctor_init = '0;
+    assign cols_crc_col = '0;
+    assign cols_rw_pay = '0;
+  end
 
   // mode 0 builds bit leaves, mode 1 special leaves
   for (genvar m = 0; m < 2; m++) begin : g_mode

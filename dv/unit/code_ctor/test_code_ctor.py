@@ -22,6 +22,7 @@ SOURCES = [
     "rtl/lmt_code_ctor.sv",
     "rtl/lmt_sched_build.sv",
     "rtl/chk/lmt_code_ctor_chk.sv",
+    "rtl/chk/lmt_crc_cols_chk.sv",
     "rtl/chk/lmt_sched_build_chk.sv",
     "dv/unit/code_ctor/lmt_code_sched_harness.sv",
 ]
@@ -35,47 +36,41 @@ COLS_SOURCES = [
 ]
 
 
-@pytest.mark.parametrize("n_max", [512, 1024])
-def test_code_ctor(n_max):
-    build_dir = ROOT / "build" / "unit_code_ctor" / f"n{n_max}"
+def run(toplevel, sources, module, name, parameters, extra_env):
+    build_dir = ROOT / "build" / "unit_code_ctor" / name
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = build.build_unit(
-        "lmt_code_sched_harness",
-        [ROOT / source for source in SOURCES],
-        parameters={"N_MAX": n_max},
+        toplevel,
+        [ROOT / source for source in sources],
+        parameters=parameters,
         build_args=["--assert", "-Wno-fatal"],
         timescale=("1ns", "1ps"),
     )
     results = runner.test(
-        hdl_toplevel="lmt_code_sched_harness",
-        test_module="code_ctor_tb",
+        hdl_toplevel=toplevel,
+        test_module=module,
         test_dir=HERE,
         build_dir=runner.build_dir,
-        extra_env={"N_MAX": str(n_max), "PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])},
+        extra_env={**extra_env, "PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])},
         waves=False,
         results_xml=str(build_dir / "results.xml"),
     )
     tests, failures = get_results(results)
     assert tests > 0 and failures == 0, f"{failures} of {tests} cocotb tests failed"
+
+
+@pytest.mark.parametrize("n_max", [512, 1024])
+def test_code_ctor(n_max):
+    """Uplink variant, without the interleaved CRC and its column table."""
+    run("lmt_code_sched_harness", SOURCES, "code_ctor_tb", f"n{n_max}",
+        {"N_MAX": n_max, "CRC_ILV": 0}, {"N_MAX": str(n_max), "CRC_ILV": "0"})
+
+
+def test_code_ctor_dl():
+    """Downlink variant at its N_MAX, with the column table on the request port."""
+    run("lmt_code_sched_harness", SOURCES, "code_ctor_tb", "dl_n512",
+        {"N_MAX": 512, "CRC_ILV": 1}, {"N_MAX": "512", "CRC_ILV": "1"})
 
 
 def test_crc_cols():
-    build_dir = ROOT / "build" / "unit_code_ctor" / "crc_cols"
-    build_dir.mkdir(parents=True, exist_ok=True)
-    runner = build.build_unit(
-        "lmt_crc_cols",
-        [ROOT / source for source in COLS_SOURCES],
-        build_args=["--assert", "-Wno-fatal"],
-        timescale=("1ns", "1ps"),
-    )
-    results = runner.test(
-        hdl_toplevel="lmt_crc_cols",
-        test_module="crc_cols_tb",
-        test_dir=HERE,
-        build_dir=runner.build_dir,
-        extra_env={"PYTHONPATH": os.pathsep.join([str(HERE), os.environ.get("PYTHONPATH", "")])},
-        waves=False,
-        results_xml=str(build_dir / "results.xml"),
-    )
-    tests, failures = get_results(results)
-    assert tests > 0 and failures == 0, f"{failures} of {tests} cocotb tests failed"
+    run("lmt_crc_cols", COLS_SOURCES, "crc_cols_tb", "crc_cols", {}, {})

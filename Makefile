@@ -54,7 +54,7 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler mutants clean
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler mutants planted clean
 .PHONY: synth synth-unit formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
 .PHONY: pnr pnr-report $(PNR) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET)
 
@@ -295,6 +295,16 @@ MUTANT_JOBS ?= 6
 
 mutants:
 	$(PYTHON) syn/mutants/run.py --jobs $(MUTANT_JOBS) $(if $(MUTANT_UNITS),--units $(MUTANT_UNITS))
+
+# planted
+# Each deliberate test bug of syn/planted/bugs.toml runs against its own copy
+# of the tree under build/planted, and its test must fail with the check the
+# row names. It runs outside CI. PLANTED_IDS limits the run to the rows named.
+PLANTED_IDS ?=
+PLANTED_JOBS ?= 2
+
+planted:
+	$(PYTHON) syn/planted/run.py --jobs $(PLANTED_JOBS) $(if $(PLANTED_IDS),--ids $(PLANTED_IDS))
 
 # BLER curves: six cases of 10,000 frames a point, about four minutes on six
 # workers, run outside CI.

@@ -289,6 +289,30 @@ Mutants
 
 doc/mutants.rst lists 32 deliberate one-line faults, 30 drawn once by syn/mutants/draw.py across the RTL units, half in control logic, and two more drawn with a second seed when the lines of M14 and M16 were gone from the RTL. ``make mutants`` applies each to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run 29 are killed, M14 and M16 have left the table, and M17 survives, waived with its reason (a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof). M09, M10 and M26, which survived while only list size 1 was built, are now killed, M26 by the special-leaf list case named in its row.
 
+Planted bugs
+------------
+
+A planted bug is a deliberate test bug written by hand to show that one named check works, where the mutants are drawn at random. syn/planted/bugs.toml holds one row per bug: the file, the lines it replaces and their replacement, the test that must catch it, and a pattern for the check that must fire. ``make planted`` (syn/planted/run.py) copies the tree under build/planted/<id> as the mutant runner does, finds the old lines by their text with spacing ignored, so that edits elsewhere in the file do not matter, and runs the test. A row passes only when the test fails and its output names the expected check. A build error, a wall-clock time-out or a failure of some other check is not a catch, while the cycle watchdog counts like any other check when a row names it. ``run.py --baseline`` runs each test on an unchanged copy, where it must pass. The target runs outside CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 20 18 22
+
+   * - Id
+     - Change
+     - Test
+     - Check that must fire
+     - Result
+   * - P01
+     - lmt_path_mgr: list positions 6 and 7 trade slots on the map output (``pos_slot``) after the 18th fork step of the sixth decode since reset, until the next step or job start. That is the last fork step of ring index 5 (K = 40, E = 8,192, N = 512), on its SPC leaf at bits 496 to 511, where both positions have PM 99 and their syndromes differ. The path manager's registers keep the right map.
+     - test_ul_jobs[traceback_overlap_list_size_8]
+     - The monitor's CRC state comparison at that leaf, naming list position 6
+     - Caught, with ``list position 6 in slot 4: (failed, syndrome) expected (0, 0x249) observed (0, 0x6ff)`` as the only problem. Every record matched and no assertion fired. The unchanged copy passes.
+
+We placed the swap so that the CRC comparison is the only check that can see it. After the last fork step of a job, only the CRC unit's final choice and the monitor read the map, and the final choice does not change, because the winner is list position 0 and both swapped paths fail the CRC. Two variants were run once from a table outside the repository and show what fires otherwise. With the same output swap after the ninth fork step of the same job (the REP leaf at bits 464 to 471), the leaf LLR, selection, leaf PM and CRC state streams all fail at list position 6, and the LLR stream is reported first although the CRC mismatch comes a leaf earlier in simulation. With the swap written into the map register at the 18th step, the path manager checker's lineage assertion (``g_lineage[6]``) stops the simulation at once.
+
+P01 counts decodes and fork steps of this case's stimulus, so it must be updated when that stimulus changes. A stale row fails, because the swap then lands on another leaf or on none, and the expected line does not appear.
+
 Coverage
 --------
 

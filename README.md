@@ -107,7 +107,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - `bash .ci/run` was run once on a clean clone (CI=true, empty HOME) on eight cores shared with two synthesis runs (load average about 13): 2,141 s in all, with lint 17 s, test 946 s for 374 tests (elaboration beside it), formal 353 s, coverage 416 s and mutants 403 s (31 killed, M17 waived). That run was of the commit before the last testbench fix. It failed one top-level case, test_ul_cover[halt_flushes_rejected_jobs], whose replay point after a restart was set by the testbench at the wrong job, and through that case and three coverage exclusions whose line numbers had moved, the coverage stage. Both were fixed, and the uplink control and cover cases and `make coverage` passed afterwards. CI on two cores was not measured this round. The last two-core figure, 2,610 s, predates the trace monitor on every job (6 % more time in the top-level tests), the eight new top-level cases and the path manager proof at L = 8.
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192), because rows are gathered only once complete, at the rate the channel memory takes them.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles.
-- The trace monitor does not follow one job: ring index 0 of test_ul_control[status_priority_and_exokay] (K = 120, E = 1,600, ilv = 1), whose LLR reads end in SLVERR. Its fetch stopped at the first error, so as the first job after reset it decoded buffer entries that were never written, which the specification leaves undefined. The monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, which .ci/run pins. No fault was planted to show that the by-position CRC comparison catches a permuted slot map.
+- The trace monitor does not follow one job: ring index 0 of test_ul_control[status_priority_and_exokay] (K = 120, E = 1,600, ilv = 1), whose LLR reads end in SLVERR. Its fetch stopped at the first error, so as the first job after reset it decoded buffer entries that were never written, which the specification leaves undefined. The monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, which .ci/run pins.
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode. The schedule builder starts only after the information scan, about K/8 cycles later than it could.
 - Bit-leaf decoding at L = 1 got slower with the list PM unit (2,143 to 3,144 cycles at N = 1024), because every information bit now passes the two-cycle leaf reduction and a registered commit.
 - The sorters and the merge network are proved apart (the merge assumes ordered inputs, which the sorter proof shows), and the survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers. The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf. The proof timeouts are set for a loaded machine, and the path manager proof at L = 8 takes 2.5 to 13 minutes on two cores depending on the load.

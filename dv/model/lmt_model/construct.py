@@ -151,12 +151,17 @@ def build(link, k_size, e_size, crc_length=None):
 
     # syndrome columns in decoding order
     a_size = code.a_size
-    c_columns = np.concatenate([
-        crc.columns(a_size, crc_length),
-        1 << (crc_length - 1 - np.arange(crc_length)),
-    ]).astype(np.int64)
-    code.columns = c_columns[code.crc_order]
-    code.init_syndrome = crc.leading_ones_init(a_size, crc_length) if link == "dl" else 0
+    if link == "dl":
+        c_columns = np.concatenate([
+            crc.columns(a_size, crc_length),
+            1 << (crc_length - 1 - np.arange(crc_length)),
+        ]).astype(np.int64)
+        code.columns = c_columns[code.crc_order]
+        code.init_syndrome = crc.leading_ones_init(a_size, crc_length)
+    else:
+        # the uplink keeps x^-(K-1) times the CRC register, so rank j takes x^-j
+        code.columns = np.array(crc.inverse_columns(k_size, crc_length), dtype=np.int64)
+        code.init_syndrome = 0
 
     # syndrome bit m is final after the last information bit whose column has it
     code.check_position = np.full(crc_length, -1, dtype=np.int64)

@@ -2,7 +2,7 @@ import numpy as np
 import pytest
 from py3gpp.helper import generate_5g_ranking
 
-from lmt_model import construct, encode, tables
+from lmt_model import construct, crc, encode, tables
 
 
 def sweep():
@@ -80,14 +80,24 @@ def test_payload_map_and_columns_follow_encoder():
         assert (syndrome == mask).all()
 
 
-def test_check_positions():
-    code = construct.build("dl", 64, 432)
+@pytest.mark.parametrize("link,k_size,e_size,crc_length", [("dl", 64, 432, 24), ("ul", 120, 1600, 11),
+                                                           ("ul", 18, 60, 6)])
+def test_check_positions(link, k_size, e_size, crc_length):
+    code = construct.build(link, k_size, e_size, crc_length)
     for m, position in enumerate(code.check_position):
-        bit = 1 << (23 - m)
+        bit = 1 << (crc_length - 1 - m)
         assert code.columns[position] & bit
         assert not any(column & bit for column in code.columns[position + 1 :])
-    uplink = construct.build("ul", 120, 1600, 11)
-    assert uplink.check_position.tolist() == list(range(109, 120))
+        assert code.final_mask[position] & bit
+    assert np.bitwise_or.reduce(code.final_mask) == (1 << crc_length) - 1
+
+
+def test_uplink_columns():
+    for k_size, e_size, crc_length in ((120, 1600, 11), (18, 60, 6)):
+        code = construct.build("ul", k_size, e_size, crc_length)
+        assert code.init_syndrome == 0
+        assert code.columns.tolist() == crc.inverse_columns(k_size, crc_length)
+    assert construct.build("ul", 18, 60, 6).columns[:3].tolist() == [0x01, 0x30, 0x18]
 
 
 @pytest.mark.parametrize("k_size,e_size", [(64, 432), (140, 240), (36, 1728), (164, 180)])

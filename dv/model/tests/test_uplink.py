@@ -1,7 +1,8 @@
 import numpy as np
 import pytest
 
-from lmt_model import channel, encode, job as model_job, ratemat, uplink
+from lmt_model import channel, crc, encode, job as model_job, ratemat, uplink
+from test_crc import multiply_mod
 
 
 def job(k_size, e_size, crc_length=11, **fields):
@@ -63,6 +64,29 @@ def test_crc_failure_and_errors():
     assert not decodes
     uplink.run(job(60, 200), llr, decodes=decodes)
     assert len(decodes) == 1 and decodes[0].status == 1
+
+
+@pytest.mark.parametrize("k_size,e_size,crc_length,list_size", [(120, 240, 11, 8), (18, 40, 6, 8), (370, 800, 11, 1)])
+def test_winner_syndrome_scales_crc_register(k_size, e_size, crc_length, list_size):
+    generator = np.random.default_rng(k_size + list_size)
+    scale = crc.inverse_columns(k_size, crc_length)[k_size - 1]
+    statuses = set()
+    for snr in (-2.0, 0.0, 4.0):
+        payload = channel.random_payloads(generator, 1, k_size - crc_length)
+        bits, _ = encode.uci_encode(payload, e_size, crc_length)
+        llr = channel.quantize(channel.awgn_llr(generator, bits[0], snr))
+        decodes = []
+        result = uplink.run(job(k_size, e_size, crc_length, list_size=list_size), llr, decodes=decodes)
+        statuses.add(result.status)
+
+        code = decodes[0].code
+        c_bits = decodes[0].decode.u[0, code.info_positions]
+        a_size = k_size - crc_length
+        register = crc.crc_register(c_bits[:a_size], crc_length) ^ crc.bits_to_int(c_bits[a_size:])
+        syndrome = int(decodes[0].decode.syndrome[0])
+        assert syndrome == multiply_mod(register, scale, crc_length)
+        assert (result.status == uplink.STATUS_OK) == (register == 0)
+    assert statuses == {uplink.STATUS_OK, uplink.STATUS_CRC_FAIL}
 
 
 def combine_reference(code, received, descending):

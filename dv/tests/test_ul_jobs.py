@@ -172,6 +172,67 @@ async def traceback_overlap_list_size_8(dut):
     await back_to_back_low_half(dut, 8)
 
 
+# Jobs of one group go out with one doorbell, so each job after the first is validated while the job before it
+# decodes. K changes at every step, and CRC-6 and CRC-11 jobs alternate in the longer group.
+HANDOVER_GROUPS = [
+    [(370, 1600, {}), (120, 1600, {})],
+    [(200, 600, {}), (25, 100, {})],
+    [(120, 1600, {}), (370, 1600, {}), (18, 60, {}), (512, 1060, {}), (24, 40, {}), (1000, 1087, {"ebn0_db": 7.0}),
+     (64, 3000, {}), (31, 64, {})],
+    [(370, 1600, {"ilv": True, "ilv_supported": True}), (120, 1600, {"ilv": True, "ilv_supported": True}),
+     (21, 200, {"ilv": True, "ilv_supported": True})],
+]
+
+
+async def column_handover(dut, list_size):
+    env = UlEnv(dut, seed=16 + list_size, watchdog_cycles=600_000)
+    await env.start()
+    generator = np.random.default_rng(16 + list_size)
+    followed = 0
+    for group in HANDOVER_GROUPS:
+        jobs = []
+        for k_size, e_size, options in group:
+            options = dict(options)
+            supported = options.pop("ilv_supported", False)
+            options.setdefault("ebn0_db", 5.0)
+            work = job(generator, k_size, e_size, list_size=list_size, **options)
+            work.ilv_supported = supported
+            jobs.append(work)
+        await run_jobs(env, jobs)
+
+        # a wrong column makes a correct codeword fail its CRC, so every job must pass in the model
+        for work in jobs:
+            assert work.expectation().status == 0x00, f"{work.label()}: the model fails the CRC at this SNR"
+
+        # the next job's LLR fetch starts before this job's record is written
+        for first, second in zip(jobs, jobs[1:]):
+            fetch = min(burst.accept_cycle for burst in env.llr_reads(second))
+            descriptor = min(burst.accept_cycle for burst in env.descriptor_reads(second))
+            record = min(burst.first_activity for burst in env.result_writes(first))
+            last_beat = max(first.window.llr_last_cycles)
+            cocotb.log.info(f"{first.label()} then {second.label()}: descriptor read at {descriptor}, "
+                            f"LLR fetch at {fetch}, last LLR beat of the first job at {last_beat}, "
+                            f"its record at {record}")
+            assert fetch < record, \
+                f"{second.label()}: LLR fetch at cycle {fetch}, after the record of {first.label()} at {record}"
+
+        followed += len(jobs)
+        assert env.trace.counts["followed"] == followed and not env.trace.skipped, \
+            f"the trace monitor followed {env.trace.counts['followed']} of {followed} jobs, skipped {env.trace.skipped}"
+
+
+@cocotb.test()
+async def column_handover_l1(dut):
+    """Jobs of different K back to back, each validated while the one before it decodes, at L = 1."""
+    await column_handover(dut, 1)
+
+
+@cocotb.test()
+async def column_handover_l8(dut):
+    """The same groups at L = 8, where the first job of a pair decodes longest."""
+    await column_handover(dut, 8)
+
+
 @cocotb.test()
 async def ring_wrap(dut):
     """Small rings that wrap several times, with the doorbell rung per job and in groups."""
@@ -458,6 +519,13 @@ PERF_CASES = [
     "perf_target",
     "perf_decode_by_length",
 ]
+
+
+# The trace monitor compares the model's uplink syndromes, x^-(K-1) times the CRC register, and the core still
+# keeps the CRC register itself. strict makes the cases fail once the core follows, so the marks get removed.
+SYNDROME_PENDING = pytest.mark.xfail(strict=True, reason="the core keeps true uplink syndromes until the x^-j "
+                                     "column revision is integrated")
+CASES += [pytest.param(case, marks=SYNDROME_PENDING) for case in ("column_handover_l1", "column_handover_l8")]
 
 
 @pytest.mark.parametrize("case", CASES)

@@ -191,6 +191,8 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
      - Random memory latency and backpressure, read data of both IDs interleaved, records across 4 KB pages.
    * - test_ul_jobs[traceback_overlap], [traceback_overlap_list_size_8], [ring_wrap]
      - Back-to-back jobs whose traceback overlaps the next decode, at L = 1 and L = 8, and the ring wrapping.
+   * - test_ul_jobs[column_handover_l1], [column_handover_l8]
+     - Jobs of different K back to back at L = 1 and 8 (K = 370 then 120, CRC-6 after CRC-11, K rising and falling, ilv = 0 and 1), each at an SNR where the model passes the CRC. Every job's LLR fetch must start before the record write of the job ahead of it, so each job is validated while the one ahead decodes.
    * - test_ul_jobs[ilv_decode]
      - ilv = 1 at E = 8,192, 7,801, small E and E = 3,000 with six copies a position, against the model.
    * - test_ul_jobs[interleaver_reference]
@@ -222,7 +224,7 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
    * - test_ul_cover[writeback_queue_full], [halt_flushes_rejected_jobs]
      - Rejected descriptors queued faster than slow writes drain, so the queue from fetch to writeback fills. A result write error behind which rejected jobs wait, under four memory timings and once with 1,500-cycle write responses, so that a rejected job enters the record side in the cycle the engine halts.
 
-The top-level tests run with special leaves and list decoding at every list size, and none of them is an expected failure.
+The top-level tests run with special leaves and list decoding at every list size. test_ul_jobs[column_handover_l1] and [column_handover_l8] are strict expected failures until the core keeps the uplink syndrome of the decoding rules (x^-(K-1) times the CRC register), because the trace monitor compares syndromes.
 
 Targets
 -------

@@ -66,8 +66,9 @@ Units
      - ``lmt_search_ctrl``
      - Validation, candidate order, hit and summary records
    * - Code construction
-     - ``lmt_code_ctor``
-     - N, mode, frozen map, syndrome columns, payload-bit map
+     - ``lmt_code_ctor``, ``lmt_crc_cols``
+     - N, mode, frozen map; on the downlink one copy of the syndrome columns
+       and payload indices for the current K
    * - Rate recovery
      - ``lmt_rate_recovery``, ``lmt_ilv_geom``
      - Coded-bit de-interleaving (ul), de-selection, combining, fill and
@@ -379,8 +380,8 @@ are in ``rtl/lmt_pkg.sv``.
   recovery hands it on when the channel LLRs are written, and the CRC unit hands
   it to the result writer with the final choice.
 * Tables are read through ports with a one-cycle latency: the frozen map 64
-  positions a word, the syndrome columns and the payload-bit map eight entries
-  a read.
+  positions a word, and on the downlink the syndrome columns and the payload
+  index of each information bit eight entries a read.
 * The PM unit reports each leaf or fork step's decisions to the CRC unit as
   ``lmt_dec_t``: the valid slots, the slot each path came from, the leaf's bits
   and which of them are information bits.
@@ -530,18 +531,19 @@ queue reaches 2 kbit: the largest, the PM unit's decision queue, holds
      - Two-port macros, two 1,024 x 32 (ul) or one (dl)
      - One write and one read
      - Built for the next job while the sequencer reads the current one
-   * - Syndrome columns
-     - 2 x 8 banks x N_MAX/8 x 30 bits
-     - Registers
-     - Per half eight entries a read
-     - The wrapper instances in ``lmt_code_ctor`` are built without
-       ``IHP_MACRO``, and a bank (3,840 bits at most) is below the wrappers'
-       4,096-bit macro threshold
-   * - Payload-bit map
-     - 2 x 8 banks x N_MAX/8 x 10 bits
-     - Registers
-     - Per half eight entries a read
-     - As the syndrome columns
+   * - Syndrome columns (dl)
+     - 8 banks x 21 x 30 bits (5,040 bits), one copy
+     - Registers in ``lmt_crc_cols``
+     - Eight consecutive ranks a read
+     - They depend on K alone, so the candidates of a search share one copy,
+       rebuilt when K changes and no job uses it. Eight banks give the eight
+       columns a cycle that a 32-bit R1 leaf needs. lmt_ul has no column table
+   * - Payload indices (dl)
+     - 8 banks x 21 x 8 bits (1,344 bits), one copy
+     - Registers in ``lmt_crc_cols``
+     - Eight consecutive ranks a read
+     - As the syndrome columns. lmt_ul has none, its payload is the first A
+       information bits
    * - Frozen map
      - 2 x N_MAX bits, 64 a word
      - Registers
@@ -983,10 +985,11 @@ until the list is full, no child is discarded except by the L limit.
 CRC
 ~~~
 
-Every decided information bit updates its path's syndrome. The syndrome is the
-CRC register, computed over the decided payload bits (on the downlink after 24
-leading ones, as in 38.212 section 7.3.2), XORed with the decided CRC bits. A
-path's CRC matches when its syndrome equals the mask. The mask is zero on the
+Every decided information bit updates its path's syndrome. On the downlink the
+syndrome is the CRC register, computed over the decided payload bits after 24
+leading ones (38.212 section 7.3.2), XORed with the decided CRC bits. On the
+uplink it is that register (without leading ones) times x^-(K-1), as described
+below. A path's CRC matches when its syndrome equals the mask. The mask is zero on the
 uplink. On the downlink it has the RNTI in its last 16 bits: RNTI bit 15 lines
 up with ``p[8]`` and RNTI bit 0 with ``p[23]``.
 

@@ -545,10 +545,12 @@ queue reaches 2 kbit: the largest, the PM unit's decision queue, holds
      - As the syndrome columns. lmt_ul has none, its payload is the first A
        information bits
    * - Frozen map
-     - 2 x N_MAX bits, 64 a word
+     - 2 x N_MAX bits, 64 a word, in two copies
      - Registers
-     - One word a read
-     - 1,024 bits a half at most
+     - One word a read from each copy, the schedule builder's and the
+       result writer's, written together
+     - 1,024 bits a half at most. The result writer compacts the winner's
+       bits by it while the next job's schedule is built from the same half
    * - Reliability ROM
      - 252 (ul) or 124 (dl) words x 80 bits
      - Logic (``lmt_rom``)

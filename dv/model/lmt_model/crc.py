@@ -53,6 +53,19 @@ def columns(message_length, length):
     return np.array(tail[::-1], dtype=np.int64)
 
 
+def inverse_columns(count, length):
+    """x^-j mod g for j = 0..count-1, with bit i the coefficient of x^i."""
+    poly = polynomial(length)
+
+    # g has a constant term, so x^-1 mod g is (g + 1) / x
+    column = 1
+    result = []
+    for _ in range(count):
+        result.append(column)
+        column = (column ^ poly) >> 1 if column & 1 else column >> 1
+    return result
+
+
 def leading_ones_init(message_length, length=24):
     """Affine part of the downlink CRC: 24 ones, then message_length zeros."""
     return crc_register(np.concatenate([np.ones(24, np.uint8), np.zeros(message_length, np.uint8)]), length)

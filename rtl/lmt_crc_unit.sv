@@ -2,14 +2,19 @@
 //
 // Every slot keeps the syndrome of the path it holds. A decision first copies each slot's
 // syndrome from the slot its path came from, then XORs the syndrome columns of the decided
-// information bits, eight columns a cycle, read while the decision is held at our input. A path
-// has failed once a finished syndrome bit disagrees with the mask. It stays in the list, and on
-// the downlink with early_stop we abort the job when every valid path has failed. At the end of
-// a job we pick the CRC-aided winner and the PM gap in two cycles and queue them, with the
-// job's prep token, for the result writer.
+// information bits, eight columns a cycle. With CRC_ILV the columns are read from the column
+// table while the decision is held at our input. Without it we make them from a running column,
+// x^-j mod g for information bit rank j, so a syndrome is x^-(K-1) times the CRC register and is
+// zero exactly when the register is. A path has failed once a finished syndrome bit disagrees
+// with the mask. It stays in the list, and on the downlink with early_stop we abort the job when
+// every valid path has failed. At the end of a job we pick the CRC-aided winner and the PM gap in
+// two cycles and queue them, with the job's prep token, for the result writer.
 module lmt_crc_unit
   import lmt_pkg::*;
-(
+  import lmt_tables_pkg::*;
+#(
+  parameter bit CRC_ILV = 1'b0
+) (
   input logic clk,
   input logic rst_n,
 
@@ -24,11 +29,10 @@ module lmt_crc_unit
   output logic     crc_pm_dec_ready,
   input  lmt_dec_t pm_crc_dec,
 
-  // syndrome columns
-  output logic                     crc_ctor_col_rd_en,
-  output logic                     crc_ctor_col_half,
-  output logic         [  K_W-1:0] crc_ctor_col_addr,
-  input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
+  // syndrome columns by rank (CRC_ILV)
+  output logic                     crc_cols_rd_en,
+  output logic         [  K_W-1:0] crc_cols_rd_addr,
+  input  lmt_crc_col_t [LANES-1:0] cols_crc_col,
 
   // early termination
   output logic crc_seq_abort,
@@ -64,6 +68,26 @@ module lmt_crc_unit
     lmt_prep_t  prep;
   } crc_out_t;
 
+  typedef logic [LANES:0][CRC_MAX-1:0][CRC_MAX-1:0] inv_powers_t;
+
+  // x^-p mod g for p = 0 to LANES, row i holding the terms of x^i
+  function automatic inv_powers_t inv_powers(input logic [CRC_MAX-1:0] poly, input int length);
+    inv_powers_t rows;
+    rows = '0;
+    for (int j = 0; j < length; j++) begin
+      logic [CRC_MAX-1:0] image;
+      image = CRC_MAX'(1) << j;
+      for (int p = 0; p <= LANES; p++) begin
+        for (int i = 0; i < CRC_MAX; i++) begin
+          rows[p][i][j] = image[i];
+        end
+        // g has a constant term, so an odd value plus g divides by x
+        image = image[0] ? ((image ^ poly) >> 1) | (CRC_MAX'(1) << (length - 1)) : image >> 1;
+      end
+    end
+    return rows;
+  endfunction
+
   // job state
   crc_state_e state_q;
   lmt_prep_t job_q;
@@ -92,6 +116,7 @@ module lmt_crc_unit
   logic ap_last_q;
   logic [LANES-1:0] ap_lane_valid_q;
   logic [L_MAX-1:0][LANES-1:0] ap_lane_bit_q;
+  lmt_crc_col_t [LANES-1:0] ap_col;
   logic [L_MAX-1:0][SLOT_W-1:0] ap_src_q;
   logic [L_MAX-1:0] ap_slot_valid_q;
   logic ap_checked_q;
@@ -133,7 +158,7 @@ module lmt_crc_unit
   logic [OUT_CNT_W-1:0] out_count;
   logic unused_out_status;
 
-  assign early_stop_on = job_q.job.crc_ilv && job_q.job.early_stop;
+  assign early_stop_on = CRC_ILV && job_q.job.early_stop;
 
   // rank of each leaf bit among the information bits of its decision
   always_comb begin
@@ -170,10 +195,6 @@ module lmt_crc_unit
   assign dec_done = dec_take && (chunk_q == chunk_last);
   assign crc_pm_dec_ready = dec_done;
 
-  assign crc_ctor_col_rd_en = dec_take && (info_count != '0);
-  assign crc_ctor_col_half = job_q.tbl_half;
-  assign crc_ctor_col_addr = pm_crc_dec.first_info + K_W'({chunk_q, LANE_W'(0)});
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chunk_q <= '0;
@@ -183,6 +204,80 @@ module lmt_crc_unit
     end else if (dec_take) begin
       chunk_q <= dec_done ? '0 : chunk_q + 1'b1;
     end
+  end
+
+  // columns of the chunk, ready in the apply stage
+  if (CRC_ILV) begin : g_table
+    assign crc_cols_rd_en = dec_take && (info_count != '0);
+    assign crc_cols_rd_addr = pm_crc_dec.first_info + K_W'({chunk_q, LANE_W'(0)});
+    assign ap_col = cols_crc_col;
+  end else begin : g_running
+    localparam inv_powers_t INV_POWERS_6 = inv_powers(CRC_POLY_6, 6);
+    localparam inv_powers_t INV_POWERS_11 = inv_powers(CRC_POLY_11, 11);
+    localparam inv_powers_t INV_POWERS_24 = inv_powers(CRC_POLY_24, 24);
+
+    logic [CRC_MAX-1:0] column_q;
+    logic [LANES:0][CRC_MAX-1:0] power_6;
+    logic [LANES:0][CRC_MAX-1:0] power_11;
+    logic [LANES:0][CRC_MAX-1:0] power_24;
+    logic [LANES:0][CRC_MAX-1:0] power;
+    logic [LANES+1:0] lane_edge;
+    logic [CRC_MAX-1:0] column_next;
+    logic [LANES-1:0][CRC_MAX-1:0] ap_column_q;
+    logic unused_table;
+
+    // column of lane 0 times x^-p
+    always_comb begin
+      for (int p = 0; p <= LANES; p++) begin
+        for (int i = 0; i < CRC_MAX; i++) begin
+          power_6[p][i]  = ^(column_q & INV_POWERS_6[p][i]);
+          power_11[p][i] = ^(column_q & INV_POWERS_11[p][i]);
+          power_24[p][i] = ^(column_q & INV_POWERS_24[p][i]);
+        end
+      end
+      case (job_q.job.crc)
+        CRC_6:   power = power_6;
+        CRC_11:  power = power_11;
+        default: power = power_24;
+      endcase
+    end
+
+    // the next chunk starts as many ranks on as this one has valid lanes
+    always_comb begin
+      lane_edge   = {1'b0, lane_valid, 1'b1};
+      column_next = '0;
+      for (int p = 0; p <= LANES; p++) begin
+        if (lane_edge[p] && !lane_edge[p+1]) begin
+          column_next = column_next | power[p];
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (job_init) begin
+        column_q <= CRC_MAX'(1);
+      end else if (dec_take) begin
+        column_q <= column_next;
+      end
+    end
+
+    // The lane columns are registered as a table read would be, so the apply
+    // stage XORs them straight from flops.
+    always_ff @(posedge clk) begin
+      if (dec_take) begin
+        ap_column_q <= power[LANES-1:0];
+      end
+    end
+
+    always_comb begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        ap_col[lane] = '{column: ap_column_q[lane], check: 1'b0, check_bit: '0};
+      end
+    end
+
+    assign crc_cols_rd_en = 1'b0;
+    assign crc_cols_rd_addr = '0;
+    assign unused_table = ^{cols_crc_col, pm_crc_dec.first_info};
   end
 
   // apply stage
@@ -211,16 +306,16 @@ module lmt_crc_unit
     ap_check = 1'b0;
     checked_next = checked_q;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (ap_lane_valid_q[lane] && ctor_crc_col[lane].check) begin
+      if (ap_lane_valid_q[lane] && ap_col[lane].check) begin
         ap_check = 1'b1;
-        checked_next[ctor_crc_col[lane].check_bit] = 1'b1;
+        checked_next[ap_col[lane].check_bit] = 1'b1;
       end
     end
     for (int slot = 0; slot < L_MAX; slot++) begin
       syndrome_next[slot] = ap_first_q ? syndrome_q[ap_src_q[slot]] : syndrome_q[slot];
       for (int lane = 0; lane < LANES; lane++) begin
         if (ap_lane_valid_q[lane] && ap_lane_bit_q[slot][lane]) begin
-          syndrome_next[slot] = syndrome_next[slot] ^ ctor_crc_col[lane].column;
+          syndrome_next[slot] = syndrome_next[slot] ^ ap_col[lane].column;
         end
       end
       failed[slot] = |((syndrome_next[slot] ^ job_q.code.crc_mask) & checked_next);
@@ -233,7 +328,7 @@ module lmt_crc_unit
   always_ff @(posedge clk) begin
     if (job_init) begin
       for (int slot = 0; slot < L_MAX; slot++) begin
-        syndrome_q[slot] <= job_init_prep.code.crc_init;
+        syndrome_q[slot] <= CRC_ILV ? job_init_prep.code.crc_init : '0;
       end
     end else if (ap_valid_q && !aborted_q) begin
       syndrome_q <= syndrome_next;

@@ -2,6 +2,7 @@
 module lmt_crc_unit_chk
   import lmt_pkg::*;
 #(
+  parameter  bit CRC_ILV = 1'b0,
   localparam int CHUNK_W = $clog2(LEAF_MAX + 1) - $clog2(LANES)
 ) (
   input logic clk,
@@ -13,6 +14,9 @@ module lmt_crc_unit_chk
   input logic     crc_pm_dec_ready,
   input lmt_dec_t pm_crc_dec,
 
+  input logic               crc_cols_rd_en,
+  input logic [CRC_MAX-1:0] ap_lane0_column,
+
   input logic crc_seq_abort,
 
   input logic       crc_rw_final_valid,
@@ -20,6 +24,10 @@ module lmt_crc_unit_chk
   input lmt_final_t crc_rw_final,
   input lmt_prep_t  crc_rw_prep,
 
+  input logic                            job_init,
+  input logic                            job_init_crc_ilv,
+  input logic                            dec_take,
+  input logic                            dec_done,
   input logic [        1:0]              state_q,
   input logic                            next_pending_q,
   input logic                            aborted_q,
@@ -64,6 +72,37 @@ module lmt_crc_unit_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_crc_start |-> !next_pending_q);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_crc_start |-> !seq_crc_end);
 
+  // every job of the build has its CRC interleaving, and a job's first decision
+  // comes after its start
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) job_init |-> job_init_crc_ilv == CRC_ILV);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) job_init |-> !dec_take);
+
+  // running column
+  if (!CRC_ILV) begin : g_running
+    logic [K_W-1:0] rank_q;
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        rank_q <= '0;
+      end else if (job_init) begin
+        rank_q <= '0;
+      end else if (dec_done) begin
+        rank_q <= rank_q + K_W'($countones(pm_crc_dec.info_mask));
+      end
+    end
+
+    // no column table, decisions in rank order, x^0 at the first information bit
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !crc_cols_rd_en);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      dec_take && chunk_q == '0 && pm_crc_dec.info_mask != '0 |-> pm_crc_dec.first_info == rank_q);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      dec_take && chunk_q == '0 && pm_crc_dec.info_mask != '0 && rank_q == '0
+      |=> ap_lane0_column == CRC_MAX'(1));
+  end else begin : g_table
+    logic unused_running;
+    assign unused_running = ^{crc_cols_rd_en, ap_lane0_column, dec_done};
+  end
+
   // abort only under early termination, once a job, and only when every valid slot has failed
   logic [L_MAX-1:0] slot_failed;
 
@@ -94,7 +133,9 @@ module lmt_crc_unit_chk
 
 endmodule
 
-bind lmt_crc_unit lmt_crc_unit_chk u_lmt_crc_unit_chk (
+bind lmt_crc_unit lmt_crc_unit_chk #(
+  .CRC_ILV(CRC_ILV)
+) u_lmt_crc_unit_chk (
   .clk               (clk),
   .rst_n             (rst_n),
   .seq_crc_start     (seq_crc_start),
@@ -102,11 +143,17 @@ bind lmt_crc_unit lmt_crc_unit_chk u_lmt_crc_unit_chk (
   .pm_crc_dec_valid  (pm_crc_dec_valid),
   .crc_pm_dec_ready  (crc_pm_dec_ready),
   .pm_crc_dec        (pm_crc_dec),
+  .crc_cols_rd_en    (crc_cols_rd_en),
+  .ap_lane0_column   (ap_col[0].column),
   .crc_seq_abort     (crc_seq_abort),
   .crc_rw_final_valid(crc_rw_final_valid),
   .rw_crc_final_ready(rw_crc_final_ready),
   .crc_rw_final      (crc_rw_final),
   .crc_rw_prep       (crc_rw_prep),
+  .job_init          (job_init),
+  .job_init_crc_ilv  (job_init_prep.job.crc_ilv),
+  .dec_take          (dec_take),
+  .dec_done          (dec_done),
   .state_q           (state_q),
   .next_pending_q    (next_pending_q),
   .aborted_q         (aborted_q),

@@ -228,7 +228,7 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
    * - test_ul_cover[writeback_queue_full], [halt_flushes_rejected_jobs]
      - Rejected descriptors queued faster than slow writes drain, so the queue from fetch to writeback fills. A result write error behind which rejected jobs wait, under four memory timings and once with 1,500-cycle write responses, so that a rejected job enters the record side in the cycle the engine halts.
 
-The top-level tests run with special leaves and list decoding at every list size. test_ul_jobs[column_handover_l1] and [column_handover_l8] are strict expected failures until the core keeps the uplink syndrome of the decoding rules (x^-(K-1) times the CRC register), because the trace monitor compares syndromes.
+The top-level tests run with special leaves and list decoding at every list size, and none of them is an expected failure.
 
 Targets
 -------

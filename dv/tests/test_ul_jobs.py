@@ -521,11 +521,7 @@ PERF_CASES = [
 ]
 
 
-# The trace monitor compares the model's uplink syndromes, x^-(K-1) times the CRC register, and the core still
-# keeps the CRC register itself. strict makes the cases fail once the core follows, so the marks get removed.
-SYNDROME_PENDING = pytest.mark.xfail(strict=True, reason="the core keeps true uplink syndromes until the x^-j "
-                                     "column revision is integrated")
-CASES += [pytest.param(case, marks=SYNDROME_PENDING) for case in ("column_handover_l1", "column_handover_l8")]
+CASES += ["column_handover_l1", "column_handover_l8"]
 
 
 @pytest.mark.parametrize("case", CASES)

@@ -9,7 +9,9 @@
 // job's prep token, for the result writer.
 module lmt_crc_unit
   import lmt_pkg::*;
-(
+#(
+  parameter bit CRC_ILV = 1'b0
+) (
   input logic clk,
   input logic rst_n,
 
@@ -25,10 +27,9 @@ module lmt_crc_unit
   input  lmt_dec_t pm_crc_dec,
 
   // syndrome columns
-  output logic                     crc_ctor_col_rd_en,
-  output logic                     crc_ctor_col_half,
-  output logic         [  K_W-1:0] crc_ctor_col_addr,
-  input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
+  output logic                     crc_cols_rd_en,
+  output logic         [  K_W-1:0] crc_cols_rd_addr,
+  input  lmt_crc_col_t [LANES-1:0] cols_crc_col,
 
   // early termination
   output logic crc_seq_abort,
@@ -170,9 +171,8 @@ module lmt_crc_unit
   assign dec_done = dec_take && (chunk_q == chunk_last);
   assign crc_pm_dec_ready = dec_done;
 
-  assign crc_ctor_col_rd_en = dec_take && (info_count != '0);
-  assign crc_ctor_col_half = job_q.tbl_half;
-  assign crc_ctor_col_addr = pm_crc_dec.first_info + K_W'({chunk_q, LANE_W'(0)});
+  assign crc_cols_rd_en = dec_take && (info_count != '0);
+  assign crc_cols_rd_addr = pm_crc_dec.first_info + K_W'({chunk_q, LANE_W'(0)});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,16 +211,16 @@ module lmt_crc_unit
     ap_check = 1'b0;
     checked_next = checked_q;
     for (int lane = 0; lane < LANES; lane++) begin
-      if (ap_lane_valid_q[lane] && ctor_crc_col[lane].check) begin
+      if (ap_lane_valid_q[lane] && cols_crc_col[lane].check) begin
         ap_check = 1'b1;
-        checked_next[ctor_crc_col[lane].check_bit] = 1'b1;
+        checked_next[cols_crc_col[lane].check_bit] = 1'b1;
       end
     end
     for (int slot = 0; slot < L_MAX; slot++) begin
       syndrome_next[slot] = ap_first_q ? syndrome_q[ap_src_q[slot]] : syndrome_q[slot];
       for (int lane = 0; lane < LANES; lane++) begin
         if (ap_lane_valid_q[lane] && ap_lane_bit_q[slot][lane]) begin
-          syndrome_next[slot] = syndrome_next[slot] ^ ctor_crc_col[lane].column;
+          syndrome_next[slot] = syndrome_next[slot] ^ cols_crc_col[lane].column;
         end
       end
       failed[slot] = |((syndrome_next[slot] ^ job_q.code.crc_mask) & checked_next);

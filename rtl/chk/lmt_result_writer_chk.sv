@@ -1,7 +1,10 @@
 // Result writer checks
 module lmt_result_writer_chk
   import lmt_pkg::*;
-(
+#(
+  parameter  bit CRC_ILV = 1'b0,
+  localparam int COUNT_W = 7
+) (
   input logic clk,
   input logic rst_n,
 
@@ -17,8 +20,19 @@ module lmt_result_writer_chk
   input logic              log_arrive_last_q,
   input logic [SLOT_W-1:0] trace_end_slot,
 
+  input logic               rw_ctor_frz_rd_en,
+  input logic [N_LOG_W-1:0] rw_ctor_frz_addr,
+  input logic               rw_cols_pay_rd_en,
+  input logic [    K_W-1:0] rw_cols_pay_addr,
+  input logic               cmp_fire,
+  input logic [COUNT_W-1:0] cmp_count,
+  input logic [    K_W-1:0] rank_top_q,
+  input logic               ranks_last,
+  input logic [    K_W-1:0] ranks_base,
+
   input logic rw_ctor_tbl_release,
   input logic rw_psum_msg_release,
+  input logic rw_cols_release,
 
   input logic                          core_fe_res_valid,
   input logic                          fe_core_res_ready,
@@ -45,6 +59,8 @@ module lmt_result_writer_chk
 
   logic tbl_released_q;
   logic msg_released_q;
+  logic cols_released_q;
+  logic [N_LOG_W-1:0] top_word_q;
   logic in_record_q;
   logic final_take;
   logic [RES_DATA_W-1:0] tail_mask;
@@ -61,12 +77,14 @@ module lmt_result_writer_chk
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_released_q <= 1'b1;
-      msg_released_q <= 1'b1;
+      tbl_released_q  <= 1'b1;
+      msg_released_q  <= 1'b1;
+      cols_released_q <= 1'b1;
     end else begin
       if (final_take) begin
-        tbl_released_q <= 1'b0;
-        msg_released_q <= 1'b0;
+        tbl_released_q  <= 1'b0;
+        msg_released_q  <= 1'b0;
+        cols_released_q <= !CRC_ILV;
       end
       if (rw_ctor_tbl_release) begin
         tbl_released_q <= 1'b1;
@@ -74,6 +92,16 @@ module lmt_result_writer_chk
       if (rw_psum_msg_release) begin
         msg_released_q <= 1'b1;
       end
+      if (rw_cols_release) begin
+        cols_released_q <= 1'b1;
+      end
+    end
+  end
+
+  // the job's last frozen-map word
+  always_ff @(posedge clk) begin
+    if (final_take) begin
+      top_word_q <= N_LOG_W'((((POS_W + 1)'(1) << crc_rw_prep.code.n_log2) - 1'b1) >> 6);
     end
   end
 
@@ -111,13 +139,46 @@ module lmt_result_writer_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     log_arrive_q && log_arrive_last_q |-> trace_end_slot == '0);
 
-  // each half released once a job, and both before the next job is taken
+  // every job of the variant has the interleaved CRC, or none has
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    final_take |-> crc_rw_prep.job.crc_ilv == CRC_ILV);
+
+  // each half and the column table released once a job, all before the next job is taken
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rw_ctor_tbl_release |-> !tbl_released_q);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rw_psum_msg_release |-> !msg_released_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rw_cols_release |-> !cols_released_q);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    final_take |-> tbl_released_q && msg_released_q);
+    final_take |-> tbl_released_q && msg_released_q && cols_released_q);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    state_q == STATE_IDLE |-> tbl_released_q && msg_released_q);
+    state_q == STATE_IDLE |-> tbl_released_q && msg_released_q && cols_released_q);
+
+  // table reads stay inside the job's code and K, and end before the release
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rw_ctor_frz_rd_en |-> !tbl_released_q && rw_ctor_frz_addr <= top_word_q);
+  if (CRC_ILV) begin : g_cols
+    logic [K_W-1:0] k_q;
+
+    always_ff @(posedge clk) begin
+      if (final_take) begin
+        k_q <= crc_rw_prep.job.k;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rw_cols_pay_rd_en |-> !cols_released_q && rw_cols_pay_addr < k_q);
+  end else begin : g_no_cols
+    logic unused_addr;
+
+    assign unused_addr = ^rw_cols_pay_addr;
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !rw_cols_pay_rd_en && !rw_cols_release);
+  end
+
+  // The frozen map holds exactly K information bits: no word takes more ranks than
+  // are left, and the compaction ends at rank 0.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    cmp_fire |-> K_W'(cmp_count) <= rank_top_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ranks_last |-> ranks_base == '0);
 
   // payload of an early-terminated job and bits past a_len are zero
   assign tail_mask = (core_fe_res_hdr.a_len[BEAT_BITS_W-1:0] == '0) ? '0
@@ -129,7 +190,9 @@ module lmt_result_writer_chk
 
 endmodule
 
-bind lmt_result_writer lmt_result_writer_chk u_lmt_result_writer_chk (
+bind lmt_result_writer lmt_result_writer_chk #(
+  .CRC_ILV(CRC_ILV)
+) u_lmt_result_writer_chk (
   .clk                (clk),
   .rst_n              (rst_n),
   .crc_rw_final_valid (crc_rw_final_valid),
@@ -142,8 +205,18 @@ bind lmt_result_writer lmt_result_writer_chk u_lmt_result_writer_chk (
   .log_arrive_q       (log_arrive_q),
   .log_arrive_last_q  (log_arrive_last_q),
   .trace_end_slot     (psum_rw_log[0].parent[arrive_slot]),
+  .rw_ctor_frz_rd_en  (rw_ctor_frz_rd_en),
+  .rw_ctor_frz_addr   (rw_ctor_frz_addr),
+  .rw_cols_pay_rd_en  (rw_cols_pay_rd_en),
+  .rw_cols_pay_addr   (rw_cols_pay_addr),
+  .cmp_fire           (cmp_fire),
+  .cmp_count          (cmp_count),
+  .rank_top_q         (rank_top_q),
+  .ranks_last         (ranks_valid_q && ranks_q.last),
+  .ranks_base         (ranks_q.base),
   .rw_ctor_tbl_release(rw_ctor_tbl_release),
   .rw_psum_msg_release(rw_psum_msg_release),
+  .rw_cols_release    (rw_cols_release),
   .core_fe_res_valid  (core_fe_res_valid),
   .fe_core_res_ready  (fe_core_res_ready),
   .core_fe_res_hdr    (core_fe_res_hdr),

@@ -2,7 +2,8 @@
 module lmt_crc_rw_harness
   import lmt_pkg::*;
 #(
-    parameter int N_MAX = 1024
+    parameter int N_MAX   = 1024,
+    parameter bit CRC_ILV = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,10 +17,9 @@ module lmt_crc_rw_harness
     output logic     crc_pm_dec_ready,
     input  lmt_dec_t pm_crc_dec,
 
-    output logic                     crc_ctor_col_rd_en,
-    output logic                     crc_ctor_col_half,
-    output logic         [  K_W-1:0] crc_ctor_col_addr,
-    input  lmt_crc_col_t [LANES-1:0] ctor_crc_col,
+    output logic                     crc_cols_rd_en,
+    output logic         [  K_W-1:0] crc_cols_rd_addr,
+    input  lmt_crc_col_t [LANES-1:0] cols_crc_col,
 
     output logic crc_seq_abort,
 
@@ -39,10 +39,15 @@ module lmt_crc_rw_harness
     output logic          [      1:0][POS_W-6:0] rw_psum_blk_index,
     input  logic          [      1:0][LEAF_MAX-1:0] psum_rw_blk_bits,
 
-    output logic                        rw_ctor_map_rd_en,
-    output logic                        rw_ctor_map_half,
-    output logic [  K_W-1:0]            rw_ctor_map_addr,
-    input  logic [LANES-1:0][POS_W-1:0] ctor_rw_map_pos,
+    output logic               rw_ctor_frz_rd_en,
+    output logic               rw_ctor_frz_half,
+    output logic [N_LOG_W-1:0] rw_ctor_frz_addr,
+    input  logic [       63:0] ctor_rw_frz_data,
+
+    output logic                            rw_cols_pay_rd_en,
+    output logic [              K_W-1:0]    rw_cols_pay_addr,
+    input  logic [LANES-1:0][PAY_IDX_W-1:0] cols_rw_pay,
+    output logic                            rw_cols_release,
 
     output logic rw_ctor_tbl_release,
     output logic rw_ctor_tbl_release_half,
@@ -61,7 +66,9 @@ module lmt_crc_rw_harness
   lmt_final_t crc_rw_final;
   lmt_prep_t  crc_rw_prep;
 
-  lmt_crc_unit u_crc_unit (
+  lmt_crc_unit #(
+      .CRC_ILV(CRC_ILV)
+  ) u_crc_unit (
       .clk               (clk),
       .rst_n             (rst_n),
       .seq_crc_start     (seq_crc_start),
@@ -71,10 +78,9 @@ module lmt_crc_rw_harness
       .pm_crc_dec_valid  (pm_crc_dec_valid),
       .crc_pm_dec_ready  (crc_pm_dec_ready),
       .pm_crc_dec        (pm_crc_dec),
-      .crc_ctor_col_rd_en(crc_ctor_col_rd_en),
-      .crc_ctor_col_half (crc_ctor_col_half),
-      .crc_ctor_col_addr (crc_ctor_col_addr),
-      .ctor_crc_col      (ctor_crc_col),
+      .crc_cols_rd_en    (crc_cols_rd_en),
+      .crc_cols_rd_addr  (crc_cols_rd_addr),
+      .cols_crc_col      (cols_crc_col),
       .crc_seq_abort     (crc_seq_abort),
       .pm_crc_slot_valid (pm_crc_slot_valid),
       .pm_crc_pm         (pm_crc_pm),
@@ -86,7 +92,8 @@ module lmt_crc_rw_harness
   );
 
   lmt_result_writer #(
-      .N_MAX(N_MAX)
+      .N_MAX  (N_MAX),
+      .CRC_ILV(CRC_ILV)
   ) u_result_writer (
       .clk                     (clk),
       .rst_n                   (rst_n),
@@ -104,10 +111,14 @@ module lmt_crc_rw_harness
       .rw_psum_blk_slot        (rw_psum_blk_slot),
       .rw_psum_blk_index       (rw_psum_blk_index),
       .psum_rw_blk_bits        (psum_rw_blk_bits),
-      .rw_ctor_map_rd_en       (rw_ctor_map_rd_en),
-      .rw_ctor_map_half        (rw_ctor_map_half),
-      .rw_ctor_map_addr        (rw_ctor_map_addr),
-      .ctor_rw_map_pos         (ctor_rw_map_pos),
+      .rw_ctor_frz_rd_en       (rw_ctor_frz_rd_en),
+      .rw_ctor_frz_half        (rw_ctor_frz_half),
+      .rw_ctor_frz_addr        (rw_ctor_frz_addr),
+      .ctor_rw_frz_data        (ctor_rw_frz_data),
+      .rw_cols_pay_rd_en       (rw_cols_pay_rd_en),
+      .rw_cols_pay_addr        (rw_cols_pay_addr),
+      .cols_rw_pay             (cols_rw_pay),
+      .rw_cols_release         (rw_cols_release),
       .rw_ctor_tbl_release     (rw_ctor_tbl_release),
       .rw_ctor_tbl_release_half(rw_ctor_tbl_release_half),
       .rw_psum_msg_release     (rw_psum_msg_release),

@@ -7,6 +7,7 @@ from collections import deque
 from pathlib import Path
 
 import numpy as np
+import pytest
 
 import cocotb
 from cocotb.clock import Clock
@@ -24,7 +25,11 @@ L_MAX = 8
 SLOT_ORDER = [0, 4, 2, 6, 1, 5, 3, 7]
 LANES = 8
 LEAF_MAX = 32
-N_MAX = 1024
+# the build's variant: lmt_ul has no interleaved CRC and N_MAX = 1,024, lmt_dl has it on every job
+VARIANTS = {"ul": (0, 1024), "dl": (1, 512)}
+CRC_ILV = int(os.environ.get("CRC_ILV", "0"))
+N_MAX = int(os.environ.get("N_MAX", "1024"))
+LINK = "dl" if CRC_ILV else "ul"
 PM_MAX = 1023
 RES_OK, RES_FAIL, RES_EARLY = 0, 1, 2
 CRC_CODE = {6: 0, 11: 1, 24: 2}
@@ -41,6 +46,14 @@ HDR = [
 
 def join(values, size):
     return sum(int(value) << (size * index) for index, value in enumerate(values))
+
+
+def frozen_words(rng, n_size, info_positions):
+    """Frozen map words, 1 = frozen; at N = 32 the upper half of the word is not defined."""
+    frozen = np.ones(max(64, n_size), dtype=np.uint8)
+    frozen[np.asarray(info_positions, dtype=np.int64)] = 0
+    frozen[n_size:] = [rng.randrange(2) for _ in range(len(frozen) - n_size)]
+    return [join(frozen[64 * w : 64 * w + 64], 1) for w in range(len(frozen) // 64)]
 
 
 class Job:
@@ -187,7 +200,7 @@ class Job:
             status = RES_OK
         self.winner = winner
 
-        # slot log, rows and payload-bit map
+        # slot log, rows and information positions
         halves = seq % 2
         self.tbl_half = halves
         self.msg_half = halves
@@ -197,6 +210,7 @@ class Job:
             self.log = [(start, [0] * L_MAX if index == 0 else
                          [rng.randrange(L_MAX) for _ in range(L_MAX)])
                         for index, start in enumerate(forking)]
+            self.info = code.info_positions
             self.map = [int(p) for p in code.payload_map]
         elif synthetic:
             # An entry owns its leaf's 32-bit block from its first bit up to the
@@ -211,18 +225,27 @@ class Job:
                 for index, start in enumerate(ordered):
                     end = ordered[index + 1] if index + 1 < len(ordered) else N_MAX
                     owned += range(start, min(end, (start // 32 + 1) * 32, code.n_size))
-                if len(owned) >= a_size:
+                if len(owned) >= k_size:
                     break
             self.log = [(start, [0] * L_MAX if index == 0 else
                          [rng.randrange(L_MAX) for _ in range(L_MAX)])
                         for index, start in enumerate(ordered)]
-            self.map = rng.sample(owned, a_size)
+            # The information bits sit only on owned positions, and the model's CRC
+            # order says which payload bit each rank carries.
+            info = np.array(sorted(rng.sample(owned, k_size)), dtype=np.int64)
+            inverse = np.empty(k_size, dtype=np.int64)
+            inverse[code.crc_order] = np.arange(k_size)
+            self.info = info
+            self.map = [int(p) for p in info[inverse[:a_size]]]
         else:
             self.log = [(int(p), list(range(L_MAX))) for p in code.info_positions]
+            self.info = code.info_positions
             self.map = [int(p) for p in code.payload_map]
             for index, position in enumerate(code.info_positions):
                 rows[0, position] = self.decisions[index]["bits"] & 1 if index < len(self.decisions) else 0
         self.rows = rows
+        self.frozen = frozen_words(rng, code.n_size, self.info)
+        self.pay = [int(index) for index in code.crc_order]
         owner = np.full(N_MAX, -1)
         slot = winner
         end = N_MAX
@@ -346,7 +369,8 @@ class ModelJob:
                 self.pm[slot] = int(decode.pm[0][position])
                 self.list_pos[slot] = position
                 self.slot_valid |= 1 << slot
-        self.map = [int(p) for p in code.payload_map]
+        self.frozen = frozen_words(rng, code.n_size, code.info_positions)
+        self.pay = [int(index) for index in code.crc_order]
         a_size = code.a_size
         payload_bits = [int(b) for b in result.payload]
         beats = max(1, -(-a_size // 64))
@@ -379,7 +403,10 @@ class Bench:
         self.tables = [None, None]
         self.msg = [None, None]
         self.busy = [False, False]
-        self.col_req = self.map_req = self.log_req = self.row_req = None
+        self.col_req = self.frz_req = self.pay_req = self.log_req = self.row_req = None
+        # users of the downlink column table, oldest first, and the K it holds
+        self.cols_users = deque()
+        self.cols_k = None
         self.expect_aborts = deque()
         self.accept_cycle = {}
         self.expect_records = deque()
@@ -395,9 +422,10 @@ class Bench:
         self.end_cycle = {}
         self.dec_hold = False
         self.res_ready = False
+        self.final_cycles = deque()
 
-    def table_column(self, half, index):
-        job = self.tables[half]
+    @staticmethod
+    def table_column(job, index):
         if job is None or index >= len(job.columns):
             return 0
         column, check, check_bit = job.columns[index]
@@ -405,19 +433,29 @@ class Bench:
 
     def respond(self):
         dut = self.dut
+        # columns of the job in the CRC unit, by rank
         word = 0
         if self.col_req is not None:
-            half, addr = self.col_req
-            word = join([self.table_column(half, addr + lane) for lane in range(LANES)], 30)
-        dut.ctor_crc_col.value = word
-        word = 0
-        if self.map_req is not None:
-            half, addr = self.map_req
+            job, addr = self.col_req
+            word = join([self.table_column(job, addr + lane) for lane in range(LANES)], 30)
+        dut.cols_crc_col.value = word
+        # Frozen-map words of the half, and payload indices of the table's oldest
+        # user. A released half or table reads as noise, and so do lanes past K.
+        word = self.rng.getrandbits(64)
+        if self.frz_req is not None:
+            half, addr = self.frz_req
             job = self.tables[half]
-            positions = [job.map[addr + lane] if job and addr + lane < len(job.map) else 0
-                         for lane in range(LANES)]
-            word = join(positions, 10)
-        dut.ctor_rw_map_pos.value = word
+            if job is not None and addr < len(job.frozen):
+                word = job.frozen[addr]
+        dut.ctor_rw_frz_data.value = word
+        word = self.rng.getrandbits(8 * LANES)
+        if self.pay_req is not None:
+            job = self.cols_users[0] if self.cols_users else None
+            if job is not None:
+                addr = self.pay_req
+                word = join([job.pay[addr + lane] if addr + lane < len(job.pay)
+                             else self.rng.randrange(256) for lane in range(LANES)], 8)
+        dut.cols_rw_pay.value = word
         word = 0
         if self.log_req is not None:
             half, addr = self.log_req
@@ -445,10 +483,13 @@ class Bench:
 
     def sample_requests(self):
         dut = self.dut
-        self.col_req = ((int(dut.crc_ctor_col_half.value), int(dut.crc_ctor_col_addr.value))
-                        if int(dut.crc_ctor_col_rd_en.value) else None)
-        self.map_req = ((int(dut.rw_ctor_map_half.value), int(dut.rw_ctor_map_addr.value))
-                        if int(dut.rw_ctor_map_rd_en.value) else None)
+        self.col_req = ((self.current, int(dut.crc_cols_rd_addr.value))
+                        if int(dut.crc_cols_rd_en.value) else None)
+        self.frz_req = ((int(dut.rw_ctor_frz_half.value), int(dut.rw_ctor_frz_addr.value))
+                        if int(dut.rw_ctor_frz_rd_en.value) else None)
+        self.pay_req = int(dut.rw_cols_pay_addr.value) if int(dut.rw_cols_pay_rd_en.value) else None
+        if self.pay_req is not None and not self.cols_users:
+            self.errors.append(f"cycle {self.cycle}: payload indices read with no table user")
         self.log_req = ((int(dut.rw_psum_log_half.value), int(dut.rw_psum_log_addr.value))
                         if int(dut.rw_psum_log_rd_en.value) else None)
         if int(dut.rw_psum_blk_rd_en.value):
@@ -471,6 +512,11 @@ class Bench:
             if self.msg[half] is None:
                 self.errors.append(f"cycle {self.cycle}: message half {half} released twice")
             self.msg[half] = None
+        if int(dut.rw_cols_release.value):
+            if not self.cols_users:
+                self.errors.append(f"cycle {self.cycle}: column table released with no user")
+            else:
+                self.cols_users.popleft()
 
     def drive_sequencer(self):
         dut = self.dut
@@ -485,11 +531,17 @@ class Bench:
                 return
             if self.serial and self.records < self.started:
                 return
+            # The column table is rebuilt for another K only once every user has released it.
+            if CRC_ILV and self.cols_users and self.cols_k != job.code.k_size:
+                return
             self.started += 1
             self.jobs.popleft()
             self.current = job
             self.tables[job.tbl_half] = job
             self.msg[job.msg_half] = job
+            if CRC_ILV:
+                self.cols_users.append(job)
+                self.cols_k = job.code.k_size
             if job.aborted:
                 self.expect_aborts.append(job)
             self.expect_records.append(job)
@@ -523,6 +575,8 @@ class Bench:
 
     def sample_outputs(self):
         dut = self.dut
+        if int(dut.crc_rw_final_valid.value) and int(dut.rw_crc_final_ready.value):
+            self.final_cycles.append(self.cycle)
         if self.phase == "decs" and self.dec_hold and int(dut.crc_pm_dec_ready.value):
             self.dec_hold = False
             self.accept_cycle[(self.current.seq, self.dec_index)] = self.cycle
@@ -558,6 +612,7 @@ class Bench:
         self.beats = []
         self.records += 1
         job.latency = self.cycle - self.end_cycle[job.seq]
+        job.final_latency = self.cycle - self.final_cycles.popleft()
         if len(headers) != 1:
             self.errors.append(f"job {job.seq}: header changed within the record")
         hdr = fields.unpack(HDR, headers.pop())
@@ -584,18 +639,27 @@ class Bench:
             assert self.cycle < max_cycles, f"{self.records} of {total} records after {self.cycle} cycles"
             assert not self.errors, "\n".join(self.errors[:6])
         assert not self.expect_aborts, f"{len(self.expect_aborts)} aborts never came"
+        assert self.tables == [None, None] and self.msg == [None, None], "a half was never released"
+        assert not self.cols_users, f"{len(self.cols_users)} column table users never released"
 
 
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
-    for name in ("seq_crc_start", "seq_crc_end", "pm_crc_dec_valid", "ctor_crc_col",
-                 "psum_rw_log", "psum_rw_log_count", "psum_rw_blk_bits", "ctor_rw_map_pos",
+    for name in ("seq_crc_start", "seq_crc_end", "pm_crc_dec_valid", "cols_crc_col",
+                 "psum_rw_log", "psum_rw_log_count", "psum_rw_blk_bits", "ctor_rw_frz_data", "cols_rw_pay",
                  "fe_core_res_ready", "seq_crc_prep", "pm_crc_dec", "seq_crc_cycles",
                  "pm_crc_slot_valid", "pm_crc_pm", "pm_crc_list_pos"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
     dut.rst_n.value = 1
+
+
+def covered(jobs):
+    """Statuses of the jobs; every one must come up, early termination only on the downlink."""
+    statuses = [job.hdr["status"] for job in jobs]
+    wanted = (RES_OK, RES_FAIL, RES_EARLY) if LINK == "dl" else (RES_OK, RES_FAIL)
+    return statuses, all(statuses.count(s) for s in wanted)
 
 
 @cocotb.test()
@@ -605,18 +669,18 @@ async def list_one_codes(dut):
     rng = random.Random(11)
     jobs = []
     for seq in range(40):
-        link = rng.choice(["dl", "ul"])
-        if link == "dl":
+        if LINK == "dl":
             k_size, e_size = rng.choice([(64, 108), (64, 216), (64, 432), (100, 864), (164, 432)])
         else:
-            k_size, e_size = rng.choice([(18, 64), (40, 200), (120, 1600), (370, 1600), (512, 1060)])
+            k_size, e_size = rng.choice([(18, 32), (18, 64), (40, 200), (120, 1600), (370, 1600),
+                                         (512, 1060)])
         flip = rng.randrange(k_size) if rng.random() < 0.4 else -1
-        jobs.append(Job(seq, rng, link, k_size, e_size, 1, rng.random() < 0.6, flip))
+        jobs.append(Job(seq, rng, LINK, k_size, e_size, 1, rng.random() < 0.6, flip))
     bench = Bench(dut, rng, jobs, ready_rate=0.7, dec_rate=0.8)
     await bench.run(len(jobs), 200_000)
-    statuses = [job.hdr["status"] for job in jobs]
+    statuses, complete = covered(jobs)
     dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}")
-    assert all(statuses.count(s) for s in (RES_OK, RES_FAIL, RES_EARLY)), "a status was not covered"
+    assert complete, "a status was not covered"
 
 
 @cocotb.test()
@@ -626,26 +690,29 @@ async def list_eight_synthetic(dut):
     rng = random.Random(12)
     jobs = []
     for seq in range(40):
-        link = rng.choice(["dl", "dl", "ul"])
-        if link == "dl":
+        if LINK == "dl":
             k_size, e_size = rng.choice([(64, 432), (140, 864)])
         else:
-            k_size, e_size = rng.choice([(40, 200), (120, 1600), (512, 1060)])
+            k_size, e_size = rng.choice([(18, 32), (40, 200), (120, 1600), (512, 1060)])
         # Slot 0 carries the transmitted path, unless a flip makes it fail too. In a
         # quiet herd job the other paths keep the transmitted bits and copy slot 0
         # once it has failed, so all of them can fail at a decision that checks no bit.
         flip = rng.randrange(k_size) if rng.random() < 0.5 else -1
         quiet = rng.random() < 0.3
-        jobs.append(Job(seq, rng, link, k_size, e_size, 8, rng.random() < 0.5, flip,
+        jobs.append(Job(seq, rng, LINK, k_size, e_size, 8, rng.random() < 0.5, flip,
                         herd=quiet, noise=0.0 if quiet else 0.15))
-    for seq in range(40, 50):
-        k_size, e_size = rng.choice([(64, 432), (140, 864)])
-        jobs.append(Job(seq, rng, "dl", k_size, e_size, 8, True, rng.randrange(k_size // 2),
-                        herd=True, noise=0.0))
+    if LINK == "dl":
+        for seq in range(40, 50):
+            k_size, e_size = rng.choice([(64, 432), (140, 864)])
+            jobs.append(Job(seq, rng, "dl", k_size, e_size, 8, True, rng.randrange(k_size // 2),
+                            herd=True, noise=0.0))
     bench = Bench(dut, rng, jobs, ready_rate=0.5, dec_rate=0.9)
     await bench.run(len(jobs), 400_000)
-    statuses = [job.hdr["status"] for job in jobs]
+    statuses, complete = covered(jobs)
     dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}")
+    if LINK == "ul":
+        assert complete, "a status was not covered"
+        return
     kept = [job for job in jobs if job.failed_survivors]
     late = [job for job in jobs if job.late_abort]
     dut._log.info(f"early-stop jobs that end with failed valid paths: {len(kept)}, "
@@ -664,20 +731,19 @@ async def list_sizes_synthetic(dut):
     jobs = []
     for seq in range(48):
         list_size = [1, 2, 4][seq % 3]
-        link = rng.choice(["dl", "dl", "ul"])
-        if link == "dl":
+        if LINK == "dl":
             k_size, e_size = rng.choice([(64, 432), (140, 864), (40, 108)])
         else:
-            k_size, e_size = rng.choice([(40, 200), (120, 1600), (512, 1060)])
+            k_size, e_size = rng.choice([(18, 32), (40, 200), (120, 1600), (512, 1060)])
         flip = rng.randrange(k_size) if rng.random() < 0.5 else -1
         quiet = rng.random() < 0.3
-        jobs.append(Job(seq, rng, link, k_size, e_size, list_size, rng.random() < 0.5, flip,
+        jobs.append(Job(seq, rng, LINK, k_size, e_size, list_size, rng.random() < 0.5, flip,
                         herd=quiet, noise=0.0 if quiet else 0.15, synthetic=True))
     bench = Bench(dut, rng, jobs, ready_rate=0.6, dec_rate=0.85)
     await bench.run(len(jobs), 400_000)
-    statuses = [job.hdr["status"] for job in jobs]
+    statuses, complete = covered(jobs)
     dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}")
-    assert all(statuses.count(s) for s in (RES_OK, RES_FAIL, RES_EARLY)), "a status was not covered"
+    assert complete, "a status was not covered"
 
 
 @cocotb.test()
@@ -688,20 +754,19 @@ async def model_lists(dut):
     jobs = []
     for seq in range(36):
         list_size = [2, 4, 8][seq % 3]
-        link = rng.choice(["dl", "dl", "ul"])
-        if link == "dl":
+        if LINK == "dl":
             k_size, e_size = rng.choice([(64, 108), (64, 216), (40, 108), (100, 432)])
         else:
-            k_size, e_size = rng.choice([(40, 200), (120, 1600), (60, 120)])
-        jobs.append(ModelJob(seq, rng, link, k_size, e_size, list_size, rng.random() < 0.6,
+            k_size, e_size = rng.choice([(18, 32), (40, 200), (120, 1600), (60, 120)])
+        jobs.append(ModelJob(seq, rng, LINK, k_size, e_size, list_size, rng.random() < 0.6,
                              rng.choice([-2.0, 0.0, 1.0, 2.0, 4.0])))
     bench = Bench(dut, rng, jobs, ready_rate=0.7, dec_rate=0.9)
     await bench.run(len(jobs), 400_000)
-    statuses = [job.hdr["status"] for job in jobs]
+    statuses, complete = covered(jobs)
     gaps = [job.hdr["pm_gap"] for job in jobs if job.hdr["status"] == RES_OK]
     dut._log.info(f"statuses ok/fail/early: {statuses.count(0)}/{statuses.count(1)}/{statuses.count(2)}, "
                   f"gaps of hits: {sorted(gaps)}")
-    assert all(statuses.count(s) for s in (RES_OK, RES_FAIL, RES_EARLY)), "a status was not covered"
+    assert complete, "a status was not covered"
     assert any(gap < PM_MAX for gap in gaps), "no hit with a finite PM gap"
 
 
@@ -710,11 +775,15 @@ async def back_to_back_cycles(dut):
     """Traceback and assembly time with an always-ready result queue."""
     await start(dut)
     rng = random.Random(13)
-    jobs = [Job(seq, rng, "ul", k_size, e_size, list_size, False, -1, leaf_log=leaf_log)
-            for seq, (k_size, e_size, list_size, leaf_log) in enumerate(
-                [(512, 1060, 8, False), (120, 1600, 8, False), (512, 1060, 1, False),
+    if LINK == "dl":
+        cases = [(164, 432, 8, False), (64, 108, 8, False), (164, 864, 1, False), (40, 108, 1, False),
+                 (140, 864, 8, False), (164, 432, 8, True), (100, 432, 8, True), (64, 216, 8, True)]
+    else:
+        cases = [(512, 1060, 8, False), (120, 1600, 8, False), (512, 1060, 1, False),
                  (40, 200, 1, False), (370, 1600, 8, False), (512, 1060, 8, True),
-                 (370, 1600, 8, True), (120, 1600, 8, True)])]
+                 (370, 1600, 8, True), (120, 1600, 8, True)]
+    jobs = [Job(seq, rng, LINK, k_size, e_size, list_size, False, -1, leaf_log=leaf_log)
+            for seq, (k_size, e_size, list_size, leaf_log) in enumerate(cases)]
     bench = Bench(dut, rng, jobs, ready_rate=1.0, dec_rate=1.0, serial=True)
     await bench.run(len(jobs), 100_000)
     for job in jobs:
@@ -726,11 +795,35 @@ async def back_to_back_cycles(dut):
         assert job.latency <= estimate + 12, "traceback and assembly slower than budgeted"
 
 
-def test_crc_result():
+@cocotb.test()
+async def final_to_last_beat(dut):
+    """Cycles from the accepted final choice to the last beat, special-leaf and bit-leaf logs."""
+    await start(dut)
+    rng = random.Random(16)
+    if LINK == "dl":
+        cases = [(64, 108, True), (64, 216, True), (100, 432, True), (140, 864, True),
+                 (164, 432, True), (164, 864, False)]
+    else:
+        cases = [(18, 32, True), (40, 200, True), (120, 1600, True), (370, 1600, True),
+                 (512, 1060, True), (1023, 1100, True), (120, 1600, False), (512, 1060, False)]
+    jobs = [Job(seq, rng, LINK, k_size, e_size, 8 if leaf_log else 1, False, -1, synthetic=False,
+                leaf_log=leaf_log)
+            for seq, (k_size, e_size, leaf_log) in enumerate(cases)]
+    bench = Bench(dut, rng, jobs, ready_rate=1.0, dec_rate=1.0, serial=True)
+    await bench.run(len(jobs), 100_000)
+    for job, (k_size, e_size, leaf_log) in zip(jobs, cases):
+        dut._log.info(f"{LINK} K={k_size} E={e_size} N={job.code.n_size} "
+                      f"{'special' if leaf_log else 'bit'} log entries={len(job.log)}: "
+                      f"{job.final_latency} cycles from final accept to last beat")
+
+
+@pytest.mark.parametrize("variant", sorted(VARIANTS))
+def test_crc_result(variant):
     from cocotb_tools.runner import get_results
 
     import build
 
+    crc_ilv, n_max = VARIANTS[variant]
     sources = [
         ROOT / "rtl" / "lmt_pkg.sv",
         ROOT / "rtl" / "lmt_fifo.sv",
@@ -742,12 +835,12 @@ def test_crc_result():
         ROOT / "rtl" / "chk" / "lmt_result_writer_chk.sv",
         HERE / "lmt_crc_rw_harness.sv",
     ]
-    build_dir = ROOT / "build" / "unit_crc_result"
+    build_dir = ROOT / "build" / "unit_crc_result" / variant
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = build.build_unit(
         "lmt_crc_rw_harness",
         sources,
-        parameters={"N_MAX": N_MAX},
+        parameters={"N_MAX": n_max, "CRC_ILV": crc_ilv},
         build_args=["--assert", "-Wno-fatal", "-O2", str(ROOT / "syn" / "verilator_waivers.vlt")],
         timescale=("1ns", "1ps"),
     )
@@ -759,7 +852,7 @@ def test_crc_result():
         test_module="test_crc_result",
         build_dir=runner.build_dir,
         test_dir=build_dir,
-        extra_env={"PYTHONPATH": python_path},
+        extra_env={"PYTHONPATH": python_path, "CRC_ILV": str(crc_ilv), "N_MAX": str(n_max)},
     )
     total, failed = get_results(results)
     assert total > 0 and failed == 0, f"{failed} of {total} CRC and result writer tests failed"

@@ -697,13 +697,25 @@ parent slot. For example, if the winner sits in slot 5 and the last entry maps
 slot 5 to slot 1, the last leaf's bits come from row 5 and the leaf before it
 from row 1.
 
-The gather runs beside the traceback, from the last chunk of eight payload bits
-down to the first. A chunk waits until the traceback has passed all of its
-positions, then reads them from the winner row into a payload buffer. On the
-uplink the payload positions rise with the payload index, so the two walks move
-down together. The beats leave once the buffer is complete. For (K = 512,
-E = 1,060) at L = 8, with 73 forking leaves, the record's last beat leaves 81
-cycles after the end of decode.
+Beside the traceback the result writer reads the job's frozen map, one word of
+64 positions a read from the top word of the code down, and compacts the
+information bits of the winner row into rank order (rank r is the r-th
+information bit in decoding order). A word is taken in pieces. Each time the
+traceback has passed more of its information bits, those bits are moved to the
+bottom of the word in position order and written to a rank buffer, at the ranks
+that the count of bits already placed gives, counting down from K. Reads stop
+once all K ranks are placed, so the all-frozen words below the first
+information bit cost nothing. At N = 32 the upper half of word 0 is masked.
+
+Without the interleaved CRC (lmt_ul) the rank buffer holds ranks 0 to A - 1 and
+is the payload. With it (lmt_dl) the buffer holds all K ranks, and the writer
+reads the payload indices of eight consecutive ranks a read from
+``lmt_crc_cols``, one group ahead of the compaction. Once a group's ranks are
+placed, each rank whose index is below A sets that payload bit, and the CRC bits
+are dropped. The first beat leaves in the cycle of the last payload write. In
+the unit testbench at L = 8, the last beat of (K = 512, E = 1,060), with the 73
+forking leaves of its special-leaf schedule, leaves 51 cycles after the final
+choice is taken.
 
 Step issue
 ~~~~~~~~~~

@@ -1,13 +1,15 @@
 // Single-port RAM wrapper with one-cycle read latency and a bit write mask
 //
 // With IHP_MACRO set, an array of more than MACRO_MIN_BITS bits is tiled onto
-// IHP SG13G2 single-port SRAM macros, otherwise it is a behavioral array. The
-// macro path reads only when req is high and we is low, as the array does, so
-// rdata holds its last read value through writes and idle cycles.
+// IHP SG13G2 single-port SRAM macros, otherwise it is a behavioral array.
+// MACRO_ALWAYS puts an array on macros whatever its size and fill. The macro
+// path reads only when req is high and we is low, as the array does, so rdata
+// holds its last read value through writes and idle cycles.
 module lmt_ram_1p #(
   parameter int DEPTH = 256,
   parameter int WIDTH = 8,
   parameter bit IHP_MACRO = 1'b0,
+  parameter bit MACRO_ALWAYS = 1'b0,
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic clk,
@@ -25,7 +27,9 @@ module lmt_ram_1p #(
   // width with an optional narrower last column of the same depth, and the
   // plan of least datasheet area wins. A shape that would leave more than
   // half of its macro bits empty (shallow and very wide, for example) is
-  // unusual for these macros and stays a behavioral array.
+  // unusual for these macros and stays a behavioral array, as does one of
+  // MACRO_MIN_BITS or less. MACRO_ALWAYS drops both limits for arrays whose
+  // flip-flops would cost more than the idle macro bits.
   //
   //   DEPTH x WIDTH   macros
   //   512 x 34        512x32 + 512x8
@@ -37,6 +41,11 @@ module lmt_ram_1p #(
   //   1152 x 6        3 x 512x8, stacked in depth
   //   16 x 512        behavioral, 8 x 64x64 would be 25 % used
   //   4096 bits or less, behavioral
+  //
+  //   with MACRO_ALWAYS
+  //   16 x 128        2 x 64x64
+  //   24 x 128        2 x 64x64
+  //   48 x 128        2 x 64x64
   localparam int MACRO_MIN_BITS = 4096;
 
   localparam int KIND_64X64 = 0;
@@ -84,7 +93,7 @@ module lmt_ram_1p #(
     int rest;
     best = '{main_kind: NO_KIND, main_cols: 0, tail_kind: NO_KIND, rows: 0};
     best_area = 0;
-    if (IHP_MACRO && (DEPTH * WIDTH > MACRO_MIN_BITS)) begin
+    if (IHP_MACRO && (MACRO_ALWAYS || (DEPTH * WIDTH > MACRO_MIN_BITS))) begin
       for (int main_kind = 0; main_kind < KINDS; main_kind++) begin
         for (int tail_kind = 0; tail_kind <= KINDS; tail_kind++) begin
           main = kind_info(main_kind);
@@ -105,8 +114,8 @@ module lmt_ram_1p #(
           area = plan.rows * (plan.main_cols * main.area + tail.area);
           if ((tail_kind == NO_KIND || (plan.main_cols > 0 && rest > 0 &&
                tail.depth == main.depth && tail.width >= rest && tail.width < main.width)) &&
-              (2 * DEPTH * WIDTH >=
-               plan.rows * main.depth * (plan.main_cols * main.width + tail.width)) &&
+              (MACRO_ALWAYS || (2 * DEPTH * WIDTH >=
+               plan.rows * main.depth * (plan.main_cols * main.width + tail.width))) &&
               (best.main_kind == NO_KIND || area < best_area)) begin
             best = plan;
             best_area = area;

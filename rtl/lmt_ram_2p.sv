@@ -2,12 +2,14 @@
 //
 // With IHP_MACRO set, an array of more than MACRO_MIN_BITS bits is tiled onto
 // IHP SG13G2 two-port SRAM macros, writing through port A and reading through
-// port B, otherwise it is a behavioral array. rd_data holds its last read
-// value while rd_en is low, in both paths.
+// port B, otherwise it is a behavioral array. MACRO_ALWAYS puts an array on
+// macros whatever its size and fill. rd_data holds its last read value while
+// rd_en is low, in both paths.
 module lmt_ram_2p #(
   parameter int DEPTH = 256,
   parameter int WIDTH = 8,
   parameter bit IHP_MACRO = 1'b0,
+  parameter bit MACRO_ALWAYS = 1'b0,
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic clk,
@@ -25,7 +27,9 @@ module lmt_ram_2p #(
   // width with an optional narrower last column of the same depth, and the
   // plan of least datasheet area wins. A shape that would leave more than
   // half of its macro bits empty (shallow and very wide, for example) is
-  // unusual for these macros and stays a behavioral array.
+  // unusual for these macros and stays a behavioral array, as does one of
+  // MACRO_MIN_BITS or less. MACRO_ALWAYS drops both limits for arrays whose
+  // flip-flops would cost more than the idle macro bits.
   //
   //   DEPTH x WIDTH   macros
   //   1024 x 6        2 x 512x8, stacked in depth
@@ -34,15 +38,19 @@ module lmt_ram_2p #(
   //   2048 x 17       2 x 1024x32, stacked in depth
   //   512 x 34        512x32 + 512x8
   //   1024 x 16       1024x16
-  //   64 x 128        behavioral, 4 x 512x32 would be 12.5 % used
+  //   64 x 128        behavioral, 4 x 256x32 would be 25 % used
   //   4096 bits or less (128 x 32, for example), behavioral
+  //
+  //   with MACRO_ALWAYS
+  //   128 x 32        256x32
   localparam int MACRO_MIN_BITS = 4096;
 
-  localparam int KIND_512X8 = 0;
-  localparam int KIND_512X32 = 1;
-  localparam int KIND_1024X16 = 2;
-  localparam int KIND_1024X32 = 3;
-  localparam int KINDS = 4;
+  localparam int KIND_256X32 = 0;
+  localparam int KIND_512X8 = 1;
+  localparam int KIND_512X32 = 2;
+  localparam int KIND_1024X16 = 3;
+  localparam int KIND_1024X32 = 4;
+  localparam int KINDS = 5;
   localparam int NO_KIND = KINDS;
 
   typedef struct packed {
@@ -61,6 +69,7 @@ module lmt_ram_2p #(
   // area in square microns from the macro datasheets
   function automatic kind_t kind_info(input int kind);
     case (kind)
+      KIND_256X32: return '{depth: 256, width: 32, area: 96267};
       KIND_512X8: return '{depth: 512, width: 8, area: 57397};
       KIND_512X32: return '{depth: 512, width: 32, area: 150650};
       KIND_1024X16: return '{depth: 1024, width: 16, area: 155154};
@@ -79,7 +88,7 @@ module lmt_ram_2p #(
     int rest;
     best = '{main_kind: NO_KIND, main_cols: 0, tail_kind: NO_KIND, rows: 0};
     best_area = 0;
-    if (IHP_MACRO && (DEPTH * WIDTH > MACRO_MIN_BITS)) begin
+    if (IHP_MACRO && (MACRO_ALWAYS || (DEPTH * WIDTH > MACRO_MIN_BITS))) begin
       for (int main_kind = 0; main_kind < KINDS; main_kind++) begin
         for (int tail_kind = 0; tail_kind <= KINDS; tail_kind++) begin
           main = kind_info(main_kind);
@@ -100,8 +109,8 @@ module lmt_ram_2p #(
           area = plan.rows * (plan.main_cols * main.area + tail.area);
           if ((tail_kind == NO_KIND || (plan.main_cols > 0 && rest > 0 &&
                tail.depth == main.depth && tail.width >= rest && tail.width < main.width)) &&
-              (2 * DEPTH * WIDTH >=
-               plan.rows * main.depth * (plan.main_cols * main.width + tail.width)) &&
+              (MACRO_ALWAYS || (2 * DEPTH * WIDTH >=
+               plan.rows * main.depth * (plan.main_cols * main.width + tail.width))) &&
               (best.main_kind == NO_KIND || area < best_area)) begin
             best = plan;
             best_area = area;
@@ -179,6 +188,44 @@ module lmt_ram_2p #(
         logic [COL.width-1:0] unused_write_dout;
 
         case (KIND)
+          KIND_256X32: begin : g_256x32
+            RM_IHPSG13_2P_256x32_c2_bm_bist u_sram (
+              .A_CLK(clk),
+              .A_MEN(row_wr_en),
+              .A_WEN(1'b1),
+              .A_REN(1'b0),
+              .A_ADDR(macro_wr_addr),
+              .A_DIN(macro_wr_data[LSB+:COL.width]),
+              .A_DLY(1'b1),
+              .A_DOUT(unused_write_dout),
+              .A_BM('1),
+              .A_BIST_CLK(1'b0),
+              .A_BIST_EN(1'b0),
+              .A_BIST_MEN(1'b0),
+              .A_BIST_WEN(1'b0),
+              .A_BIST_REN(1'b0),
+              .A_BIST_ADDR('0),
+              .A_BIST_DIN('0),
+              .A_BIST_BM('0),
+              .B_CLK(clk),
+              .B_MEN(row_rd_en),
+              .B_WEN(1'b0),
+              .B_REN(1'b1),
+              .B_ADDR(macro_rd_addr),
+              .B_DIN('0),
+              .B_DLY(1'b1),
+              .B_DOUT(row_rd_data[row][LSB+:COL.width]),
+              .B_BM('0),
+              .B_BIST_CLK(1'b0),
+              .B_BIST_EN(1'b0),
+              .B_BIST_MEN(1'b0),
+              .B_BIST_WEN(1'b0),
+              .B_BIST_REN(1'b0),
+              .B_BIST_ADDR('0),
+              .B_BIST_DIN('0),
+              .B_BIST_BM('0)
+            );
+          end
           KIND_512X8: begin : g_512x8
             RM_IHPSG13_2P_512x8_c2_bm_bist u_sram (
               .A_CLK(clk),

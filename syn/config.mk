@@ -61,6 +61,7 @@ SRAM_MACROS = \
   RM_IHPSG13_1P_512x64_c2_bm_bist \
   RM_IHPSG13_1P_1024x8_c2_bm_bist \
   RM_IHPSG13_1P_1024x32_c2_bm_bist \
+  RM_IHPSG13_2P_256x32_c2_bm_bist \
   RM_IHPSG13_2P_512x8_c2_bm_bist \
   RM_IHPSG13_2P_512x32_c2_bm_bist \
   RM_IHPSG13_2P_1024x16_c2_bm_bist \

@@ -1,7 +1,9 @@
 // Both paths of one RAM wrapper side by side, for a list of shapes
 module lmt_ram_pair_tb #(
   parameter bit TWO_PORT = 1'b0,
-  localparam int SHAPES = 9,
+  localparam int SHAPES_1P = 13,
+  localparam int SHAPES_2P = 10,
+  localparam int SHAPES = TWO_PORT ? SHAPES_2P : SHAPES_1P,
   localparam int ADDR_MAX = 11,
   localparam int WIDTH_MAX = 512
 ) (
@@ -22,20 +24,27 @@ module lmt_ram_pair_tb #(
 
   // shape list, kept in step with SHAPES_1P and SHAPES_2P in ram_wrappers_tb.py
   function automatic int shape_depth(input int shape);
-    int depths_1p[SHAPES] = '{512, 1024, 48, 64, 512, 1152, 1024, 16, 24};
-    int depths_2p[SHAPES] = '{1024, 1152, 1024, 2048, 512, 1024, 512, 64, 128};
+    int depths_1p[SHAPES_1P] = '{512, 1024, 48, 64, 512, 1152, 1024, 16, 24, 24, 16, 48, 16};
+    int depths_2p[SHAPES_2P] = '{1024, 1152, 1024, 2048, 512, 1024, 512, 64, 128, 128};
     return TWO_PORT ? depths_2p[shape] : depths_1p[shape];
   endfunction
 
   function automatic int shape_width(input int shape);
-    int widths_1p[SHAPES] = '{34, 34, 128, 128, 128, 6, 6, 512, 128};
-    int widths_2p[SHAPES] = '{6, 6, 17, 17, 34, 16, 128, 128, 32};
+    int widths_1p[SHAPES_1P] = '{34, 34, 128, 128, 128, 6, 6, 512, 128, 128, 128, 128, 128};
+    int widths_2p[SHAPES_2P] = '{6, 6, 17, 17, 34, 16, 128, 128, 32, 32};
     return TWO_PORT ? widths_2p[shape] : widths_1p[shape];
+  endfunction
+
+  function automatic bit shape_always(input int shape);
+    bit always_1p[SHAPES_1P] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1, 1, 1, 0};
+    bit always_2p[SHAPES_2P] = '{0, 0, 0, 0, 0, 0, 0, 0, 0, 1};
+    return TWO_PORT ? always_2p[shape] : always_1p[shape];
   endfunction
 
   for (genvar s = 0; s < SHAPES; s++) begin : g_shape
     localparam int DEPTH = shape_depth(s);
     localparam int WIDTH = shape_width(s);
+    localparam bit ALWAYS = shape_always(s);
     localparam int ADDR_W = $clog2(DEPTH);
 
     logic [WIDTH-1:0] array_data;
@@ -45,7 +54,8 @@ module lmt_ram_pair_tb #(
       lmt_ram_2p #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),
-        .IHP_MACRO(1'b0)
+        .IHP_MACRO(1'b0),
+        .MACRO_ALWAYS(ALWAYS)
       ) u_array (
         .clk(clk),
         .wr_en(req[s]),
@@ -59,7 +69,8 @@ module lmt_ram_pair_tb #(
       lmt_ram_2p #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),
-        .IHP_MACRO(1'b1)
+        .IHP_MACRO(1'b1),
+        .MACRO_ALWAYS(ALWAYS)
       ) u_macro (
         .clk(clk),
         .wr_en(req[s]),
@@ -73,7 +84,8 @@ module lmt_ram_pair_tb #(
       lmt_ram_1p #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),
-        .IHP_MACRO(1'b0)
+        .IHP_MACRO(1'b0),
+        .MACRO_ALWAYS(ALWAYS)
       ) u_array (
         .clk(clk),
         .req(req[s]),
@@ -87,7 +99,8 @@ module lmt_ram_pair_tb #(
       lmt_ram_1p #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),
-        .IHP_MACRO(1'b1)
+        .IHP_MACRO(1'b1),
+        .MACRO_ALWAYS(ALWAYS)
       ) u_macro (
         .clk(clk),
         .req(req[s]),

@@ -7,9 +7,11 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge
 
-# kept in step with the shape functions of lmt_ram_pair_tb.sv
-SHAPES_1P = [(512, 34), (1024, 34), (48, 128), (64, 128), (512, 128), (1152, 6), (1024, 6), (16, 512), (24, 128)]
-SHAPES_2P = [(1024, 6), (1152, 6), (1024, 17), (2048, 17), (512, 34), (1024, 16), (512, 128), (64, 128), (128, 32)]
+# (depth, width, MACRO_ALWAYS), kept in step with the shape functions of lmt_ram_pair_tb.sv
+SHAPES_1P = [(512, 34, 0), (1024, 34, 0), (48, 128, 0), (64, 128, 0), (512, 128, 0), (1152, 6, 0), (1024, 6, 0),
+             (16, 512, 0), (24, 128, 0), (24, 128, 1), (16, 128, 1), (48, 128, 1), (16, 128, 0)]
+SHAPES_2P = [(1024, 6, 0), (1152, 6, 0), (1024, 17, 0), (2048, 17, 0), (512, 34, 0), (1024, 16, 0), (512, 128, 0),
+             (64, 128, 0), (128, 32, 0), (128, 32, 1)]
 ADDR_MAX = 11
 WIDTH_MAX = 512
 RANDOM_CYCLES = 6000
@@ -27,10 +29,11 @@ def unpack(word, size, count):
 class Shape:
     """Reference contents and the expected read data of one wrapper pair."""
 
-    def __init__(self, rng, depth, width):
+    def __init__(self, rng, depth, width, always):
         self.rng = rng
         self.depth = depth
         self.width = width
+        self.always = always
         self.full = (1 << width) - 1
         self.mem = [0] * depth
         self.expected = None
@@ -68,7 +71,7 @@ def check(dut, shapes, cycle):
     for index, shape in enumerate(shapes):
         if shape.expected is None:
             continue
-        name = f"{shape.depth} x {shape.width}"
+        name = f"{shape.depth} x {shape.width}" + (" (MACRO_ALWAYS)" if shape.always else "")
         assert arrays[index] == shape.expected, (
             f"cycle {cycle}, {name}: array path read {arrays[index]:#x}, model {shape.expected:#x}")
         assert macros[index] == shape.expected, (
@@ -113,8 +116,8 @@ async def random_traffic(dut):
     two_port = os.environ.get("TWO_PORT", "0") == "1"
     seed = int(os.environ.get("RAM_SEED", "1"))
     rng = random.Random(seed)
-    shapes = [Shape(random.Random(rng.getrandbits(32)), depth, width)
-              for depth, width in (SHAPES_2P if two_port else SHAPES_1P)]
+    shapes = [Shape(random.Random(rng.getrandbits(32)), depth, width, always)
+              for depth, width, always in (SHAPES_2P if two_port else SHAPES_1P)]
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
 
     # fill every word so that every bit read later is known

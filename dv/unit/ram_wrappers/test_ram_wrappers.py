@@ -19,27 +19,32 @@ WRAPPERS = {"1p": ROOT / "rtl" / "lmt_ram_1p.sv", "2p": ROOT / "rtl" / "lmt_ram_
 
 # macros per shape, as listed at the top of each wrapper's macro section
 MACROS = {
-    ("1p", 512, 34): {"RM_IHPSG13_1P_512x32_c2_bm_bist": 1, "RM_IHPSG13_1P_512x8_c3_bm_bist": 1},
-    ("1p", 1024, 34): {"RM_IHPSG13_1P_1024x32_c2_bm_bist": 1, "RM_IHPSG13_1P_1024x8_c2_bm_bist": 1},
-    ("1p", 48, 128): {"RM_IHPSG13_1P_64x64_c2_bm_bist": 2},
-    ("1p", 64, 128): {"RM_IHPSG13_1P_64x64_c2_bm_bist": 2},
-    ("1p", 512, 128): {"RM_IHPSG13_1P_512x64_c2_bm_bist": 2},
-    ("1p", 1152, 6): {"RM_IHPSG13_1P_512x8_c3_bm_bist": 3},
-    ("1p", 1024, 6): {"RM_IHPSG13_1P_1024x8_c2_bm_bist": 1},
-    ("1p", 16, 512): {},
-    ("1p", 24, 128): {},
-    ("2p", 1024, 6): {"RM_IHPSG13_2P_512x8_c2_bm_bist": 2},
-    ("2p", 1152, 6): {"RM_IHPSG13_2P_512x8_c2_bm_bist": 3},
-    ("2p", 1024, 17): {"RM_IHPSG13_2P_1024x32_c2_bm_bist": 1},
-    ("2p", 2048, 17): {"RM_IHPSG13_2P_1024x32_c2_bm_bist": 2},
-    ("2p", 512, 34): {"RM_IHPSG13_2P_512x32_c2_bm_bist": 1, "RM_IHPSG13_2P_512x8_c2_bm_bist": 1},
-    ("2p", 1024, 16): {"RM_IHPSG13_2P_1024x16_c2_bm_bist": 1},
-    ("2p", 512, 128): {"RM_IHPSG13_2P_512x32_c2_bm_bist": 4},
-    ("2p", 64, 128): {},
-    ("2p", 128, 32): {},
+    ("1p", 512, 34, 0): {"RM_IHPSG13_1P_512x32_c2_bm_bist": 1, "RM_IHPSG13_1P_512x8_c3_bm_bist": 1},
+    ("1p", 1024, 34, 0): {"RM_IHPSG13_1P_1024x32_c2_bm_bist": 1, "RM_IHPSG13_1P_1024x8_c2_bm_bist": 1},
+    ("1p", 48, 128, 0): {"RM_IHPSG13_1P_64x64_c2_bm_bist": 2},
+    ("1p", 64, 128, 0): {"RM_IHPSG13_1P_64x64_c2_bm_bist": 2},
+    ("1p", 512, 128, 0): {"RM_IHPSG13_1P_512x64_c2_bm_bist": 2},
+    ("1p", 1152, 6, 0): {"RM_IHPSG13_1P_512x8_c3_bm_bist": 3},
+    ("1p", 1024, 6, 0): {"RM_IHPSG13_1P_1024x8_c2_bm_bist": 1},
+    ("1p", 16, 512, 0): {},
+    ("1p", 24, 128, 0): {},
+    ("1p", 24, 128, 1): {"RM_IHPSG13_1P_64x64_c2_bm_bist": 2},
+    ("1p", 16, 128, 1): {"RM_IHPSG13_1P_64x64_c2_bm_bist": 2},
+    ("1p", 48, 128, 1): {"RM_IHPSG13_1P_64x64_c2_bm_bist": 2},
+    ("1p", 16, 128, 0): {},
+    ("2p", 1024, 6, 0): {"RM_IHPSG13_2P_512x8_c2_bm_bist": 2},
+    ("2p", 1152, 6, 0): {"RM_IHPSG13_2P_512x8_c2_bm_bist": 3},
+    ("2p", 1024, 17, 0): {"RM_IHPSG13_2P_1024x32_c2_bm_bist": 1},
+    ("2p", 2048, 17, 0): {"RM_IHPSG13_2P_1024x32_c2_bm_bist": 2},
+    ("2p", 512, 34, 0): {"RM_IHPSG13_2P_512x32_c2_bm_bist": 1, "RM_IHPSG13_2P_512x8_c2_bm_bist": 1},
+    ("2p", 1024, 16, 0): {"RM_IHPSG13_2P_1024x16_c2_bm_bist": 1},
+    ("2p", 512, 128, 0): {"RM_IHPSG13_2P_512x32_c2_bm_bist": 4},
+    ("2p", 64, 128, 0): {},
+    ("2p", 128, 32, 0): {},
+    ("2p", 128, 32, 1): {"RM_IHPSG13_2P_256x32_c2_bm_bist": 1},
 }
 
-CASES = [("1p", depth, width) for depth, width in SHAPES_1P] + [("2p", depth, width) for depth, width in SHAPES_2P]
+CASES = [("1p", *shape) for shape in SHAPES_1P] + [("2p", *shape) for shape in SHAPES_2P]
 
 
 def tool(name):
@@ -49,7 +54,7 @@ def tool(name):
 
 
 def case_id(case):
-    return f"{case[0]}_{case[1]}x{case[2]}"
+    return f"{case[0]}_{case[1]}x{case[2]}" + ("_always" if case[3] else "")
 
 
 @pytest.mark.parametrize("ports", ["1p", "2p"])
@@ -95,19 +100,19 @@ def test_random_traffic(ports):
 @pytest.mark.parametrize("macro", [0, 1], ids=["array", "macro"])
 @pytest.mark.parametrize("case", CASES, ids=case_id)
 def test_lint_verilator(case, macro):
-    ports, depth, width = case
+    ports, depth, width, always = case
     command = [tool("verilator"), "--lint-only", "-Wall", f"-GDEPTH={depth}", f"-GWIDTH={width}",
-               f"-GIHP_MACRO={macro}", "-y", str(ROOT / "dv" / "macro_models"), str(WRAPPERS[ports]),
-               "--top-module", f"lmt_ram_{ports}"]
+               f"-GIHP_MACRO={macro}", f"-GMACRO_ALWAYS={always}", "-y", str(ROOT / "dv" / "macro_models"),
+               str(WRAPPERS[ports]), "--top-module", f"lmt_ram_{ports}"]
     result = subprocess.run(command, capture_output=True, text=True, cwd=ROOT)
     assert result.returncode == 0, result.stdout + result.stderr
 
 
 def slang_command(case, macro, extra):
-    ports, depth, width = case
+    ports, depth, width, always = case
     return [tool("slang"), "-q", "-G", f"DEPTH={depth}", "-G", f"WIDTH={width}", "-G", f"IHP_MACRO={macro}",
-            str(WRAPPERS[ports]), *map(str, MODELS), "--top", f"lmt_ram_{ports}", "-Wextra", "-Werror",
-            "-f", str(ROOT / "syn" / "slang_waivers.f"), "--error-limit", "0", *extra]
+            "-G", f"MACRO_ALWAYS={always}", str(WRAPPERS[ports]), *map(str, MODELS), "--top", f"lmt_ram_{ports}",
+            "-Wextra", "-Werror", "-f", str(ROOT / "syn" / "slang_waivers.f"), "--error-limit", "0", *extra]
 
 
 @pytest.mark.parametrize("macro", [0, 1], ids=["array", "macro"])

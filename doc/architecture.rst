@@ -496,11 +496,13 @@ queue reaches 2 kbit: the largest, the PM unit's decision queue, holds
        this size serves
    * - Path LLRs, RAM stages (32 LLRs and more)
      - 8 banks x (24 + 48) (ul) or (24 + 16) (dl) words x 128 bits
-     - Single-port wrapper per bank and stage parity. The 48-word arrays are
-       two 64 x 64 macros each, the others (3,072 bits or less) registers
+     - Single-port wrapper per bank and stage parity, each on two 64 x 64
+       macros, 32 in either top (1.62 mm² by the datasheets)
      - One access per bank and parity
      - Odd and even stages sit apart, so a step's reads and the writes of the
-       step ahead meet different arrays
+       step ahead meet different arrays. The wrappers are built with
+       ``MACRO_ALWAYS``, because the 24- and 16-word arrays (3,072 bits or
+       less) would otherwise be registers, 4.2 mm² for the sixteen dl banks
    * - Path LLRs, register stages (below 32 LLRs)
      - 8 slots x 30 x 8 bits (1,920 bits)
      - Registers
@@ -559,9 +561,12 @@ queue reaches 2 kbit: the largest, the PM unit's decision queue, holds
      - Constant table
    * - Result queue (dl)
      - 16 records x 8 words x 32 bits
-     - Registers behind the two-port wrapper
+     - One 256 x 32 two-port macro, half used (0.096 mm² by the datasheet)
      - One write and one read
-     - At the wrappers' 4,096-bit macro threshold
+     - Built with ``MACRO_ALWAYS``, because the 4,096 bits sit exactly at the
+       wrappers' macro threshold and took 0.39 mm² in registers. The queue
+       reads only finished records and takes none while full, so a read never
+       meets the record being written
 
 The slot log entry holds the first bit of its leaf next to the eight parent
 slots, 34 bits rather than 24, so the traceback needs no access to the leaf

@@ -411,7 +411,8 @@ module lmt_csr_dl
   lmt_ram_2p #(
     .DEPTH(RESQ_DEPTH * REC_WORDS),
     .WIDTH(32),
-    .IHP_MACRO(IHP_MACRO)
+    .IHP_MACRO(IHP_MACRO),
+    .MACRO_ALWAYS(1'b1)
   ) u_resq_ram (
     .clk(clk),
     .wr_en(rec_write),

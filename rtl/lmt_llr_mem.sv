@@ -261,7 +261,8 @@ module lmt_llr_mem
     lmt_ram_1p #(
       .DEPTH(DEPTH_EVEN),
       .WIDTH(WORD_W),
-      .IHP_MACRO(IHP_MACRO)
+      .IHP_MACRO(IHP_MACRO),
+      .MACRO_ALWAYS(1'b1)
     ) u_even (
       .clk(clk),
       .req(ram_req[0][b]),
@@ -275,7 +276,8 @@ module lmt_llr_mem
     lmt_ram_1p #(
       .DEPTH(DEPTH_ODD),
       .WIDTH(WORD_W),
-      .IHP_MACRO(IHP_MACRO)
+      .IHP_MACRO(IHP_MACRO),
+      .MACRO_ALWAYS(1'b1)
     ) u_odd (
       .clk(clk),
       .req(ram_req[1][b]),

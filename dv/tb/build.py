@@ -158,11 +158,17 @@ def build_unit(toplevel, sources, parameters=None, build_args=(), timescale=None
     return runner
 
 
-def build_core(n_max, leaves, rtl_root=ROOT):
-    """lmt_core with all of its checkers, as dv/unit/core and dv/unit/leaf both simulate it."""
+def build_core(n_max, leaves, rtl_root=ROOT, ihp_macro=False):
+    """lmt_core with all of its checkers, as dv/unit/core and dv/unit/leaf both simulate it.
+
+    With ihp_macro the RAM wrappers take their SRAM macro path, on our own macro models.
+    """
     parameters = {"N_MAX": n_max, "SPECIAL_LEAVES": int(leaves == "special")}
-    return build_unit("lmt_core", core_sources(rtl_root), parameters, UNIT_ARGS + ["-O2", str(WAIVERS)],
-                      timescale=TIMESCALE)
+    sources = core_sources(rtl_root)
+    if ihp_macro:
+        parameters["IHP_MACRO"] = 1
+        sources += sorted((ROOT / "dv" / "macro_models").glob("*.sv"))
+    return build_unit("lmt_core", sources, parameters, UNIT_ARGS + ["-O2", str(WAIVERS)], timescale=TIMESCALE)
 
 
 def init_seed(testcase):

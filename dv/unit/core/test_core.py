@@ -25,6 +25,8 @@ from core_trace import (JOB, PKG, PM_W, PE_GROUPS, PE_PER_GROUP, RTL_ROOT, CoreT
 
 N_MAX = int(os.environ.get("LMT_N_MAX", "1024"))
 LEAVES = os.environ.get("LMT_LEAVES", "bit")
+# LMT_IHP_MACRO=1 runs every case with the RAM wrappers on their SRAM macro path
+IHP_MACRO = os.environ.get("LMT_IHP_MACRO", "0") == "1"
 LINK = "ul" if N_MAX == 1024 else "dl"
 BANKS = 8
 BANK_DEPTH = 1024
@@ -633,14 +635,20 @@ def core_parameters():
     return set(re.findall(r"parameter\s+\w+(?:\s+\w+)?\s+(\w+)\s*=", header))
 
 
-def _run(testcase, n_max, leaves="bit"):
+def _folder(n_max, leaves, ihp_macro):
+    return f"n{n_max}" + ("_special" if leaves == "special" else "") + ("_macro" if ihp_macro else "")
+
+
+def _run(testcase, n_max, leaves="bit", ihp_macro=IHP_MACRO):
     from cocotb_tools.runner import get_results
 
     import build
 
     assert "SPECIAL_LEAVES" in core_parameters(), "lmt_core has no SPECIAL_LEAVES parameter"
-    runner = build.build_core(n_max, leaves, RTL_ROOT)
-    folder = f"n{n_max}" + ("_special" if leaves == "special" else "")
+    if ihp_macro:
+        assert "IHP_MACRO" in core_parameters(), "lmt_core has no IHP_MACRO parameter"
+    runner = build.build_core(n_max, leaves, RTL_ROOT, ihp_macro)
+    folder = _folder(n_max, leaves, ihp_macro)
     work_dir = ROOT / "build" / "unit_core" / (folder if RTL_ROOT == ROOT else f"{folder}_copy") / testcase
     work_dir.mkdir(parents=True, exist_ok=True)
     results = runner.test(
@@ -693,6 +701,11 @@ def test_core_small_roots(list_size, n_max, leaves):
     _run(f"small_roots_l{list_size}", n_max, leaves)
 
 
+# path LLR banks on the SRAM macro models, inside the datapath
+def test_core_macro():
+    _run("list_random_l8", 512, ihp_macro=True)
+
+
 @pytest.mark.perf
 @pytest.mark.parametrize("n_max,leaves", [
     pytest.param(n_max, leaves, id=f"{n_max}-{leaves}")
@@ -701,7 +714,6 @@ def test_core_perf(n_max, leaves):
     try:
         _run("perf_cycles", n_max, leaves)
     finally:
-        table = ROOT / "build" / "unit_core" / (f"n{n_max}" + ("_special" if leaves == "special" else "")) / \
-            "perf_cycles" / f"perf_{leaves}.txt"
+        table = ROOT / "build" / "unit_core" / _folder(n_max, leaves, IHP_MACRO) / "perf_cycles" / f"perf_{leaves}.txt"
         if table.exists():
             print(table.read_text())

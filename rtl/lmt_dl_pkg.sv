@@ -16,7 +16,6 @@ package lmt_dl_pkg;
   localparam int CRC_LEN_W = 5;
   localparam int CRC_LEN_DL = 24;
   localparam int K_MIN_DL = 36;
-  localparam int K_MAX_DL = 164;
 
   // stream and timing
   localparam int PKT_BEATS_MAX = 1024;

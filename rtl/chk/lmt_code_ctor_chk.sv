@@ -61,7 +61,12 @@ module lmt_code_ctor_chk
 
   // one column table request per job, for its K, held until granted
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    ctor_cols_req_valid |-> CRC_ILV && !cols_held_q && ctor_cols_k == job_k);
+    ctor_cols_req_valid |-> !cols_held_q && ctor_cols_k == job_k);
+
+  // no table request in the variant without the interleaved CRC
+  if (!CRC_ILV) begin : g_no_cols
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !ctor_cols_req_valid);
+  end
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     ctor_cols_req_valid && !cols_ctor_req_ready |=> ctor_cols_req_valid && $stable(
       ctor_cols_k

@@ -826,6 +826,7 @@ def test_crc_result(variant):
     crc_ilv, n_max = VARIANTS[variant]
     sources = [
         ROOT / "rtl" / "lmt_pkg.sv",
+        ROOT / "rtl" / "gen" / "lmt_tables_pkg.sv",
         ROOT / "rtl" / "lmt_fifo.sv",
         ROOT / "rtl" / "lmt_crc_min_tree.sv",
         ROOT / "rtl" / "lmt_crc_unit.sv",

@@ -5,7 +5,8 @@ module lmt_core
   import lmt_pkg::*;
 #(
   parameter int N_MAX = 1024,
-  parameter bit IHP_MACRO = 1'b0
+  parameter bit IHP_MACRO = 1'b0,
+  parameter bit CRC_ILV = 1'b0
 ) (
   input logic clk,
   input logic rst_n,

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show, and each fault was fixed in the plan before the RTL was written. A second reading of the plan found the rows on the margin at (512, 1,060), on preparation behind a short fetch and on the combining order of gathered rows, which were fixed in the specification. The last four rows come from a review of the storage revision for synthesis, in which the channel memory became its own module of 64-LLR rows and survivor selection became an odd-even merge network. The last column names the test or run that covers each row, by its pytest node, or says why it is not yet covered.
+The architecture was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show, and each fault was fixed in the plan before the RTL was written. A second reading of the plan found the rows on the margin at (512, 1,060), on preparation behind a short fetch and on the combining order of gathered rows, which were fixed in the specification. Four rows come from a review of the storage revision for synthesis, in which the channel memory became its own module of 64-LLR rows and survivor selection became an odd-even merge network. The last four come from a review of the storage area revision, which put the path LLRs and the downlink result queue into SRAM macros, gave the uplink CRC unit a running column instead of a table and left the downlink one column table sized by K. The last column names the test or run that covers each row, by its pytest node, or says why it is not yet covered.
 
 .. list-table::
    :header-rows: 1
@@ -152,3 +152,23 @@ The architecture was reviewed before any design work by reviewers who had only t
      - minor
      - The plan now follows the specification (see the rows on the combining order of gathered rows and the row gather behind the fetch).
      - test_ul_perf[perf_target] (make perf) measures the job (K = 120, E = 1,600, ilv = 1) at L = 8 on an idle core at 811 cycles against 1,600, with the revised channel memory as before it.
+   * - Uplink running column handed over between jobs
+     - Job n (K = 370) is decoding when job n+1 (K = 120) is validated. If code construction restarted one shared running column at x^119 mod g for the new job, job n's later columns would be wrong and a correct codeword would fail its CRC.
+     - serious
+     - Every uplink job starts its own running column at x^0 inside the CRC unit, which steps it by x^-1 mod g per information bit, so nothing is handed over from code construction. The uplink syndrome becomes x^-(K-1) times the CRC register, zero exactly when the register is, and the model keeps the same value.
+     - test_ul_jobs[column_handover_l1] and [column_handover_l8] pass: groups of jobs of different K and CRC (K = 370 then 120, CRC-6 after CRC-11), each job's LLR fetch starting before the job ahead writes its record (asserted in the test), every record bit-exact and every job followed by the trace monitor, syndromes included. test_crc_column (dv/unit/crc_column) checks the running column against the model for every uplink K with CRC-6 and CRC-11, leaves of 1 to 32 information bits, forks and the first information bit of a job, and the CRC unit's checker asserts that the column is 1 at each job's first information bit.
+   * - Downlink column table against a 32-bit leaf
+     - An R1 leaf of 32 information bits at K = 164 needs 32 columns of 24 bits within its fork steps, which one 64-bit macro word a cycle cannot give.
+     - minor
+     - The table stays in eight register banks by rank, so the CRC unit reads eight columns a cycle as before.
+     - test_dl_tables[edge_k_early_stop_list_size_1] and [edge_k_early_stop_list_size_8] decode K = 164 candidates whose codes have 32-bit SPC and R1 leaves (the test asserts that they occur) bit-exactly under the trace monitor. make perf gives the same or fewer cycles than before the revision (see the README).
+   * - Two downlink table copies over the area budget
+     - Two copies of 164 columns of 30 bits, with the payload indices, cost about 1.4 mm² of registers before the frozen map and the logic.
+     - minor
+     - The tables depend on K alone, which every candidate of a search shares, so one copy is kept in lmt_crc_cols with a user count. A job of another K waits until the count is zero, then the copy is rebuilt. The result writer releases a job's use after its last read.
+     - test_dl_tables[k_change_64_to_140], [k_change_164_to_36] and [k_change_and_back] pass, with the next descriptor written while the search ahead still decodes (asserted in the test), bit-exact under the trace monitor. test_crc_cols (dv/unit/code_ctor) checks every K from 36 to 164 against the model, a K change held back by three users with the old copy readable until the last release, and same-K grants in the request cycle.
+   * - Area expectation
+     - From the measured figures lmt_dl comes to about 14.1 to 14.4 mm², not 13 to 14.
+     - minor
+     - The expectation is about 14 to 15 mm² for lmt_dl and 16 to 18 mm² for lmt_ul.
+     - make synth of both tops on this revision, with the per-unit table before and after in doc/architecture.rst and the totals in the README.

@@ -31,7 +31,7 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
    * - Testbench
      - What it checks
    * - dv/unit/code_ctor
-     - N, the rate-matching mode, the frozen map, the syndrome columns and check flags, and the payload-bit map for every N in each mode, near the puncture and shorten boundary (E = N - 1, N, N + 1), K near N, the downlink aggregation levels, punctured codes with the frozen prefix, table reuse and a reset in mid-build. The columns are also checked against nrCRCEncode. Two schedule builders on the same frozen map, one with special leaves and one with bit leaves, must give the model's leaf_schedule exactly, one leaf a cycle after the first, for every case of the sweep, which covers every leaf class and both root leaves at N = 32 (K = 31 and 32).
+     - N, the rate-matching mode and the frozen map through both of its read ports for every N in each mode, near the puncture and shorten boundary (E = N - 1, N, N + 1), K near N, the downlink aggregation levels, punctured codes with the frozen prefix, table reuse and a reset in mid-build. On the downlink each job's column-table request and initial syndrome are checked, and the columns it is granted against nrCRCEncode. test_crc_cols checks lmt_crc_cols alone against the model: columns, check flags, payload indices and the initial syndrome for every K from 36 to 164, same-K grants in the request cycle, a K change held back by three users while the old copy stays readable, and a grant and a release in one cycle. Two schedule builders on the same frozen map, one with special leaves and one with bit leaves, must give the model's leaf_schedule exactly, one leaf a cycle after the first, for every case of the sweep, which covers every leaf class and both root leaves at N = 32 (K = 31 and 32).
    * - dv/unit/rate_recovery
      - Channel LLRs for puncturing, shortening and repetition up to E = 8,192 at every N, saturation of repeated LLRs, unaligned buffer bases, shared channel halves and a reset in mid-job.
    * - dv/unit/ch_mem

@@ -42,8 +42,8 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 - Special leaves: rate-0 of any size, repetition, single-parity-check and rate-1 up to 32 bits, with the leaf sums and the three smallest magnitudes reduced in the step that produces the leaf's LLRs. SPC and R1 leaves take two fork steps.
 - Code construction from generated 38.212 tables, double-buffered with a user count per half and reused when consecutive jobs share a code. The leaf schedule is built at one leaf a cycle, and a job can start on a schedule that is still being built.
 - Rate recovery at eight LLRs a cycle with saturating soft combining, zero fill for punctured and +127 for shortened positions, into a double-buffered channel memory of 64-LLR rows that takes at most two row writes and gives two row reads a cycle per half.
-- 64 min-sum PEs in eight groups shared by the active paths, banked path-LLR RAM with copy-on-write pointers for eight slots, per-slot partial sums updated in a leaf's last cycle, double-buffered message rows and slot log in SRAM macros, so the traceback of one job overlaps the decode of the next.
-- Per-path CRC-24C with the RNTI mask, CRC-11 and CRC-6, failed paths marked at the distributed checks, early termination on the interleaved CRC, CRC-aided final choice with a PM gap.
+- 64 min-sum PEs in eight groups shared by the active paths, path LLRs of every stage of 32 or more in eight banks of SRAM macros, odd and even stages apart, with copy-on-write pointers for eight slots, per-slot partial sums updated in a leaf's last cycle, double-buffered message rows and slot log in SRAM macros, so the traceback of one job overlaps the decode of the next.
+- Per-path CRC-24C with the RNTI mask, CRC-11 and CRC-6, failed paths marked at the distributed checks, early termination on the interleaved CRC, CRC-aided final choice with a PM gap. The downlink keeps one copy of its syndrome columns and payload indices for the current K, shared by a search's candidates. The uplink needs no table, because its CRC unit steps a running column of x^-1 per information bit.
 - lmt_dl: search descriptor through AXI4-Lite, LLR packets on AXI4-Stream bound to their search by tag, candidate dispatch by span end, shared LLR reuse within a search, early drop, a duplicate check against the search's first eight hits, hit records and exactly one summary per search, missing-packet closing.
 - lmt_ul: descriptor ring walk with prefetch, jobs handed to the core at validation so code construction runs during the LLR fetch, LLR fetch with up to four bursts in flight, the coded-bit interleaver (ilv = 1) for every E up to 8,192, result and status write-back in ring order overlapping the next job, halt and restart on AXI errors.
 
@@ -67,9 +67,9 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 
 | what | measured | target |
 |---|---|---|
-| lmt_dl, 36-candidate search mix, L = 8, special leaves, first beat to summary, early_stop = 1 / 0 | 10,007 / 10,855 (decoder idle 88, schedule waits 10) | 32,000 |
-| lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) | 811 / 1,284 / 1,428 | 1,600 |
-| lmt_ul, the same jobs back to back | 811 / 1,749 / 2,961 | reported only |
+| lmt_dl, 36-candidate search mix, L = 8, special leaves, first beat to summary, early_stop = 1 / 0 | 10,001 / 10,845 (decoder idle 82, schedule waits 4) | 32,000 |
+| lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) | 811 / 1,270 / 1,400 | 1,600 |
+| lmt_ul, the same jobs back to back | 811 / 1,735 / 2,935 | reported only |
 | decode cycles per codeword, special leaves, N = 32 / 64 / 128 / 256 / 512 / 1024, L = 1 | 60 / 74 / 85 / 150 / 263 / 441 | none |
 | the same at L = 8 | 85 / 107 / 132 / 248 / 470 / 877 | none |
 | decode cycles at N = 1024, special leaves, L = 2 / 4 | 615 / 697 | none |

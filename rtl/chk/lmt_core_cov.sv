@@ -34,7 +34,9 @@ module lmt_core_cov
   input logic [BUF_BANKS-1:0] core_buf_rd_en,
   input logic [1:0] seq_run_state,
   input logic pm_running,
-  input logic [1:0] rw_state
+  input logic [1:0] rw_state,
+  input logic rw_cmp_fire,
+  input logic rw_frz_pop
 );
 
   // Covers start at the first reset, because state before it is random, and
@@ -240,6 +242,10 @@ module lmt_core_cov
   c_result_stall :
   cover property (core_fe_res_valid && !fe_core_res_ready);
 
+  // a frozen-map word compacted in pieces, split by the traceback frontier
+  c_compact_split_word :
+  cover property (rw_cmp_fire && !rw_frz_pop);
+
   // resets while a unit of the core is busy
   logic crc_busy_q;
 
@@ -304,6 +310,8 @@ bind lmt_core lmt_core_cov u_core_cov (
   .core_buf_rd_en(core_buf_rd_en),
   .seq_run_state(u_tree_seq.run_state_q),
   .pm_running(u_pm_unit.running_q),
-  .rw_state(u_result_writer.state_q)
+  .rw_state(u_result_writer.state_q),
+  .rw_cmp_fire(u_result_writer.cmp_fire),
+  .rw_frz_pop(u_result_writer.frz_pop)
 );
 

@@ -1,4 +1,4 @@
-// Cover points of lmt_dl: queues, search outcomes, duplicates and errors
+// Cover points of lmt_dl: queues, search outcomes, duplicates, errors and the column table
 module lmt_dl_cov
   import lmt_pkg::*;
   import lmt_dl_pkg::*;
@@ -24,7 +24,12 @@ module lmt_dl_cov
   input logic [1:0] s_axil_bresp,
   input logic s_axil_rvalid,
   input logic s_axil_rready,
-  input logic [1:0] s_axil_rresp
+  input logic [1:0] s_axil_rresp,
+  input logic ctor_cols_req_valid,
+  input logic cols_ctor_req_ready,
+  input logic cols_k_match,
+  input logic cols_build_start,
+  input logic [2:0] cols_users
 );
 
   // Covers start at the first reset, because state before it is random, and
@@ -97,6 +102,25 @@ module lmt_dl_cov
   c_axil_read_error :
   cover property (s_axil_rvalid && s_axil_rready && s_axil_rresp == RESP_SLVERR);
 
+  // column table
+  logic cols_waited_q;
+
+  // set while a request for another K waits for the users of the old table
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      cols_waited_q <= 1'b0;
+    end else if (cols_build_start) begin
+      cols_waited_q <= 1'b0;
+    end else if (ctor_cols_req_valid && !cols_k_match && (cols_users != '0)) begin
+      cols_waited_q <= 1'b1;
+    end
+  end
+
+  c_cols_same_k_grant :
+  cover property (ctor_cols_req_valid && cols_ctor_req_ready && (cols_users != '0));
+  c_cols_rebuild_waited :
+  cover property (cols_build_start && cols_waited_q);
+
   // resets of the front-end units
   c_reset_csr_busy :
   cover property (disable iff (1'b0) released && rst_sync_n && csr_fe_jobq_valid != '0 ##1 !rst_sync_n);
@@ -129,5 +153,10 @@ bind lmt_dl lmt_dl_cov u_dl_cov (
   .s_axil_bresp(s_axil_bresp),
   .s_axil_rvalid(s_axil_rvalid),
   .s_axil_rready(s_axil_rready),
-  .s_axil_rresp(s_axil_rresp)
+  .s_axil_rresp(s_axil_rresp),
+  .ctor_cols_req_valid(u_core.ctor_cols_req_valid),
+  .cols_ctor_req_ready(u_core.cols_ctor_req_ready),
+  .cols_k_match(u_core.g_cols.u_crc_cols.k_match),
+  .cols_build_start(u_core.g_cols.u_crc_cols.build_start),
+  .cols_users(u_core.g_cols.u_crc_cols.users_q)
 );

@@ -338,7 +338,7 @@ The test plan's cover points are SystemVerilog cover properties in four cover mo
 
 Verilator counts a cover property under ``--coverage-user`` on the page v_user/<module>, with its label as the comment. It merges the points of one source line over every instance, so a property that several units need (a reset while busy) is written once for each unit, and the points of lmt_core_cov and lmt_pm_unit_cov add up over both tops. The report names a point by its instance and label, for example u_core_cov.c_leaf_spc_l8.
 
-dv/cover_points.txt lists every point that ``make coverage`` requires, 117 in all. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and is printed if it is ever hit.
+dv/cover_points.txt lists every point that ``make coverage`` requires, 120 in all. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and is printed if it is ever hit.
 
 .. list-table::
    :header-rows: 1
@@ -360,10 +360,14 @@ dv/cover_points.txt lists every point that ``make coverage`` requires, 117 in al
      - The CRC unit reports each outcome, and an early termination frees the decoder.
    * - u_core_cov.c_shared_llr, c_next_job_other_n, c_result_stall
      - A job reuses the channel LLRs of the one before. The next job, of another search or descriptor and with another N, is ready while a decode runs. The front end holds off a result beat.
+   * - u_core_cov.c_compact_split_word
+     - The result writer compacts a frozen-map word in pieces, because the traceback frontier lies inside the word and information bits below it are still to come.
    * - u_core_cov.c_reset_<unit>_busy, u_dl_cov.c_reset_<unit>_busy, u_ul_cov.c_reset_<unit>_busy
      - Reset is asserted in the cycle after one in which the unit was busy, for code construction, rate recovery, the sequencer, the datapath, the PM unit, the CRC unit and the result writer, the registers, search controller and ingest of lmt_dl, and the registers, fetch and writeback of lmt_ul.
    * - u_dl_cov.c_jobq_full, c_submit_full, c_submit_mid_search, c_resq_full
      - Both job queue entries are in use, a submit finds the queue full, a descriptor is submitted while a search runs, and a record waits on a full result queue.
+   * - u_dl_cov.c_cols_same_k_grant, c_cols_rebuild_waited
+     - The column table is granted to a job of its K while another job still uses it, and a job of another K waits for the table's users to leave before the table is rebuilt (excluded, below).
    * - u_dl_cov.c_same_dci, c_dup_flagged, c_dup_unchecked
      - A hit's payload matches an earlier hit of its search, and a hit record carries the duplicate or the not-checked flag.
    * - u_dl_cov.c_summary_header_invalid, c_summary_overflow, c_summary_missing, c_summary_invalid_candidate, c_summary_span_error, c_orphan_packet, c_overflow_packet, c_missing_packet, c_axil_write_error, c_axil_read_error
@@ -375,14 +379,14 @@ dv/cover_points.txt lists every point that ``make coverage`` requires, 117 in al
    * - u_ul_cov.c_halt_desc_read, c_halt_result_write, c_halt_status_write, c_restart_halted, c_reg_busy_error, c_axil_write_error, c_axil_read_error
      - The engine halts with each cause, RESTART is written while halted, and a register write is refused while busy. SLVERR on a register write and read.
 
-One point is excluded. u_core_cov.c_n32_e_below_puncture cannot be hit, because N = 32 comes only from lmt_ul, whose smallest K is 18, and E = 31 punctures only for K of 13 or less (K/E <= 7/16).
+Two points are excluded. u_core_cov.c_n32_e_below_puncture cannot be hit, because N = 32 comes only from lmt_ul, whose smallest K is 18, and E = 31 punctures only for K of 13 or less (K/E <= 7/16). u_dl_cov.c_cols_rebuild_waited is not reached by lmt_dl as built. The search controller takes a search only after the summary of the search before it, and that summary waits for the record of every dispatched candidate. A job releases the column table when its payload is scattered, before its record leaves the core, so the first job of a new K always finds the table without users. The candidates of one search share its K, so a K change never meets a job in flight. This is argued from the RTL, not proved. A K change while the table still has users is exercised only by the column table's unit testbench (k_change_waits_for_users in dv/unit/code_ctor).
 
 Exclusions
 ~~~~~~~~~~
 
-Line and branch points that can never be hit, or that Verilator cannot count, are listed with their reasons in dv/coverage_exclusions.txt. There are five groups: blocks that end in a function return, which Verilator 5.052 never counts even when they run, constant functions evaluated only at elaboration (the RAM wrappers' macro choice), an unused package function, default arms of state cases and CRC options that the tops cannot reach, and five arms that the design's own limits keep out of reach:
+Line and branch points that can never be hit, or that Verilator cannot count, are listed with their reasons in dv/coverage_exclusions.txt. There are five groups: blocks that end in a function return, which Verilator 5.052 never counts even when they run, constant functions evaluated only at elaboration (the RAM wrappers' macro choice, the path LLR memory's bank depth and the CRC unit's x^-p matrices), an unused package function, default arms of state cases that the tops cannot reach, and four arms that the design's own limits keep out of reach:
 
-- The A = 0 arms of the result writer (two points). A is at least 12 in both tops, and a descriptor that fails its checks never reaches the core.
+- The A = 0 arm of the result writer. A is at least 12 in both tops, and a descriptor that fails its checks never reaches the core.
 - The drain state of the CRC unit waiting for a decision (lmt_crc_unit). The sequencer ends a job only once the PM unit's decision queue is empty, and a decision leaves that queue with its last chunk, so the apply stage is empty two cycles before the drain starts.
 - A write to stage 0 of the path LLR memory (lmt_llr_mem). A step whose output is stage 0 produces single bits, and a single bit is always a leaf, whose step writes nothing back.
 - A match of the previous code table held back at its user limit of seven (lmt_code_ctor). The stages from code construction to the result writer's release of a table hold at most five jobs (code construction, the sequencer's two schedule halves, and the CRC unit and the result writer behind them). test_dl_cover[table_reuse_with_full_result_queue] keeps 40 jobs of one code behind a full result queue and measures a peak of five. This is argued from the pipeline and measured, not proved.

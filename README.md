@@ -76,8 +76,8 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | decode cycles per codeword, bit leaves (`SPECIAL_LEAVES = 0`), N = 32 ... 1024, L = 1 / L = 8 | 156 / 255 / 462 / 828 / 1,664 / 3,144 and 193 / 310 / 559 / 996 / 2,031 / 3,860 | none |
 | lmt_dl, early drop to the next candidate's first step | 8 | a few cycles, as doc/interface.rst states |
 | fixed-point model against floating-point CA-SCL at L = 8, loss at BLER 1e-2, 10,000 frames a point, (K, E) = (64, 432, puncturing), (140, 240, shortening), (120, 1,600, repetition) (`make bler`) | +0.11 / +0.04 / +0.13 dB with special leaves, +0.06 / +0.01 / +0.08 dB with bit leaves | 0.3 dB |
-| coverage of rtl/ by the 89 top-level cases, line / branch points, 70 points excluded with reasons (`make coverage`) | 840 of 841 (99.9 %) / 1,531 of 1,532 (99.9 %) | 90 % |
-| the test plan's cover points, one excluded with its reason (`make coverage`) | 116 of 116 hit | every point |
+| coverage of rtl/ by the 96 top-level cases, line / branch points, 73 points excluded with reasons (`make coverage`) | 849 of 850 (99.9 %) / 1,561 of 1,562 (99.9 %) | 90 % |
+| the test plan's cover points, two excluded with their reasons (`make coverage`) | 118 of 118 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 353 s on eight shared cores in `bash .ci/run` | all pass |
 | full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,546,718 cells, 125,745 flip-flops, 37 macros of 2.34 mm², 20.81 mm² | none |
 | the same for lmt_ul | 1,865,085 cells, 155,064 flip-flops, 62 macros of 3.87 mm², 26.07 mm² | none |
@@ -111,7 +111,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode. The schedule builder starts only after the information scan, about K/8 cycles later than it could.
 - Bit-leaf decoding at L = 1 got slower with the list PM unit (2,143 to 3,144 cycles at N = 1024), because every information bit now passes the two-cycle leaf reduction and a registered commit.
 - The sorters and the merge network are proved apart (the merge assumes ordered inputs, which the sorter proof shows), and the survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers. The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf. The proof timeouts are set for a loaded machine, and the path manager proof at L = 8 takes 2.5 to 13 minutes on two cores depending on the load.
-- One line point and its branch point of rtl/ have neither a hit nor an exclusion: the schedule build stopped because its own job ended by early termination (lmt_sched_build). test_dl_cover[early_stop_during_schedule_build] aims at it without reaching it, and whether it can be reached is not settled. Five exclusions of the coverage list are argued from the RTL, not proved. Verilator 5.052 never counts a block that ends in a function return, so those blocks are excluded rather than measured.
+- One line point and its branch point of rtl/ have neither a hit nor an exclusion: the schedule build stopped because its own job ended by early termination (lmt_sched_build). test_dl_cover[early_stop_during_schedule_build] aims at it without reaching it, and whether it can be reached is not settled. Four exclusions of the coverage list and one excluded cover point (the column table rebuild that waits for users) are argued from the RTL, not proved. Verilator 5.052 never counts a block that ends in a function return, so those blocks are excluded rather than measured.
 - Mutants (`make mutants`): of the 35 rows of doc/mutants.rst, 31 are killed, M10, M14 and M16 left the table because their lines are gone, and M17 survives, waived on reasoning without an equivalence proof. Three rows were drawn with a new seed when M10's line left the RTL, so that 32 rows stay in the table. M05 is killed only by the downlink environment's 400,000-cycle watchdog.
 - dv/unit/leaf keeps its own copy of the struct packing helpers that dv/tb/core_trace.py holds.
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.

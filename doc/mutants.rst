@@ -7,7 +7,7 @@ build/mutants/, never to the product, to show that the named test notices it.
 The lines were drawn with ``shuf`` by syn/mutants/draw.py, half in control logic (state machines,
 handshakes, counters and enables, and every ``if`` condition) and half in the datapath, from the statement
 lines of every module in rtl/ except the packages, the generated tables and the bound checkers. The script
-feeds ``shuf --random-source`` a byte stream made from SHA-256 of a fixed seed (1, 2, 3), so the same RTL
+feeds ``shuf --random-source`` a byte stream made from SHA-256 of a fixed seed (1, 2, 3, 4), so the same RTL
 and the same GNU coreutils (shuf (GNU coreutils) 9.7) draw the same lines again. Each line gets the first operator of a
 fixed list that applies to it: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` and ``<=``
 swapped (likewise ``>`` and ``>=``), binary ``+`` and ``-`` swapped, the arms of a top-level ternary
@@ -45,7 +45,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``if (job_q.crc_ilv) begin``
      - ``if (!(job_q.crc_ilv)) begin``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor[512]``
-     - killed (test failed; line moved to 384); test corrected from test_code_ctor to test_code_ctor[512], which kills it alone
+     - line gone, leaves the table (line gone from rtl/lmt_code_ctor.sv)
    * - M02
      - rtl/lmt_code_ctor.sv:471
      - code_ctor
@@ -54,25 +54,25 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``assign col_rd_slot = crc_ctor_col_addr + K_W'(col_rd_skew);``
      - ``assign col_rd_slot = crc_ctor_col_addr - K_W'(col_rd_skew);``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor[512]``
-     - killed (test failed; line moved to 506); test corrected from test_code_ctor to test_code_ctor[512], which kills it alone
+     - line gone, leaves the table (line gone from rtl/lmt_code_ctor.sv)
    * - M03
-     - rtl/lmt_crc_cols.sv:180
+     - rtl/lmt_crc_cols.sv:190
      - code_ctor
      - datapath
      - stuck-at-zero
      - ``il_column[l] = entry[CRC_MAX-1:0];``
      - ``il_column[l] = '0;``
-     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor[512]``
-     - killed (test failed); test corrected from test_code_ctor to test_code_ctor[512], which kills it alone
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_crc_cols``
+     - not run; test corrected from test_code_ctor[512] to test_crc_cols, because the column table is now built only in the downlink variant and the uplink harness of test_code_ctor leaves it out
    * - M04
-     - rtl/lmt_crc_cols.sv:198
+     - rtl/lmt_crc_cols.sv:208
      - code_ctor
      - control
      - hold
      - ``il_issued_q <= '0;``
      - ``il_issued_q <= il_issued_q;``
-     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor[512]``
-     - killed (cycle watchdog); test corrected from test_code_ctor to test_code_ctor[512], which kills it alone
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_crc_cols``
+     - not run; test corrected from test_code_ctor[512] to test_crc_cols, because the column table is now built only in the downlink variant and the uplink harness of test_code_ctor leaves it out
    * - M05
      - rtl/lmt_csr_dl.sv:230
      - dl_frontend
@@ -110,7 +110,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
      - killed (test failed)
    * - M09
-     - rtl/lmt_psum.sv:109
+     - rtl/lmt_psum.sv:95
      - core
      - control
      - hold
@@ -135,9 +135,9 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``if (IHP_MACRO && (DEPTH * WIDTH > MACRO_MIN_BITS)) begin``
      - ``if (IHP_MACRO || (DEPTH * WIDTH > MACRO_MIN_BITS)) begin``
      - ``dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[2p]``
-     - killed (test failed)
+     - line gone, leaves the table (line gone from rtl/lmt_ram_2p.sv)
    * - M12
-     - rtl/lmt_ram_2p.sv:106
+     - rtl/lmt_ram_2p.sv:115
      - ram_wrappers
      - datapath
      - stuck-at-zero
@@ -146,7 +146,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[2p]``
      - killed (test failed)
    * - M13
-     - rtl/lmt_rate_recovery.sv:175
+     - rtl/lmt_rate_recovery.sv:247
      - rate_recovery
      - datapath
      - sub-to-add
@@ -164,7 +164,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery``
      - line gone, leaves the table (line gone from rtl/lmt_rate_recovery.sv)
    * - M15
-     - rtl/lmt_result_writer.sv:133
+     - rtl/lmt_result_writer.sv:262
      - crc_result
      - datapath
      - hold
@@ -182,7 +182,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/crc_result/test_crc_result.py::test_crc_result``
      - line gone, leaves the table (line gone from rtl/lmt_result_writer.sv)
    * - M17
-     - rtl/lmt_search_ctrl.sv:199
+     - rtl/lmt_search_ctrl.sv:224
      - dl_frontend
      - datapath
      - hold
@@ -191,7 +191,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
      - waived: group_q is a pipeline register loaded from group_min on every clock after reset, and it reaches a decision only through pick_q at dispatch_go, which waits for stale_q (loaded with PICK_LATENCY = 2 when a search starts) to count down, so its reset value is overwritten before any use; no eqy proof was run
    * - M18
-     - rtl/lmt_search_ctrl.sv:224
+     - rtl/lmt_search_ctrl.sv:249
      - dl_frontend
      - control
      - swap-ternary
@@ -200,7 +200,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
      - killed (test failed; line moved to 249)
    * - M19
-     - rtl/lmt_search_ctrl.sv:245
+     - rtl/lmt_search_ctrl.sv:270
      - dl_frontend
      - control
      - invert-condition
@@ -209,7 +209,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
      - killed (assertion in lmt_dl.u_search_ctrl.u_chk.a_llr_done_order; line moved to 270)
    * - M20
-     - rtl/lmt_tree_seq.sv:192
+     - rtl/lmt_tree_seq.sv:154
      - core
      - control
      - invert-condition
@@ -218,7 +218,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/core/test_core.py::test_core_random[512]``
      - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 154); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M21
-     - rtl/lmt_tree_seq.sv:253
+     - rtl/lmt_tree_seq.sv:227
      - core
      - control
      - stuck-at-1
@@ -227,7 +227,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/core/test_core.py::test_core_random[512]``
      - killed (assertion in lmt_core.u_lmt_core_chk; line moved to 227); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M22
-     - rtl/lmt_tree_seq.sv:297
+     - rtl/lmt_tree_seq.sv:273
      - core
      - control
      - stuck-at-0
@@ -236,7 +236,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/core/test_core.py::test_core_random[512]``
      - killed (test failed; line moved to 273); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M23
-     - rtl/lmt_tree_seq.sv:343
+     - rtl/lmt_tree_seq.sv:319
      - core
      - datapath
      - hold
@@ -245,7 +245,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/core/test_core.py::test_core_random[512]``
      - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 327); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M24
-     - rtl/lmt_tree_seq.sv:352
+     - rtl/lmt_tree_seq.sv:328
      - core
      - control
      - hold
@@ -254,7 +254,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/core/test_core.py::test_core_random[512]``
      - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 328); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M25
-     - rtl/lmt_tree_seq.sv:373
+     - rtl/lmt_tree_seq.sv:349
      - core
      - datapath
      - hold
@@ -263,7 +263,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/core/test_core.py::test_core_random[512]``
      - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 349); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M26
-     - rtl/lmt_tree_seq.sv:466
+     - rtl/lmt_tree_seq.sv:448
      - core
      - datapath
      - hold
@@ -272,7 +272,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/core/test_core.py::test_core_list[special_leaves_l2-512-special]``
      - killed (test failed; line moved to 448); test corrected from test_core_random, whose bit leaves at L = 1 take one block a step, to the special-leaf list case at L = 2
    * - M27
-     - rtl/lmt_ul_fetch.sv:106
+     - rtl/lmt_ul_fetch.sv:107
      - ul_frontend
      - datapath
      - eq-to-ne
@@ -281,7 +281,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
      - killed (cycle watchdog; line moved to 107)
    * - M28
-     - rtl/lmt_ul_fetch.sv:230
+     - rtl/lmt_ul_fetch.sv:232
      - ul_frontend
      - control
      - invert-condition
@@ -290,7 +290,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
      - killed (test failed; line moved to 232)
    * - M29
-     - rtl/lmt_ul_fetch.sv:470
+     - rtl/lmt_ul_fetch.sv:492
      - ul_frontend
      - datapath
      - lt-to-le
@@ -299,7 +299,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
      - killed (test failed; line moved to 492)
    * - M30
-     - rtl/lmt_ul_writeback.sv:143
+     - rtl/lmt_ul_writeback.sv:190
      - ul_frontend
      - control
      - and-to-or
@@ -344,7 +344,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/core/test_core.py::test_core_random``
      - killed (test failed)
    * - M35
-     - rtl/lmt_ram_1p.sv:158
+     - rtl/lmt_ram_1p.sv:167
      - ram_wrappers
      - datapath
      - stuck-at-zero
@@ -352,3 +352,21 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``assign rdata = '0;``
      - ``dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[1p]``
      - killed (test failed)
+   * - M36
+     - rtl/lmt_code_params.sv:70
+     - code_ctor
+     - control
+     - lt-to-le
+     - ``if (n_pick < 4'(N_LOG2_MIN)) begin``
+     - ``if (n_pick <= 4'(N_LOG2_MIN)) begin``
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
+     - not run
+   * - M37
+     - rtl/lmt_code_params.sv:109
+     - code_ctor
+     - datapath
+     - stuck-at-zero
+     - ``code_prefix = prefix_low;``
+     - ``code_prefix = '0;``
+     - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
+     - not run

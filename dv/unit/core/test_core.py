@@ -175,6 +175,23 @@ class Job(TraceJob):
                 f"N={code.n_size} {code.mode}, seed={self.seed}, leaves={LEAVES})")
 
 
+# leaf queue state that reset must clear, whatever the queue held before
+RESET_STATE = ["u_tree_seq.queue_wr_q", "u_tree_seq.queue_rd_q", "u_tree_seq.queue_count_q",
+               "u_tree_seq.sched_rd_pending_q", "u_tree_seq.sched_rd_index_q"]
+
+
+def reset_state_errors(dut):
+    """Registers of RESET_STATE that are not zero, read while rst_n is low."""
+    errors = []
+    for path in RESET_STATE:
+        handle = find(dut, path)
+        if handle is None:
+            errors.append(f"[reset] {path} missing")
+        elif int(handle.value) != 0:
+            errors.append(f"[reset] {path} is {int(handle.value)} in reset, expected 0")
+    return errors
+
+
 class Bench:
     def __init__(self, dut, items):
         self.dut = dut
@@ -188,6 +205,7 @@ class Bench:
         self.tasks = []
         self.cycle = 0
         self.wait_counter = find(dut, "u_tree_seq.sched_wait_cycles_q")
+        self.reset_errors = []
         self.llr_loaded = find(dut, "fe_core_llr_loaded")
 
     async def reset(self):
@@ -201,6 +219,7 @@ class Bench:
             # a count of loaded LLRs: all ones, every job's LLRs are in the buffer before its token
             self.llr_loaded.value = (1 << len(self.llr_loaded)) - 1
         await ClockCycles(dut.clk, 5)
+        self.reset_errors = reset_state_errors(dut)
         dut.rst_n.value = 1
         await ClockCycles(dut.clk, 2)
 
@@ -317,7 +336,7 @@ class Bench:
 
     def stream_errors(self, require_trace):
         commits = LEAVES == "bit" and all(item.list_size == 1 for item in self.items)
-        return self.trace.stream_errors(self.items, require_trace, commits)
+        return self.reset_errors + self.trace.stream_errors(self.items, require_trace, commits)
 
 
 def record_errors(dut, items, records):
@@ -447,12 +466,14 @@ async def core_reset(dut):
     dut.rst_n.value = 0
     dut.fe_core_job_valid.value = 0
     await ClockCycles(dut.clk, 3)
+    # the leaf queue was mid-job, so a pointer that reset missed keeps a stale value
+    mid_job_reset = reset_state_errors(dut)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     bench = Bench(dut, second)
     bench.start()
     await bench.wait()
-    errors = bench.stream_errors(require_trace=False) + record_errors(dut, second, bench.records)
+    errors = mid_job_reset + bench.stream_errors(require_trace=False) + record_errors(dut, second, bench.records)
     report(dut, errors)
 
 

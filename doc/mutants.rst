@@ -63,7 +63,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``il_column[l] = entry[CRC_MAX-1:0];``
      - ``il_column[l] = '0;``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_crc_cols``
-     - not run; test corrected from test_code_ctor[512] to test_crc_cols, because the column table is now built only in the downlink variant and the uplink harness of test_code_ctor leaves it out
+     - killed (test failed); test corrected from test_code_ctor[512] to test_crc_cols, because the column table is now built only in the downlink variant and the uplink harness of test_code_ctor leaves it out
    * - M04
      - rtl/lmt_crc_cols.sv:208
      - code_ctor
@@ -72,7 +72,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``il_issued_q <= '0;``
      - ``il_issued_q <= il_issued_q;``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_crc_cols``
-     - not run; test corrected from test_code_ctor[512] to test_crc_cols, because the column table is now built only in the downlink variant and the uplink harness of test_code_ctor leaves it out
+     - killed (test failed); test corrected from test_code_ctor[512] to test_crc_cols, because the column table is now built only in the downlink variant and the uplink harness of test_code_ctor leaves it out
    * - M05
      - rtl/lmt_csr_dl.sv:230
      - dl_frontend
@@ -117,7 +117,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``log_count_q[seq_dp_prep.msg_half] <= '0;``
      - ``log_count_q[seq_dp_prep.msg_half] <= log_count_q[seq_dp_prep.msg_half];``
      - ``dv/unit/core/test_core.py::test_core_random[512]``
-     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk; line moved to 110); test corrected from test_core_random to test_core_random[512], which kills it alone
+     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M10
      - rtl/lmt_psum.sv:177
      - core
@@ -153,7 +153,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) - 1'b1);``
      - ``sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) + 1'b1);``
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery``
-     - killed (assertion in lmt_rate_recovery.u_lmt_rate_recovery_chk.g_lane[3].g_other[6]; line moved to 248)
+     - killed (assertion in lmt_rate_recovery.u_lmt_rate_recovery_chk.g_lane[4].g_other[6])
    * - M14
      - rtl/lmt_rate_recovery.sv:265
      - rate_recovery
@@ -171,7 +171,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``hdr_q.tag <= crc_rw_prep.job.tag;``
      - ``hdr_q.tag <= hdr_q.tag;``
      - ``dv/unit/crc_result/test_crc_result.py::test_crc_result``
-     - killed (test failed; line moved to 178)
+     - killed (test failed)
    * - M16
      - rtl/lmt_result_writer.sv:352
      - crc_result
@@ -198,7 +198,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``elig_q <= head_ok ? cand_ok : '0;``
      - ``elig_q <= head_ok ? '0 : cand_ok;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - killed (test failed; line moved to 249)
+     - killed (test failed)
    * - M19
      - rtl/lmt_search_ctrl.sv:270
      - dl_frontend
@@ -207,7 +207,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``if (release_go) begin``
      - ``if (!(release_go)) begin``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - killed (assertion in lmt_dl.u_search_ctrl.u_chk.a_llr_done_order; line moved to 270)
+     - killed (assertion in lmt_dl.u_search_ctrl.u_chk.a_llr_done_order)
    * - M20
      - rtl/lmt_tree_seq.sv:154
      - core
@@ -216,7 +216,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``if (sched_release) begin``
      - ``if (!(sched_release)) begin``
      - ``dv/unit/core/test_core.py::test_core_random[512]``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 154); test corrected from test_core_random to test_core_random[512], which kills it alone
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M21
      - rtl/lmt_tree_seq.sv:227
      - core
@@ -225,7 +225,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``start_q <= 1'b0;``
      - ``start_q <= 1'b1;``
      - ``dv/unit/core/test_core.py::test_core_random[512]``
-     - killed (assertion in lmt_core.u_lmt_core_chk; line moved to 227); test corrected from test_core_random to test_core_random[512], which kills it alone
+     - killed (assertion in lmt_core.u_crc_unit.u_lmt_crc_unit_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M22
      - rtl/lmt_tree_seq.sv:273
      - core
@@ -234,7 +234,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``counting_q <= 1'b1;``
      - ``counting_q <= 1'b0;``
      - ``dv/unit/core/test_core.py::test_core_random[512]``
-     - killed (test failed; line moved to 273); test corrected from test_core_random to test_core_random[512], which kills it alone
+     - killed (test failed); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M23
      - rtl/lmt_tree_seq.sv:319
      - core
@@ -242,8 +242,8 @@ build, and the result says that too. The run of a row stops at its first failing
      - hold
      - ``queue_rd_q <= '0;``
      - ``queue_rd_q <= queue_rd_q;``
-     - ``dv/unit/core/test_core.py::test_core_random[512]``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 327); test corrected from test_core_random to test_core_random[512], which kills it alone
+     - ``dv/unit/core/test_core.py::test_core_reset[512]``
+     - killed (test failed); test corrected from test_core_random[512], which cannot see this fault because every job start clears the pointer, to test_core_reset[512], which now reads the leaf queue registers during its reset in mid-job
    * - M24
      - rtl/lmt_tree_seq.sv:328
      - core
@@ -252,7 +252,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``queue_count_q <= '0;``
      - ``queue_count_q <= queue_count_q;``
      - ``dv/unit/core/test_core.py::test_core_random[512]``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 328); test corrected from test_core_random to test_core_random[512], which kills it alone
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M25
      - rtl/lmt_tree_seq.sv:349
      - core
@@ -261,7 +261,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``queue_q[queue_wr_q] <= sched_rd_leaf;``
      - ``queue_q[queue_wr_q] <= queue_q[queue_wr_q];``
      - ``dv/unit/core/test_core.py::test_core_random[512]``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk; line moved to 349); test corrected from test_core_random to test_core_random[512], which kills it alone
+     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M26
      - rtl/lmt_tree_seq.sv:448
      - core
@@ -270,7 +270,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``cur_block_q <= '0;``
      - ``cur_block_q <= cur_block_q;``
      - ``dv/unit/core/test_core.py::test_core_list[special_leaves_l2-512-special]``
-     - killed (test failed; line moved to 448); test corrected from test_core_random, whose bit leaves at L = 1 take one block a step, to the special-leaf list case at L = 2
+     - killed (assertion in lmt_core.u_leaf_reduce.u_lmt_leaf_reduce_chk); test corrected from test_core_random, whose bit leaves at L = 1 take one block a step, to the special-leaf list case at L = 2
    * - M27
      - rtl/lmt_ul_fetch.sv:107
      - ul_frontend
@@ -279,7 +279,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``assign desc_beat = m_axi_rvalid && m_axi_rready && m_axi_rid == ID_DESC;``
      - ``assign desc_beat = m_axi_rvalid && m_axi_rready && m_axi_rid != ID_DESC;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - killed (cycle watchdog; line moved to 107)
+     - killed (cycle watchdog)
    * - M28
      - rtl/lmt_ul_fetch.sv:232
      - ul_frontend
@@ -288,7 +288,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``end else if (desc_segmented) begin``
      - ``end else if (!(desc_segmented)) begin``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - killed (test failed; line moved to 232)
+     - killed (test failed)
    * - M29
      - rtl/lmt_ul_fetch.sv:492
      - ul_frontend
@@ -297,7 +297,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``beat_mask[i] = 3'(i) < last_bytes_q;``
      - ``beat_mask[i] = 3'(i) <= last_bytes_q;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - killed (test failed; line moved to 492)
+     - killed (test failed)
    * - M30
      - rtl/lmt_ul_writeback.sv:190
      - ul_frontend
@@ -306,7 +306,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``assign pop = fetch_wb_valid && wb_fetch_ready;``
      - ``assign pop = fetch_wb_valid || wb_fetch_ready;``
      - ``dv/unit/ul_frontend/test_ul_frontend.py::test_ul_frontend``
-     - killed (test failed; line moved to 190)
+     - killed (test failed)
    * - M31
      - rtl/lmt_csr_dl.sv:209
      - dl_frontend
@@ -360,7 +360,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``if (n_pick < 4'(N_LOG2_MIN)) begin``
      - ``if (n_pick <= 4'(N_LOG2_MIN)) begin``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - not run
+     - waived: the mutant also sets n_pick to N_LOG2_MIN when it already equals N_LOG2_MIN, which changes nothing, and a Yosys SAT proof on a miter of lmt_code_params against the mutant found no difference at N_MAX = 512 and 1024
    * - M37
      - rtl/lmt_code_params.sv:109
      - code_ctor
@@ -369,4 +369,4 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``code_prefix = prefix_low;``
      - ``code_prefix = '0;``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - not run
+     - killed (test failed)

@@ -51,8 +51,45 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
    * - result_writer
      - lmt_result_writer, N_MAX = 1024
      - result writer
+   * - rate_recovery
+     - lmt_rate_recovery, N_MAX = 1024
+     - rate recovery with lmt_ilv_geom
+   * - pe_array
+     - lmt_pe_array
+     - PE array (no clock, every path runs from an input port to an output port)
+   * - leaf_reduce
+     - lmt_leaf_reduce
+     - leaf reduction
+   * - psum
+     - lmt_psum, N_MAX = 1024, IHP_MACRO = 1
+     - partial sums with lmt_psum_slot, lmt_msg_rows and the slot logs
+   * - psum_slot
+     - lmt_psum_slot, N_MAX = 1024
+     - partial sums of one list slot (lmt_psum has eight)
+   * - msg_rows
+     - lmt_msg_rows, N_MAX = 1024, IHP_MACRO = 1
+     - message rows, 16 one-port 64 x 64 macros
+   * - pm_unit
+     - lmt_pm_unit
+     - PM unit with lmt_leaf_eval, lmt_child_sort, lmt_survivor_sel and lmt_path_mgr
+   * - leaf_eval
+     - lmt_leaf_eval
+     - leaf evaluation of one list position (lmt_pm_unit has eight, no clock)
+   * - child_sort
+     - lmt_child_sort
+     - sort of one child list (lmt_pm_unit has two)
+   * - survivor_sel
+     - lmt_survivor_sel
+     - survivor selection
+   * - path_mgr
+     - lmt_path_mgr
+     - path manager
 
-The remaining units of lmt_core (rate recovery, the path LLR memory, the PE array, the leaf reduction, the partial sums and the PM unit with survivor selection) have no build in the list yet, so the list does not yet cover the block. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
+The partial sums and the PM unit are each over three times the build size with their submodules (141,948 and 132,364 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. The logic that lmt_psum and lmt_pm_unit hold outside their submodules (20,616 and 94,974 cells, 50,092 of the latter single buffers from technology mapping) is contained only in the psum and pm_unit builds themselves, because a build is synthesized from its top down and cannot leave the submodules out. Those two builds stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, but they are not routed. The leaf reduction is one module of 43,320 cells, a little above the build size, and cannot be split without an RTL change.
+
+The path LLR memory (lmt_llr_mem with lmt_ch_mem) has no build yet, so the list does not yet cover the block. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
+
+The PE array and the leaf evaluation have no clock port. The constraints then create clk as a virtual clock, which still times their port-to-port paths against the 3.125 ns that a unit build leaves such a path. In the core both sit inside a register-to-register path of the full cycle (the PE array from the path LLR memory's read to its write and to the leaf reduction's registers, the leaf evaluation from registers of the leaf reduction and the PM unit to registers of the PM unit), so this budget is far stricter than the one they have in the top.
 
 Floorplan and power
 -------------------
@@ -135,8 +172,38 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 2 min
+   * - csr_ul
+     - 1,472
+     - 21,635
+     - 38,309
+     - 56.5 %
+     - 1.835 / 0
+     - 0.237 / 0
+     - 2.614 / 0
+     - 0.155 / 0
+     - 0
+     - 0
+     - connected
+     - 26 min
+   * - leaf_eval
+     - 1,924
+     - 16,910
+     - 33,443
+     - 50.6 %
+     - 0.119 / 0
+     - 0.444 / 0
+     - 1.907 / 0
+     - 0.180 / 0
+     - 0
+     - 0
+     - connected
+     - 26 min
 
-llr_ingest and reset_sync pass. Its power grid line was added to the final checks after the build had run, and was produced on its final database with the same script (the slack lines came out identical).
+llr_ingest, reset_sync, csr_ul and leaf_eval pass. csr_ul was routed in a separate checkout of the previous revision, which differs from this one only by two package constants that lmt_csr_ul does not use.
+
+leaf_eval had a worst setup slack of −0.18 ns after global routing, on the path from size_log2 to the output word, and the repair after detailed routing brought it to +0.119 ns.
+
+llr_ingest's power grid line was added to the final checks after the build had run, and was produced on its final database with the same script (the slack lines came out identical).
 
 crc_unit misses setup in its first attempt. It was stopped after 1 h 51 min in detailed routing, with 4,955 violations 40 % of the way through the router's first pass, so its DRC count and final slack are not known. After global routing it has 24,117 cells at 46 % utilization, a worst setup slack of −2.56 ns (total −5.05 ns) and a worst hold slack of +0.20 ns. Both failing endpoints are output ports that the unit computes combinationally from its pm_crc_dec input port: crc_pm_dec_ready depends on the number of information bits in the decision through a population count, so the path has 5.3 ns of logic against the 3.125 ns that the constraints leave a port-to-port path. No second attempt was made, because no layout setting shortens that path. It is a property of the unit's interface, and whether it fits in the whole top depends on the PM unit's side of the handshake, which has not been timed together with it.
 
@@ -148,9 +215,6 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
    * - build
      - cells
      - note
-   * - csr_ul
-     - 994
-     - not routed
    * - axi_mgr
      - 19,526
      - not routed
@@ -164,8 +228,41 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
    * - result_writer
      - 40,247
      - at the 40,000-cell build size
+   * - path_mgr
+     - 3,272
+     - not routed, count from the pm_unit run
+   * - msg_rows
+     - 3,495
+     - not routed, count from the psum run, with 16 macros (about 808,000 µm²)
+   * - child_sort
+     - 4,110
+     - not routed, count from the pm_unit run
+   * - tree_seq
+     - 6,462
+     - not routed, with two macros
+   * - survivor_sel
+     - 6,945
+     - not routed, count from the pm_unit run
+   * - psum_slot
+     - 14,765
+     - not routed, the largest of the eight instances in the psum run
+   * - rate_recovery
+     - 17,827
+     - not routed
+   * - pe_array
+     - 19,913
+     - not routed
+   * - leaf_reduce
+     - 43,320
+     - above the 40,000-cell build size, one module
+   * - pm_unit
+     - 132,364
+     - split, see the builds
+   * - psum
+     - 141,948
+     - split, see the builds, with 20 macros
 
-code_ctor, tree_seq and llr_buffer_ul have not been run.
+code_ctor and llr_buffer_ul have not been run.
 
 .. list-table:: Reset from X (``make gl-reset-<build>``)
    :header-rows: 1

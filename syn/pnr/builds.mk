@@ -77,6 +77,82 @@ tree_seq_FLIST = rtl/lmt_core.f
 tree_seq_PARAMS = N_MAX 1024 IHP_MACRO 1 SPECIAL_LEAVES 1
 tree_seq_LAYOUT = PNR_UTILIZATION=35
 
+# with lmt_ilv_geom
+PNR_BUILDS += rate_recovery
+rate_recovery_TOP = lmt_rate_recovery
+rate_recovery_FLIST = rtl/lmt_core.f
+rate_recovery_PARAMS = N_MAX 1024
+rate_recovery_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += pe_array
+pe_array_TOP = lmt_pe_array
+pe_array_FLIST = rtl/lmt_core.f
+pe_array_PARAMS =
+pe_array_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += leaf_reduce
+leaf_reduce_TOP = lmt_leaf_reduce
+leaf_reduce_FLIST = rtl/lmt_core.f
+leaf_reduce_PARAMS =
+leaf_reduce_LAYOUT = PNR_UTILIZATION=40
+
+# The partial sums with their submodules are over three times the build
+# size, so lmt_psum_slot (eight instances of one build) and lmt_msg_rows
+# also have builds of their own.
+PNR_BUILDS += psum
+psum_TOP = lmt_psum
+psum_FLIST = rtl/lmt_core.f
+psum_PARAMS = N_MAX 1024 IHP_MACRO 1
+psum_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += psum_slot
+psum_slot_TOP = lmt_psum_slot
+psum_slot_FLIST = rtl/lmt_core.f
+psum_slot_PARAMS = N_MAX 1024
+psum_slot_LAYOUT = PNR_UTILIZATION=40
+
+# 16 one-port 64 x 64 macros. Its input ports reach the macro pins through
+# little logic, as in the LLR buffer, so hold repair gets the larger cap.
+PNR_BUILDS += msg_rows
+msg_rows_TOP = lmt_msg_rows
+msg_rows_FLIST = rtl/lmt_core.f
+msg_rows_PARAMS = N_MAX 1024 IHP_MACRO 1
+msg_rows_LAYOUT = PNR_CORE_SIDE=1800 PNR_MAX_BUFFER_PERCENT=100
+
+# The PM unit with its submodules is over three times the build size, so
+# its submodules also have builds of their own. Its eight lmt_leaf_eval
+# instances take no parameters and share one build, as do the two
+# lmt_child_sort instances.
+PNR_BUILDS += pm_unit
+pm_unit_TOP = lmt_pm_unit
+pm_unit_FLIST = rtl/lmt_core.f
+pm_unit_PARAMS =
+pm_unit_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += leaf_eval
+leaf_eval_TOP = lmt_leaf_eval
+leaf_eval_FLIST = rtl/lmt_core.f
+leaf_eval_PARAMS =
+leaf_eval_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += child_sort
+child_sort_TOP = lmt_child_sort
+child_sort_FLIST = rtl/lmt_core.f
+child_sort_PARAMS =
+child_sort_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += survivor_sel
+survivor_sel_TOP = lmt_survivor_sel
+survivor_sel_FLIST = rtl/lmt_core.f
+survivor_sel_PARAMS =
+survivor_sel_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += path_mgr
+path_mgr_TOP = lmt_path_mgr
+path_mgr_FLIST = rtl/lmt_core.f
+path_mgr_PARAMS =
+path_mgr_LAYOUT = PNR_UTILIZATION=40
+
 PNR_BUILDS += crc_unit
 crc_unit_TOP = lmt_crc_unit
 crc_unit_FLIST = rtl/lmt_core.f

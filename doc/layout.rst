@@ -207,7 +207,7 @@ llr_ingest's power grid line was added to the final checks after the build had r
 
 crc_unit misses setup in its first attempt. It was stopped after 1 h 51 min in detailed routing, with 4,955 violations 40 % of the way through the router's first pass, so its DRC count and final slack are not known. After global routing it has 24,117 cells at 46 % utilization, a worst setup slack of −2.56 ns (total −5.05 ns) and a worst hold slack of +0.20 ns. Both failing endpoints are output ports that the unit computes combinationally from its pm_crc_dec input port: crc_pm_dec_ready depends on the number of information bits in the decision through a population count, so the path has 5.3 ns of logic against the 3.125 ns that the constraints leave a port-to-port path. No second attempt was made, because no layout setting shortens that path. It is a property of the unit's interface, and whether it fits in the whole top depends on the PM unit's side of the handshake, which has not been timed together with it.
 
-path_mgr misses setup in its first attempt. After global routing it has 4,026 cells at 49 % utilization, a worst setup slack of −2.71 ns (total −86.5 ns) and a worst hold slack of +0.21 ns. The failing endpoints are the set_slot output ports, which the unit computes combinationally from its set_child and set_rank input ports (the free-slot assignment of second children), with about 5.8 ns of logic against 3.125 ns. The detailed router still had 1,880 violations in its third pass when the build was stopped after 51 min, so its DRC count and final slack are not known. No second attempt was made, because no floorplan setting shortens that path, and registering set_slot would change the PM unit's fork pipeline, which is not a small fix. In the PM unit the path runs from the survivor selection to the commit bit registers within one cycle, and it has not been timed there.
+path_mgr misses setup in its first attempt. After global routing it has 4,026 cells at 49 % utilization, a worst setup slack of −2.71 ns (total −86.5 ns) and a worst hold slack of +0.21 ns. The failing endpoints are the set_slot output ports, which the unit computes combinationally from its set_child input port (the free-slot assignment of second children), with about 5.8 ns of logic against 3.125 ns. The detailed router still had 1,880 violations in its third pass when the build was stopped after 51 min, so its DRC count and final slack are not known. No second attempt was made, because no floorplan setting shortens that path, and registering set_slot would change the PM unit's fork pipeline, which is not a small fix. In the PM unit the path runs from the survivor selection to the commit bit registers within one cycle, and it has not been timed there.
 
 llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at the macro inputs reached the flow's cap on inserted buffers with 0.49 ns still missing (8 min). Every port of the unit drives an SRAM pin directly and gets only 0.3 ns of earliest input change. The second attempt raises the cap to the tool's limit (``PNR_MAX_BUFFER_PERCENT=100``) and passes, with 613 hold buffers inserted at the clock tree stage. It is the build that checks the macro power grid: every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of the 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected.
 

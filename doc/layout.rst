@@ -209,7 +209,7 @@ crc_unit misses setup in its first attempt. It was stopped after 1 h 51 min in d
 
 path_mgr misses setup in its first attempt. After global routing it has 4,026 cells at 49 % utilization, a worst setup slack of −2.71 ns (total −86.5 ns) and a worst hold slack of +0.21 ns. The failing endpoints are the set_slot output ports, which the unit computes combinationally from its set_child input port (the free-slot assignment of second children), with about 5.8 ns of logic against 3.125 ns. The detailed router still had 1,880 violations in its third pass when the build was stopped after 51 min, so its DRC count and final slack are not known. No second attempt was made, because no floorplan setting shortens that path, and registering set_slot would change the PM unit's fork pipeline, which is not a small fix. In the PM unit the path runs from the survivor selection to the commit bit registers within one cycle, and it has not been timed there.
 
-msg_rows misses in its first attempt, in global routing. The macro placer stacks the 16 macros (784 x 64 µm each) in two columns, 144 µm apart, so the standard cells sit in 80 µm channels between them, and every write data and mask bit goes to four macros. After clock tree synthesis the build has 11,281 cells (829 of them hold buffers) and 16 macros at 29 % utilization, a worst setup slack of −0.29 ns (total −1.85 ns) and a worst hold slack of +0.20 ns. The setup path runs from a macro's read port to an rd_bits output port, and the macro alone takes 5.26 ns from its clock to its output at the slow corner. The global router found horizontal overflow in the channels next to the macro pins and did not reduce it in its extra iterations (12,350 overflowed tracks after 10, 16,353 after 15), so the build was stopped after 20 of its 30 extra iterations and 36 min. A second attempt has not been run. It would widen the channels with a larger macro halo, which is a floorplan setting.
+msg_rows misses in its first attempt, in global routing. The macro placer stacks the 16 macros (784 x 64 µm each) in two columns, 144 µm apart, so the standard cells sit in 80 µm channels between them, and every write data and mask bit goes to four macros. After clock tree synthesis the build has 11,281 cells (829 of them hold buffers) and 16 macros at 29 % utilization, a worst setup slack of −0.29 ns (total −1.85 ns) and a worst hold slack of +0.20 ns. The setup path runs from a macro's read port to an rd_bits output port, and the macro alone takes 5.26 ns from its clock to its output at the slow corner. The global router found horizontal overflow in the channels next to the macro pins, and the total overflow in its congestion reports went from 19,532 after 5 extra iterations to 12,350 after 10 and back up to 16,353 after 15, so the build was stopped after 20 of its 30 extra iterations and 36 min. A second attempt has not been run. It would widen the channels with a larger macro halo, which is a floorplan setting.
 
 llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at the macro inputs reached the flow's cap on inserted buffers with 0.49 ns still missing (8 min). Every port of the unit drives an SRAM pin directly and gets only 0.3 ns of earliest input change. The second attempt raises the cap to the tool's limit (``PNR_MAX_BUFFER_PERCENT=100``) and passes, with 613 hold buffers inserted at the clock tree stage. It is the build that checks the macro power grid: every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of the 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected.
 

@@ -198,10 +198,23 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 26 min
+   * - child_sort
+     - 5,350
+     - 53,998
+     - 105,027
+     - 51.4 %
+     - 0.593 / 0
+     - 0.458 / 0
+     - 5.858 / 0
+     - 0.107 / 0
+     - 0
+     - 0
+     - connected
+     - 37 min
 
-llr_ingest, reset_sync, csr_ul and leaf_eval pass. csr_ul was routed in a separate checkout of the previous revision, which differs from this one only by two package constants that lmt_csr_ul does not use.
+llr_ingest, reset_sync, csr_ul, leaf_eval and child_sort pass. csr_ul was routed in a separate checkout of the previous revision, which differs from this one only by two package constants that lmt_csr_ul does not use.
 
-leaf_eval had a worst setup slack of −0.18 ns after global routing, on the path from size_log2 to the output word, and the repair after detailed routing brought it to +0.119 ns.
+leaf_eval had a worst setup slack of −0.18 ns after global routing, on the path from size_log2 to the output word, and the repair after detailed routing brought it to +0.119 ns. child_sort, whose sort is one cycle from register to register, was at −0.08 ns after global routing and ends at +0.593 ns.
 
 llr_ingest's power grid line was added to the final checks after the build had run, and was produced on its final database with the same script (the slack lines came out identical).
 
@@ -232,12 +245,9 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
    * - result_writer
      - 40,247
      - at the 40,000-cell build size
-   * - child_sort
-     - 4,110
-     - not routed, count from the pm_unit run
    * - tree_seq
      - 6,462
-     - not routed, with two macros
+     - with two macros, started at the end of this round and not yet finished
    * - survivor_sel
      - 6,945
      - not routed, count from the pm_unit run

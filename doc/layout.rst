@@ -214,7 +214,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
 
 llr_ingest, reset_sync, csr_ul, leaf_eval and child_sort pass. csr_ul was routed in a separate checkout of the previous revision, which differs from this one only by two package constants that lmt_csr_ul does not use.
 
-leaf_eval had a worst setup slack of −0.18 ns after global routing, on the path from size_log2 to the output word, and the repair after detailed routing brought it to +0.119 ns. child_sort, whose sort is one cycle from register to register, was at −0.08 ns after global routing and ends at +0.593 ns.
+leaf_eval had a worst setup slack of −0.18 ns after global routing, on the path from size_log2 to the output word, and the repair after detailed routing brought it to +0.119 ns. child_sort sorts its input ports into its output register in one cycle, so its worst path runs from an input port through the six compare-exchange levels with 9.375 ns left after the input delay. It was at −0.08 ns after global routing and ends at +0.593 ns.
 
 llr_ingest's power grid line was added to the final checks after the build had run, and was produced on its final database with the same script (the slack lines came out identical).
 

@@ -108,7 +108,7 @@ Gate-level checks
 
 Both checks run outside CI, in Icarus, on the PDK's cell models without timing (``-gno-specify``) and with our own models of the SRAM macros (dv/macro_models).
 
-``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The LLR buffer builds have neither a reset nor a control output and are left out.
+``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the PE array, the leaf evaluation, the partial sums of one slot and the message rows.
 
 ``make gl-top`` runs one top-level test, ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64), through cocotb on a netlist of the whole lmt_dl. By default it takes the netlist that ``make synth-lmt_dl`` writes, and ``GL_TOP_NETLIST`` names another one.
 

@@ -165,6 +165,6 @@ result_writer_FLIST = rtl/lmt_core.f
 result_writer_PARAMS = N_MAX 1024
 result_writer_LAYOUT = PNR_UTILIZATION=40
 
-# The LLR buffer has neither a reset nor a control output, so the reset
-# check has nothing to look at.
-GL_RESET_NONE = llr_buffer_dl llr_buffer_ul
+# These units have no reset, so the reset check has nothing to look at. The
+# PE array and the leaf evaluation have no clock either.
+GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows

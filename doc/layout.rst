@@ -51,8 +51,45 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
    * - result_writer
      - lmt_result_writer, N_MAX = 1024
      - result writer
+   * - rate_recovery
+     - lmt_rate_recovery, N_MAX = 1024
+     - rate recovery with lmt_ilv_geom
+   * - pe_array
+     - lmt_pe_array
+     - PE array (no clock, every path runs from an input port to an output port)
+   * - leaf_reduce
+     - lmt_leaf_reduce
+     - leaf reduction
+   * - psum
+     - lmt_psum, N_MAX = 1024, IHP_MACRO = 1
+     - partial sums with lmt_psum_slot, lmt_msg_rows and the slot logs
+   * - psum_slot
+     - lmt_psum_slot, N_MAX = 1024
+     - partial sums of one list slot (lmt_psum has eight)
+   * - msg_rows
+     - lmt_msg_rows, N_MAX = 1024, IHP_MACRO = 1
+     - message rows, 16 one-port 64 x 64 macros
+   * - pm_unit
+     - lmt_pm_unit
+     - PM unit with lmt_leaf_eval, lmt_child_sort, lmt_survivor_sel and lmt_path_mgr
+   * - leaf_eval
+     - lmt_leaf_eval
+     - leaf evaluation of one list position (lmt_pm_unit has eight, no clock)
+   * - child_sort
+     - lmt_child_sort
+     - sort of one child list (lmt_pm_unit has two)
+   * - survivor_sel
+     - lmt_survivor_sel
+     - survivor selection
+   * - path_mgr
+     - lmt_path_mgr
+     - path manager
 
-The remaining units of lmt_core (rate recovery, the path LLR memory, the PE array, the leaf reduction, the partial sums and the PM unit with survivor selection) have no build in the list yet, so the list does not yet cover the block. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
+The partial sums and the PM unit are each over three times the build size with their submodules (141,948 and 132,364 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. The logic that lmt_psum and lmt_pm_unit hold outside their submodules (20,616 and 94,974 cells, 50,092 of the latter single buffers from technology mapping) is contained only in the psum and pm_unit builds themselves, because a build is synthesized from its top down and cannot leave the submodules out. Those two builds stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, but they are not routed. The leaf reduction is one module of 43,320 cells, a little above the build size, and cannot be split without an RTL change.
+
+The path LLR memory (lmt_llr_mem with lmt_ch_mem) has no build yet, so the list does not yet cover the block. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
+
+The PE array and the leaf evaluation have no clock port. The constraints then create clk as a virtual clock, which still times their port-to-port paths against the 3.125 ns that a unit build leaves such a path. In the core both sit inside a register-to-register path of the full cycle (the PE array from the path LLR memory's read to its write and to the leaf reduction's registers, the leaf evaluation from registers of the leaf reduction and the PM unit to registers of the PM unit), so this budget is far stricter than the one they have in the top.
 
 Floorplan and power
 -------------------
@@ -71,7 +108,7 @@ Gate-level checks
 
 Both checks run outside CI, in Icarus, on the PDK's cell models without timing (``-gno-specify``) and with our own models of the SRAM macros (dv/macro_models).
 
-``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The LLR buffer builds have neither a reset nor a control output and are left out.
+``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the PE array, the leaf evaluation, the partial sums of one slot and the message rows.
 
 ``make gl-top`` runs one top-level test, ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64), through cocotb on a netlist of the whole lmt_dl. By default it takes the netlist that ``make synth-lmt_dl`` writes, and ``GL_TOP_NETLIST`` names another one.
 
@@ -135,10 +172,57 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 2 min
+   * - csr_ul
+     - 1,472
+     - 21,635
+     - 38,309
+     - 56.5 %
+     - 1.835 / 0
+     - 0.237 / 0
+     - 2.614 / 0
+     - 0.155 / 0
+     - 0
+     - 0
+     - connected
+     - 26 min
+   * - leaf_eval
+     - 1,924
+     - 16,910
+     - 33,443
+     - 50.6 %
+     - 0.119 / 0
+     - 0.444 / 0
+     - 1.907 / 0
+     - 0.180 / 0
+     - 0
+     - 0
+     - connected
+     - 26 min
+   * - child_sort
+     - 5,350
+     - 53,998
+     - 105,027
+     - 51.4 %
+     - 0.593 / 0
+     - 0.458 / 0
+     - 5.858 / 0
+     - 0.107 / 0
+     - 0
+     - 0
+     - connected
+     - 37 min
 
-llr_ingest and reset_sync pass. Its power grid line was added to the final checks after the build had run, and was produced on its final database with the same script (the slack lines came out identical).
+llr_ingest, reset_sync, csr_ul, leaf_eval and child_sort pass. csr_ul was routed in a separate checkout of the previous revision, which differs from this one only by two package constants that lmt_csr_ul does not use.
+
+leaf_eval had a worst setup slack of −0.18 ns after global routing, on the path from size_log2 to the output word, and the repair after detailed routing brought it to +0.119 ns. child_sort sorts its input ports into its output register in one cycle, so its worst path runs from an input port through the six compare-exchange levels with 9.375 ns left after the input delay. It was at −0.08 ns after global routing and ends at +0.593 ns.
+
+llr_ingest's power grid line was added to the final checks after the build had run, and was produced on its final database with the same script (the slack lines came out identical).
 
 crc_unit misses setup in its first attempt. It was stopped after 1 h 51 min in detailed routing, with 4,955 violations 40 % of the way through the router's first pass, so its DRC count and final slack are not known. After global routing it has 24,117 cells at 46 % utilization, a worst setup slack of −2.56 ns (total −5.05 ns) and a worst hold slack of +0.20 ns. Both failing endpoints are output ports that the unit computes combinationally from its pm_crc_dec input port: crc_pm_dec_ready depends on the number of information bits in the decision through a population count, so the path has 5.3 ns of logic against the 3.125 ns that the constraints leave a port-to-port path. No second attempt was made, because no layout setting shortens that path. It is a property of the unit's interface, and whether it fits in the whole top depends on the PM unit's side of the handshake, which has not been timed together with it.
+
+path_mgr misses setup in its first attempt. After global routing it has 4,026 cells at 49 % utilization, a worst setup slack of −2.71 ns (total −86.5 ns) and a worst hold slack of +0.21 ns. The failing endpoints are the set_slot output ports, which the unit computes combinationally from its set_child input port (the free-slot assignment of second children), with about 5.8 ns of logic against 3.125 ns. The detailed router still had 1,880 violations in its third pass when the build was stopped after 51 min, so its DRC count and final slack are not known. No second attempt was made, because no floorplan setting shortens that path, and registering set_slot would change the PM unit's fork pipeline, which is not a small fix. In the PM unit the path runs from the survivor selection to the commit bit registers within one cycle, and it has not been timed there.
+
+msg_rows misses in its first attempt, in global routing. The macro placer stacks the 16 macros (784 x 64 µm each) in two columns, 144 µm apart, so the standard cells sit in 80 µm channels between them, and every write data and mask bit goes to four macros. After clock tree synthesis the build has 11,281 cells (829 of them hold buffers) and 16 macros at 29 % utilization, a worst setup slack of −0.29 ns (total −1.85 ns) and a worst hold slack of +0.20 ns. The setup path runs from a macro's read port to an rd_bits output port, and the macro alone takes 5.26 ns from its clock to its output at the slow corner. The global router found horizontal overflow in the channels next to the macro pins, and the total overflow in its congestion reports went from 19,532 after 5 extra iterations to 12,350 after 10 and back up to 16,353 after 15, so the build was stopped after 20 of its 30 extra iterations and 36 min. A second attempt has not been run. It would widen the channels with a larger macro halo, which is a floorplan setting.
 
 llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at the macro inputs reached the flow's cap on inserted buffers with 0.49 ns still missing (8 min). Every port of the unit drives an SRAM pin directly and gets only 0.3 ns of earliest input change. The second attempt raises the cap to the tool's limit (``PNR_MAX_BUFFER_PERCENT=100``) and passes, with 613 hold buffers inserted at the clock tree stage. It is the build that checks the macro power grid: every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of the 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected.
 
@@ -148,9 +232,6 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
    * - build
      - cells
      - note
-   * - csr_ul
-     - 994
-     - not routed
    * - axi_mgr
      - 19,526
      - not routed
@@ -164,8 +245,32 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
    * - result_writer
      - 40,247
      - at the 40,000-cell build size
+   * - tree_seq
+     - 6,462
+     - with two macros, started at the end of this round and not yet finished
+   * - survivor_sel
+     - 6,945
+     - not routed, count from the pm_unit run
+   * - psum_slot
+     - 14,765
+     - not routed, the largest of the eight instances in the psum run
+   * - rate_recovery
+     - 17,827
+     - not routed
+   * - pe_array
+     - 19,913
+     - not routed
+   * - leaf_reduce
+     - 43,320
+     - above the 40,000-cell build size, one module
+   * - pm_unit
+     - 132,364
+     - split, see the builds
+   * - psum
+     - 141,948
+     - split, see the builds, with 20 macros
 
-code_ctor, tree_seq and llr_buffer_ul have not been run.
+code_ctor and llr_buffer_ul have not been run.
 
 .. list-table:: Reset from X (``make gl-reset-<build>``)
    :header-rows: 1

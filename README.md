@@ -49,7 +49,7 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test (1,319 decodes in one run of the top-level tests), except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops now finishes (`make synth`): 20.8 mm² for lmt_dl and 26.1 mm² for lmt_ul, macros included, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.53 ns and +3.50 ns, before placement). The layout flow (`make pnr`) is set up and has routed three unit builds, which do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +3.66 ns, before placement). The layout flow (`make pnr`) has routed six unit builds, which do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration.
 
 ## Running the checks
 
@@ -79,11 +79,11 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | coverage of rtl/ by the 96 top-level cases, line / branch points, 73 points excluded with reasons (`make coverage`) | 849 of 850 (99.9 %) / 1,561 of 1,562 (99.9 %) | 90 % |
 | the test plan's cover points, two excluded with their reasons (`make coverage`) | 118 of 118 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 353 s on eight shared cores in `bash .ci/run` | all pass |
-| full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,546,718 cells, 125,745 flip-flops, 37 macros of 2.34 mm², 20.81 mm² | none |
-| the same for lmt_ul | 1,865,085 cells, 155,064 flip-flops, 62 macros of 3.87 mm², 26.07 mm² | none |
-| largest units, lmt_dl / lmt_ul (`make synth`, area with macros) | path LLR and channel memory 8.18 / 8.89 mm², code construction 5.07 / 9.22 mm², partial sums and message rows 2.08 / 2.76 mm², PM unit with survivor selection 1.27 / 1.27 mm², LLR buffer 0.92 / 1.38 mm² | none |
-| lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.53 / +3.53 / +6.07 / +8.16 ns, no failing endpoint, no input-to-output path | no negative slack |
-| lmt_ul, the same (`make synth`): worst / register to register, and total negative slack | +3.50 / +3.50 ns (the same information-scan path), 0 ns; the port path kinds had not been written when this revision was cut | no negative slack |
+| full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 962,771 cells, 43,314 flip-flops, 70 macros of 4.06 mm², 14.03 mm² (20.81 mm² before the path LLRs and the result queue went into macros and the column tables were sized by K) | about 14 to 15 mm² expected by the architecture |
+| the same for lmt_ul | 1,089,422 cells, 47,075 flip-flops, 78 macros of 4.68 mm², 15.79 mm² (26.07 mm² before) | about 16 to 18 mm² expected by the architecture |
+| largest units, lmt_dl / lmt_ul (`make synth`, area with macros; doc/architecture.rst has every unit before and after) | path LLR and channel memory 5.59 / 7.26 mm², partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.27 / 1.27 mm², code construction with the downlink column table 1.18 / 0.76 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² |
+| lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +4.06 / +6.31 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
+| lmt_ul, the same (`make synth`) | +3.66 / +3.66 / +7.18 / +6.75 ns, no failing endpoint, no input-to-output path | no negative slack |
 
 The decode cycles come from `test_core_perf` in dv/unit/core (uplink codes, one code per N, schedule waits 5 to 15 cycles on the first job after reset and none after it). The search-mix and uplink figures come from `test_dl_search[perf_search_mix_target]` and `test_ul_perf[perf_target]`.
 

@@ -79,9 +79,9 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | coverage of rtl/ by the 96 top-level cases, line / branch points, 73 points excluded with reasons (`make coverage`) | 849 of 850 (99.9 %) / 1,561 of 1,562 (99.9 %) | 90 % |
 | the test plan's cover points, two excluded with their reasons (`make coverage`) | 118 of 118 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 353 s on eight shared cores in `bash .ci/run` | all pass |
-| full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 962,771 cells, 43,314 flip-flops, 70 macros of 4.06 mm², 14.03 mm² (20.81 mm² before the path LLRs and the result queue went into macros and the column tables were sized by K) | about 14 to 15 mm² expected by the architecture |
-| the same for lmt_ul | 1,089,422 cells, 47,075 flip-flops, 78 macros of 4.68 mm², 15.79 mm² (26.07 mm² before) | about 16 to 18 mm² expected by the architecture |
-| largest units, lmt_dl / lmt_ul (`make synth`, area with macros; doc/architecture.rst has every unit before and after) | path LLR and channel memory 5.59 / 7.26 mm², partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.27 / 1.27 mm², code construction with the downlink column table 1.18 / 0.76 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² |
+| full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 962,771 cells, 43,314 flip-flops, 70 macros of 4.06 mm², 14.03 mm², against about 14 to 15 mm² that the architecture expects (20.81 mm² before the path LLRs and the result queue went into macros and the column tables were sized by K) | none |
+| the same for lmt_ul | 1,089,422 cells, 47,075 flip-flops, 78 macros of 4.68 mm², 15.79 mm², against about 16 to 18 mm² that the architecture expects (26.07 mm² before) | none |
+| largest units, lmt_dl / lmt_ul (`make synth`, area with macros; doc/architecture.rst has every unit before and after) | path LLR and channel memory 5.59 / 7.26 mm², partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.27 / 1.27 mm², code construction with the downlink column table 1.18 / 0.76 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +4.06 / +6.31 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +3.66 / +3.66 / +7.18 / +6.75 ns, no failing endpoint, no input-to-output path | no negative slack |
 

@@ -99,9 +99,9 @@ The payload check of each frame is the model's own (CRC and payload against the 
 
 ## Known issues
 
-- `make synth` now gets both tops through the flow's synthesis at full size with the rebuilt storage (channel memory in 64-LLR rows, per-slot partial sums, message rows in macros), in 70 to 80 minutes a top on a shared machine, where earlier runs never got past lmt_llr_mem. Its timing step buffered 1.5 and 1.9 million cells for fanout in about 13 and 18 minutes. The worst lmt_dl path, +3.53 ns, runs inside code construction's information scan (scan_ctor_slot). For lmt_ul only the worst slack (+3.50 ns) and total negative slack (0) had been written when this revision was cut: its slack per path kind, its ten worst paths and its report were still being produced. Before buffering the worst slack was −73.9 ns (lmt_dl) and −115.5 ns (lmt_ul), which measures the unbuffered select nets of the wide multiplexers. This run was started as `make -j2 synth`, and the flow's make then ran each top's synthesis a second time (its rule for the netlist and the SDC names two targets without grouping them), so the timing and report steps ran by hand on the first netlist, with the Makefile's commands. The Makefile now runs the flow's make with -j1, and the report script now reads the indented hierarchy section of a full-size run, which it could not before.
-- Area: several arrays that the architecture places in SRAM are flip-flops in the synthesized tops, because the RAM wrappers keep any array of 4,096 bits or less, and any plan that leaves more than half of a macro empty, in registers. These are the path LLR banks of lmt_dl (eight even and eight odd banks of 3,072 and 2,176 bits, 4.2 mm² in all), the code construction's syndrome columns and payload-bit maps (32 banks, 8.1 mm² of lmt_ul's 9.22 mm² of code construction) and the downlink result queue (128 × 32 bits, exactly at the threshold, 0.39 mm² and 40 % of lmt_csr_dl). The channel memory is flip-flops by design, 2.18 mm² in lmt_dl. Moving these arrays into macros, with narrower banks or a lower threshold, is the next step for area.
-- The layout flow (`make pnr`, doc/layout.rst) routes units one by one, because neither top has an N_MAX parameter for a reduced build and both tops are well over 40,000 cells. Three builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: llr_ingest, llr_buffer_dl (16 SRAM macros, which checks the macro power grid) and reset_sync. crc_unit misses setup in its first attempt (best −2.56 ns at the slow corner after global routing), on output ports computed combinationally from an input port, which a unit build gives only 3.125 ns of the 15.625 ns cycle. Routing was stopped in detailed routing, so its DRC count is not known, and no second attempt was made. csr_dl (61,496 cells) and search_ctrl (46,786) are above the 40,000-cell build size, result_writer is at it, code_ctor, tree_seq, csr_ul, axi_mgr and llr_buffer_ul have not been routed, and rate recovery, the path LLR memory with the channel memory, the PE array, the leaf reduction, the partial sums and the PM unit with survivor selection have no build yet. So the routed builds do not cover the block, and there is no release version.
+- `make synth` ran end to end on this revision, both tops side by side as `make -j2 synth SYNTH_CORES=2` on a machine shared with the test and layout runs: about 72 minutes of synthesis for lmt_dl and 80 for lmt_ul, then the buffering and timing step, with no step by hand. The previous revision was run the same way at the start of this round and gave the same lmt_dl figures as before (20.81 mm², +3.53 ns). lmt_ul comes out below the architecture's expectation of 16 to 18 mm², mostly because its code construction (0.76 mm²) lost both table copies, while the expectation allowed for code construction up to 1.5 mm². The worst paths now start at the path LLR macros' read data (lmt_ul, into the register stages) and at the result queue macro (lmt_dl, register to output through the AXI4-Lite read data). Before buffering the worst slack is −73.9 ns (lmt_dl) and −117.2 ns (lmt_ul), which measures the unbuffered select nets of the wide multiplexers.
+- Area: the channel memory stays in flip-flops by design and is the largest array outside the macros (lmt_llr_mem with it is 5.59 mm² in lmt_dl and 7.26 mm² in lmt_ul, of which 1.62 mm² are the 32 path LLR macros). The downlink column table, 5,040 bits of columns and 1,344 bits of payload indices, is registers (0.75 mm² with its walk), because the CRC unit reads eight columns a cycle. The path LLR banks are on 64 x 64 macros whatever their fill, so lmt_dl's even banks (24 words) and odd banks (16 words) leave 62 % and 75 % of their macros empty.
+- Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. Six builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: llr_ingest, llr_buffer_dl (16 SRAM macros), reset_sync, csr_ul, leaf_eval and child_sort. Misses, each after one attempt: crc_unit (−2.56 ns at the slow corner after global routing, on outputs computed combinationally from an input, which a unit build gives 3.125 ns), path_mgr (−2.71 ns after global routing, the same kind of port-to-port path, about 5.8 ns of logic, about 1,880 router violations left when it was stopped) and msg_rows (global routing overflow in the channels between its 16 stacked macros, −0.29 ns on a macro read to an output after clock tree synthesis). These three need a second attempt, and path_mgr and crc_unit may need their port budget reconsidered, because their ports sit inside a register-to-register path of the core. axi_mgr and tree_seq were still routing when this revision was cut. rate_recovery, pe_array, leaf_reduce (43,320 cells, a little over the build size), survivor_sel, psum_slot, csr_dl, search_ctrl, code_ctor, result_writer, llr_buffer_ul and the path LLR memory with the channel memory have not been routed, and the logic that lmt_pm_unit and lmt_psum hold outside their submodules (94,974 and 20,616 cells) is in no build of the size. So the routed builds do not cover the block, and there is no release version.
 - Gate-level checks: started from X in Icarus, the synthesized or routed netlists of llr_ingest, reset_sync, csr_dl, search_ctrl, csr_ul, axi_mgr and result_writer leave reset with every control output known (`make gl-reset-<build>`). The result writer failed this check on five half selects and a last flag without a reset, which now have one. `make gl-top` (one L = 8 search on the synthesized lmt_dl netlist) has not been run.
 - `make synth` times the netlist after OpenROAD has buffered it for fanout only (no placement and no timing repair), so the raw slack before buffering, which the report keeps as one line, means little. Reset recovery and removal are not checked before placement, and the constraints cut every path from rst_n.
 - `bash .ci/run` was run once on a clean clone (CI=true, empty HOME) on eight cores shared with two synthesis runs (load average about 13): 2,141 s in all, with lint 17 s, test 946 s for 374 tests (elaboration beside it), formal 353 s, coverage 416 s and mutants 403 s (31 killed, M17 waived). That run was of the commit before the last testbench fix. It failed one top-level case, test_ul_cover[halt_flushes_rejected_jobs], whose replay point after a restart was set by the testbench at the wrong job, and through that case and three coverage exclusions whose line numbers had moved, the coverage stage. Both were fixed, and the uplink control and cover cases and `make coverage` passed afterwards. CI on two cores was not measured this round. The last two-core figure, 2,610 s, predates the trace monitor on every job (6 % more time in the top-level tests), the eight new top-level cases and the path manager proof at L = 8.

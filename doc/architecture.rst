@@ -586,6 +586,117 @@ build a wrapper maps an array to the PDK's SRAM macros. The two-port macros have
 no collision logic, so no unit may read an address in the cycle it is written.
 The checkers bound to both tops assert this for every LLR buffer bank.
 
+Area by unit
+~~~~~~~~~~~~
+
+The tables give every unit of both tops before and after the storage revision, which put the path LLRs and the downlink result queue into SRAM macros, dropped the uplink's column table and payload-bit map, and left the downlink one column table sized by K. Both columns come from ``make synth`` runs of the whole top at full size (the flow's synthesis with IHP SG13G2 macros, before buffering): the before column from the revision before, run at the start of this work, and the after column from this revision. Area includes the macros by their Liberty area. A unit's row includes everything below it, so ``lmt_llr_mem`` holds the channel memory (2.18 mm² in lmt_dl) and ``lmt_csr_dl`` the result queue.
+
+.. list-table:: lmt_dl, area in mm² with macros, flip-flops and macros, before and after (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+   * - Path LLRs and channel memory (``lmt_llr_mem``)
+     - 8.18 mm², 53,980 flip-flops, no macros
+     - 5.59 mm², 10,972 flip-flops, 32 macros
+   * - Code construction (``lmt_code_ctor``)
+     - 5.07 mm², 45,901 flip-flops, no macros
+     - 0.43 mm², 3,461 flip-flops, no macros
+   * - Downlink column table (``lmt_crc_cols``)
+     - none
+     - 0.75 mm², 7,037 flip-flops, no macros
+   * - Partial sums and message rows (``lmt_psum``)
+     - 2.08 mm², 4,339 flip-flops, 20 macros
+     - 2.09 mm², 4,339 flip-flops, 20 macros
+   * - PM unit and survivor selection (``lmt_pm_unit``)
+     - 1.27 mm², 3,923 flip-flops, no macros
+     - 1.27 mm², 3,923 flip-flops, no macros
+   * - Leaf reduction (``lmt_leaf_reduce``)
+     - 0.56 mm², 1,427 flip-flops, no macros
+     - 0.54 mm², 1,427 flip-flops, no macros
+   * - Tree sequencer (``lmt_tree_seq``)
+     - 0.35 mm², 922 flip-flops, 1 macro
+     - 0.35 mm², 922 flip-flops, 1 macro
+   * - Result writer (``lmt_result_writer``)
+     - 0.22 mm², 1,430 flip-flops, no macros
+     - 0.22 mm², 1,538 flip-flops, no macros
+   * - CRC unit (``lmt_crc_unit``)
+     - 0.24 mm², 1,210 flip-flops, no macros
+     - 0.24 mm², 1,210 flip-flops, no macros
+   * - Rate recovery (``lmt_rate_recovery``)
+     - 0.20 mm², 999 flip-flops, no macros
+     - 0.20 mm², 999 flip-flops, no macros
+   * - PE array (``lmt_pe_array``)
+     - 0.18 mm², 0 flip-flops, no macros
+     - 0.17 mm², 0 flip-flops, no macros
+   * - LLR buffer (``lmt_llr_buffer``)
+     - 0.92 mm², 8 flip-flops, 16 macros
+     - 0.92 mm², 8 flip-flops, 16 macros
+   * - Registers and queues (``lmt_csr_dl``)
+     - 0.97 mm², 9,636 flip-flops, no macros
+     - 0.71 mm², 5,508 flip-flops, 1 macro
+   * - Blind search (``lmt_search_ctrl``)
+     - 0.55 mm², 1,839 flip-flops, no macros
+     - 0.53 mm², 1,839 flip-flops, no macros
+   * - LLR ingest (``lmt_llr_ingest``)
+     - 0.02 mm², 125 flip-flops, no macros
+     - 0.02 mm², 125 flip-flops, no macros
+   * - Whole top
+     - 20.81 mm², 125,745 flip-flops, 37 macros
+     - 14.03 mm², 43,314 flip-flops, 70 macros
+
+.. list-table:: lmt_ul, area in mm² with macros, flip-flops and macros, before and after (``make synth``)
+   :header-rows: 1
+
+   * - Unit
+     - Before
+     - After
+   * - Path LLRs and channel memory (``lmt_llr_mem``)
+     - 8.89 mm², 44,790 flip-flops, 16 macros
+     - 7.26 mm², 19,190 flip-flops, 32 macros
+   * - Code construction (``lmt_code_ctor``)
+     - 9.23 mm², 88,442 flip-flops, no macros
+     - 0.76 mm², 6,033 flip-flops, no macros
+   * - Partial sums and message rows (``lmt_psum``)
+     - 2.75 mm², 8,459 flip-flops, 20 macros
+     - 2.75 mm², 8,459 flip-flops, 20 macros
+   * - PM unit and survivor selection (``lmt_pm_unit``)
+     - 1.27 mm², 3,923 flip-flops, no macros
+     - 1.27 mm², 3,923 flip-flops, no macros
+   * - Leaf reduction (``lmt_leaf_reduce``)
+     - 0.53 mm², 1,427 flip-flops, no macros
+     - 0.54 mm², 1,427 flip-flops, no macros
+   * - Tree sequencer (``lmt_tree_seq``)
+     - 0.62 mm², 935 flip-flops, 2 macros
+     - 0.62 mm², 935 flip-flops, 2 macros
+   * - Result writer (``lmt_result_writer``)
+     - 0.49 mm², 2,784 flip-flops, no macros
+     - 0.32 mm², 2,673 flip-flops, no macros
+   * - CRC unit (``lmt_crc_unit``)
+     - 0.24 mm², 1,210 flip-flops, no macros
+     - 0.24 mm², 1,341 flip-flops, no macros
+   * - Rate recovery (``lmt_rate_recovery``)
+     - 0.20 mm², 1,007 flip-flops, no macros
+     - 0.20 mm², 1,007 flip-flops, no macros
+   * - PE array (``lmt_pe_array``)
+     - 0.18 mm², 0 flip-flops, no macros
+     - 0.17 mm², 0 flip-flops, no macros
+   * - LLR buffer (``lmt_llr_buffer``)
+     - 1.38 mm², 16 flip-flops, 24 macros
+     - 1.38 mm², 16 flip-flops, 24 macros
+   * - Registers and queues (``lmt_csr_ul``)
+     - 0.02 mm², 168 flip-flops, no macros
+     - 0.02 mm², 168 flip-flops, no macros
+   * - AXI4 manager (``lmt_axi_mgr``)
+     - 0.25 mm², 1,897 flip-flops, no macros
+     - 0.25 mm², 1,897 flip-flops, no macros
+   * - Whole top
+     - 26.05 mm², 155,064 flip-flops, 62 macros
+     - 15.79 mm², 47,075 flip-flops, 78 macros
+
+Code construction with the downlink column table comes to 1.18 mm² in lmt_dl and 0.76 mm² in lmt_ul. The column table is 0.75 mm², of which 6,384 bits of columns and payload indices are registers, because the CRC unit reads eight columns a cycle. The 32 path LLR macros take 1.62 mm² in either top, against 4.2 mm² of registers for lmt_dl's banks before. The totals, 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, compare with the 14 to 15 mm² and 16 to 18 mm² the plan expected. lmt_ul comes out lower, because code construction fell from 9.23 to 0.76 mm², more than the 8.1 mm² of tables that the expectation removed.
+
 Partial sums
 ~~~~~~~~~~~~
 

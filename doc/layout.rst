@@ -296,7 +296,7 @@ code_ctor and llr_buffer_ul have not been run.
      - 4
      - 0
    * - csr_ul
-     - synthesized
+     - routed
      - 11
      - 0
    * - axi_mgr
@@ -307,7 +307,11 @@ code_ctor and llr_buffer_ul have not been run.
      - synthesized
      - 13
      - 0
+   * - child_sort
+     - routed
+     - 1
+     - 0
 
 The result writer failed its first check: five one-bit outputs stayed X through all 16 cycles, the table and message half selects that go with its read enables and releases (rw_psum_blk_half, rw_ctor_map_half, rw_ctor_tbl_release_half, rw_psum_msg_release_half) and core_fe_res_last beside core_fe_res_valid. They came from flip-flops without a reset. The half registers now have a reset, and the last flag of a result beat is held low while no beat is valid, and the check of the new netlist passes with every output known.
 
-A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X. ``make gl-top`` has not been run, because no netlist of the whole lmt_dl exists yet (``make synth-lmt_dl`` has not finished, see the known issues).
+A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X. The csr_dl, search_ctrl, axi_mgr and result_writer rows are of netlists of the revision before the storage revision, which changed csr_dl and the result writer; their new versions have not been checked. ``make gl-top`` has not been run. ``make synth-lmt_dl`` now writes a netlist of the whole lmt_dl, but at about a million cells an Icarus run of even a short search was not attempted.

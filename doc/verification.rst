@@ -38,6 +38,8 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
      - lmt_rate_recovery writing lmt_ch_mem, with the LLR buffer modeled in Python as in dv/unit/rate_recovery. Every half is read back through the decoder port in the cycle its job is handed over, all rows probed within that cycle, and again when it is released, against the model's recovered channel LLRs. The cases are every N in each mode, puncturing walks that start at an unaligned index, repetition at N = 32 up to E = 8,192, the repetition walk wrapping at N inside a group of eight, ilv = 1 jobs, random jobs with shared halves, and decoder reads of random rows of a held half in every cycle while combining writes the other half. It is built at N_MAX = 1024, and at N_MAX = 64 (one row a half) for the cases whose codes fit. The checkers of both units are bound in.
    * - dv/unit/crc_result
      - The CRC unit and the result writer together: syndromes, failed marks, early termination, the final choice and PM gap at L = 1 on real codes and at L = 1, 2, 4 and 8 on synthetic decisions of leaves with up to 32 information bits, whose paths move between the slots in use at that list size. The traceback runs through random parent maps, and through the forking leaves of real special-leaf schedules, where the time from the end of decode to the last beat is also measured. It is built once per variant, without the interleaved CRC at N_MAX = 1,024 (N = 32 to 1,024) and with it at N_MAX = 512 (N = 128 to 512). The testbench plays code construction and the column table: frozen-map words from the information set of each job, with noise in the upper half of the word at N = 32, and on the downlink the payload index of each rank from the model's CRC interleaver, with noise past K. A released frozen-map half or column table reads as noise, and a table for another K is granted only after every job has released the old one.
+   * - dv/unit/crc_column
+     - lmt_crc_unit alone in both builds. Without the interleaved CRC, its running column against the model's x^-j mod g columns for every uplink K with CRC-6 and with CRC-11 (eight K a job, one per slot), leaves of 1 to 32 information bits per decision, decisions without information bits, forks and the first information bit of back-to-back jobs, with noise on the unused column port. With it, a smoke case on a column table in the harness.
    * - dv/unit/psum
      - lmt_psum alone: the commits of real special-leaf schedules at L = 1, 2, 4 and 8, with every slot's path continuing a random path of the step before, and the left partial sums that each G step reads for every slot, against the polar transform of that path's bits. R0 leaves above 32 bits are committed whole, or in pieces of the largest size the leaf size field can carry.
    * - dv/unit/leaf

@@ -49,7 +49,7 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +3.66 ns, before placement). The layout flow (`make pnr`) has routed six unit builds, which do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +3.66 ns, before placement). The layout flow (`make pnr`) has routed six unit builds, which do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
 
 ## Running the checks
 
@@ -59,7 +59,7 @@ make lint test elab formal coverage
 
 `lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `formal` runs the SymbiYosys proofs in formal/, and `coverage` runs the top-level tests again on coverage builds of both tops and fails below 90 % of line or branch points or when a cover point of the test plan is missed. `bash .ci/run` installs the packages it needs (pinned Python versions, and ccache with apt when it is missing), then runs these five targets and `make mutants`, with as many workers as the machine has cores. Verilator, slang, Yosys and SymbiYosys must already be on PATH.
 
-These run outside CI. `make perf` runs the cycle measurements and `make bler` the bit-error-rate comparison (about four minutes on six workers). `make synth` runs the OpenROAD flow's synthesis of both tops at full size on IHP SG13G2 and times the netlist at the slow corner after fanout buffering (`make -j2 synth` runs the two tops side by side, and `make synth-unit UNIT=<module>` runs the same steps on one unit). `make pnr` runs the layout builds of syn/pnr/builds.mk and `make gl-reset` and `make gl-top` the gate-level checks (doc/layout.rst). The synthesis and layout targets need `FLOW_HOME` (the OpenROAD flow scripts) and `PDK_ROOT` (a folder holding ihp-sg13g2).
+These run outside CI. `make perf` runs the cycle measurements and `make bler` the bit-error-rate comparison (about four minutes on six workers). `make synth` runs the OpenROAD flow's synthesis of both tops at full size on IHP SG13G2 and times the netlist at the slow corner after fanout buffering (`make -j2 synth` runs the two tops side by side, and `make synth-unit UNIT=<module>` runs the same steps on one unit). `make pnr` runs the layout builds of syn/pnr/builds.mk and `make gl-reset` and `make gl-top` the gate-level checks (doc/layout.rst). `make planted` applies each deliberate test bug of syn/planted/bugs.toml to its own copy of the tree and passes only when the named test fails on the named check (doc/verification.rst). The synthesis and layout targets need `FLOW_HOME` (the OpenROAD flow scripts) and `PDK_ROOT` (a folder holding ihp-sg13g2).
 
 ## Measured results
 
@@ -85,7 +85,7 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +4.06 / +6.31 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +3.66 / +3.66 / +7.18 / +6.75 ns, no failing endpoint, no input-to-output path | no negative slack |
 
-The decode cycles come from `test_core_perf` in dv/unit/core (uplink codes, one code per N, schedule waits 5 to 15 cycles on the first job after reset and none after it). The search-mix and uplink figures come from `test_dl_search[perf_search_mix_target]` and `test_ul_perf[perf_target]`.
+The storage revision left the decode cycles as they were and shortened preparation and the result path, so the search-mix and uplink figures went down from 10,007 / 10,855 and 811 / 1,284 / 1,428 (back to back 811 / 1,749 / 2,961). The decode cycles come from `test_core_perf` in dv/unit/core (uplink codes, one code per N, schedule waits 5 to 15 cycles on the first job after reset and none after it). The search-mix and uplink figures come from `test_dl_search[perf_search_mix_target]` and `test_ul_perf[perf_target]`.
 
 `make bler` runs the fixed-point model and a floating-point CA-SCL decoder, both at L = 8, on the same noise (AWGN, QPSK), and steps Es/N0 by 0.25 dB until both curves cross BLER 1e-2, where the loss is read by log-linear interpolation. The points around the crossing, with special leaves:
 

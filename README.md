@@ -104,7 +104,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. Six builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: llr_ingest, llr_buffer_dl (16 SRAM macros), reset_sync, csr_ul, leaf_eval and child_sort. Misses, each after one attempt: crc_unit (−2.56 ns at the slow corner after global routing, on outputs computed combinationally from an input, which a unit build gives 3.125 ns), path_mgr (−2.71 ns after global routing, the same kind of port-to-port path, about 5.8 ns of logic, about 1,880 router violations left when it was stopped) and msg_rows (global routing overflow in the channels between its 16 stacked macros, −0.29 ns on a macro read to an output after clock tree synthesis). These three need a second attempt, and path_mgr and crc_unit may need their port budget reconsidered, because their ports sit inside a register-to-register path of the core. axi_mgr and tree_seq were still routing when this revision was cut. rate_recovery, pe_array, leaf_reduce (43,320 cells, a little over the build size), survivor_sel, psum_slot, csr_dl, search_ctrl, code_ctor, result_writer, llr_buffer_ul and the path LLR memory with the channel memory have not been routed, and the logic that lmt_pm_unit and lmt_psum hold outside their submodules (94,974 and 20,616 cells) is in no build of the size. So the routed builds do not cover the block, and there is no release version.
 - Gate-level checks: started from X in Icarus, the synthesized or routed netlists of llr_ingest, reset_sync, csr_dl, search_ctrl, csr_ul, axi_mgr, result_writer and child_sort leave reset with every control output known (`make gl-reset-<build>`; csr_ul and child_sort on their routed netlists in this revision). The netlists of csr_dl and result_writer that passed were of the revision before, and the reset check has not been run on this revision's versions of them. The result writer failed this check on five half selects and a last flag without a reset, which now have one. `make gl-top` (one L = 8 search on the synthesized lmt_dl netlist) has not been run.
 - `make synth` times the netlist after OpenROAD has buffered it for fanout only (no placement and no timing repair), so the raw slack before buffering, which the report keeps as one line, means little. Reset recovery and removal are not checked before placement, and the constraints cut every path from rst_n.
-- `bash .ci/run` on two cores: a clean clone of this revision (CI=true, no HOME) run under `taskset -c 0,1`, on a machine whose other six cores carried the synthesis and layout runs, took 4,451 s in all: lint 19 s, test 2,442 s for 431 tests (elaboration beside it), formal 315 s, coverage 863 s for 96 top-level cases and mutants 805 s (29 killed, M17 and M36 waived). That is inside CI's 120 minutes but not by a wide margin, and far from the ten minutes CI aims at, so a two-core machine needs a shorter CI (for example fewer top-level cases in the coverage stage, which runs the top-level suite a second time). The test stage took 1,403 s on two cores in an earlier revision, before the trace monitor on every job and about 60 more tests. The run was of the commit before the last documentation changes, which touch no RTL, test or script that CI runs.
+- `bash .ci/run` on two cores: a clean clone of this revision (CI=true, no HOME) run under `taskset -c 0,1`, on a machine whose other six cores carried the synthesis and layout runs, took 4,451 s in all: lint 19 s, test 2,442 s for 431 tests (elaboration beside it), formal 315 s, coverage 863 s for 96 top-level cases and mutants 805 s (29 killed, M17 and M36 waived). That is inside CI's 120 minutes but not by a wide margin, and far from the ten minutes CI aims at, so a two-core machine needs a shorter CI (for example fewer top-level cases in the coverage stage, which runs the top-level suite a second time). The test stage took 1,403 s on two cores in an earlier revision, before the trace monitor on every job and about 60 more tests. The run was of the commit before the last documentation changes and the new layout builds in syn/pnr/builds.mk, which the Makefile includes but no CI target uses.
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192), because rows are gathered only once complete, at the rate the channel memory takes them.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles.
 - The trace monitor does not follow one job: ring index 0 of test_ul_control[status_priority_and_exokay] (K = 120, E = 1,600, ilv = 1), whose LLR reads end in SLVERR. Its fetch stopped at the first error, so as the first job after reset it decoded buffer entries that were never written, which the specification leaves undefined. The monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, which .ci/run pins.

@@ -589,7 +589,7 @@ The checkers bound to both tops assert this for every LLR buffer bank.
 Area by unit
 ~~~~~~~~~~~~
 
-The tables give every unit of both tops before and after the storage revision, which put the path LLRs and the downlink result queue into SRAM macros, dropped the uplink's column table and payload-bit map, and left the downlink one column table sized by K. Both columns come from ``make synth`` runs of the whole top at full size (the flow's synthesis with IHP SG13G2 macros, before buffering): the before column from the revision before, run at the start of this work, and the after column from this revision. Area includes the macros by their Liberty area. A unit's row includes everything below it, so ``lmt_llr_mem`` holds the channel memory (2.18 mm² in lmt_dl) and ``lmt_csr_dl`` the result queue.
+The tables give every unit of both tops before and after the storage revision, which put the path LLRs and the downlink result queue into SRAM macros, dropped the uplink's column table and payload-bit map, and left the downlink one column table sized by K. Both columns come from ``make synth`` runs of the whole top at full size (the flow's synthesis with IHP SG13G2 macros, before buffering): the before column from the revision before, run at the start of this work, and the after column from this revision. The timing step of the lmt_ul run of the revision before had not finished when the tables were written, so its column is read from the flow's synthesis statistics, the same file that the report's unit table reads. Area includes the macros by their Liberty area. A unit's row includes everything below it, so ``lmt_llr_mem`` holds the channel memory (2.18 mm² in lmt_dl) and ``lmt_csr_dl`` the result queue.
 
 .. list-table:: lmt_dl, area in mm² with macros, flip-flops and macros, before and after (``make synth``)
    :header-rows: 1

@@ -20,6 +20,7 @@ FORMAL := $(addprefix formal-,$(basename $(notdir $(wildcard formal/*.sby))))
 
 include syn/pnr/builds.mk
 PNR := $(addprefix pnr-,$(PNR_BUILDS))
+BUDGET_SOURCES := $(sort $(foreach build,$(PNR_BUILDS),$($(build)_BUDGET_FROM)))
 GL_RESET := $(addprefix gl-reset-,$(filter-out $(GL_RESET_NONE),$(PNR_BUILDS)))
 
 # pytest-xdist workers; JOBS=0 runs in one process
@@ -56,7 +57,7 @@ endef
 
 .PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler mutants planted clean
 .PHONY: synth synth-unit formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
-.PHONY: pnr pnr-report $(PNR) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET)
+.PHONY: pnr pnr-report $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET)
 
 all: lint test elab
 
@@ -187,6 +188,8 @@ define pnr_flow
 	  echo "make $@: FAILED, FLOW_HOME does not point at the OpenROAD flow"; exit 1; fi
 	@if [ -z "$(PDK_ROOT)" ] || [ ! -d "$(PDK_ROOT)/ihp-sg13g2" ]; then \
 	  echo "make $@: FAILED, PDK_ROOT holds no ihp-sg13g2"; exit 1; fi
+	@if [ -n "$($(1)_BUDGET_FROM)" ] && [ ! -f $(BUILD)/pnr/budgets/$(1).sdc ]; then \
+	  echo "make $@: FAILED, no port budget, run make pnr-budgets-$($(1)_BUDGET_FROM) first"; exit 1; fi
 	rm -rf $(BUILD)/pnr/$(1)
 	mkdir -p $(BUILD)/pnr/$(1)
 	@echo "$($(1)_TOP) $($(1)_FLIST) $($(1)_PARAMS)" > $(BUILD)/pnr/$(1)/build.txt
@@ -195,6 +198,7 @@ define pnr_flow
 	TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk LMT_ROOT=$(CURDIR) \
 	  LMT_TOP=$($(1)_TOP) LMT_FLIST=$($(1)_FLIST) LMT_PARAMS="$($(1)_PARAMS)" $($(1)_LAYOUT) \
+	  LMT_PORT_BUDGET=$(if $($(1)_BUDGET_FROM),$(CURDIR)/$(BUILD)/pnr/budgets/$(1).sdc) \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(1) NUM_CORES=$(PNR_CORES) $(2) \
 	  > $(BUILD)/pnr/$(1)/flow.log 2>&1 || status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$(1)/wall_seconds; \
@@ -204,6 +208,29 @@ endef
 $(PNR): pnr-%:
 	$(call pnr_flow,$*,finish)
 	$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*
+
+# Port budgets of the builds that name a source in <build>_BUDGET_FROM. A top
+# as the source gives its make synth netlist and constraints, a build gives
+# its make pnr-synth netlist and its own budget. One run writes the budget
+# of every build of that source into $(BUILD)/pnr/budgets.
+budget_builds = $(foreach build,$(PNR_BUILDS),$(if $(filter $(1),$($(build)_BUDGET_FROM)),$(build) $($(build)_TOP)))
+budget_netlist = $(if $(filter $(TOPS),$(1)),$(BUILD)/synth/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v,$(BUILD)/pnr/$(1)/results/ihp-sg13g2/$($(1)_TOP)/base/1_2_yosys.v)
+budget_top = $(if $(filter $(TOPS),$(1)),$(1),$($(1)_TOP))
+budget_own = $(if $(filter $(TOPS),$(1)),,$(CURDIR)/$(BUILD)/pnr/budgets/$(1).sdc)
+
+$(addprefix pnr-budgets-,$(BUDGET_SOURCES)): pnr-budgets-%:
+	@netlist=$(call budget_netlist,$*); \
+	if [ ! -f $$netlist ]; then echo "make $@: FAILED, no netlist $$netlist"; exit 1; fi
+	@if [ -n "$(call budget_own,$*)" ] && [ ! -f "$(call budget_own,$*)" ]; then \
+	  echo "make $@: FAILED, $* has no port budget of its own, run make pnr-budgets-$($*_BUDGET_FROM) first"; exit 1; fi
+	mkdir -p $(BUILD)/pnr/budgets
+	@echo "openroad: port budgets from $* (log in $(BUILD)/pnr/budgets/$*.log)"
+	@LMT_TOP=$(call budget_top,$*) STA_NETLIST=$(call budget_netlist,$*) STA_SDC=syn/constraints.sdc \
+	  LMT_PORT_BUDGET=$(call budget_own,$*) BUDGETS="$(call budget_builds,$*)" BUDGET_DIR=$(BUILD)/pnr/budgets \
+	  STA_LIBS="$(SLOW_LIBS)" STA_LEFS="$(SYNTH_LEFS)" \
+	  $(OPENROAD) -no_init -exit syn/pnr/budget.tcl > $(BUILD)/pnr/budgets/$*.log 2>&1 || { \
+	  tail -n 20 $(BUILD)/pnr/budgets/$*.log; echo "make $@: FAILED, OpenROAD stopped"; exit 1; }
+	@grep "^budget:" $(BUILD)/pnr/budgets/$*.log
 
 # synthesis alone, for the gate-level checks of a build not yet routed
 $(addprefix pnr-synth-,$(PNR_BUILDS)): pnr-synth-%:

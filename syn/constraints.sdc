@@ -33,3 +33,11 @@ set_false_path -from [get_ports rst_n]
 # every input is driven by a medium buffer, every output drives a few loads
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
+
+# A unit build inside the core replaces the port delays above with its port
+# budget, the arrival and required times that the design around the unit
+# leaves it (syn/pnr/budget.tcl). Its ports face other units, not the
+# block's peers.
+if {[info exists ::env(LMT_PORT_BUDGET)] && $::env(LMT_PORT_BUDGET) ne ""} {
+  source $::env(LMT_PORT_BUDGET)
+}

@@ -5,7 +5,9 @@
 # uplink size and the larger of the two. <name>_LAYOUT sets the floorplan,
 # either PNR_UTILIZATION (percent) or PNR_CORE_SIDE (a square core in
 # microns, for builds that are mostly SRAM macros), and PNR_MAX_BUFFER_PERCENT
-# where timing repair needs more buffers than the flow allows.
+# where timing repair needs more buffers than the flow allows. A unit of the
+# core names in <name>_BUDGET_FROM the design whose timing gives its port
+# budget (make pnr-budgets-<source>).
 
 PNR_BUILDS :=
 
@@ -64,11 +66,14 @@ reset_sync_PARAMS =
 reset_sync_LAYOUT = PNR_CORE_SIDE=110
 
 # lmt_core units
+# At N_MAX = 1024 its tables in flip-flops take it over the build size, so
+# it is built at lmt_dl's size, with the same logic and smaller tables.
 PNR_BUILDS += code_ctor
 code_ctor_TOP = lmt_code_ctor
 code_ctor_FLIST = rtl/lmt_core.f
-code_ctor_PARAMS = N_MAX 1024
+code_ctor_PARAMS = N_MAX 512
 code_ctor_LAYOUT = PNR_UTILIZATION=40
+code_ctor_BUDGET_FROM = lmt_dl
 
 # with lmt_sched_build, and the leaf schedule in two two-port 1024 x 32 macros
 PNR_BUILDS += tree_seq
@@ -76,6 +81,7 @@ tree_seq_TOP = lmt_tree_seq
 tree_seq_FLIST = rtl/lmt_core.f
 tree_seq_PARAMS = N_MAX 1024 IHP_MACRO 1 SPECIAL_LEAVES 1
 tree_seq_LAYOUT = PNR_UTILIZATION=35
+tree_seq_BUDGET_FROM = lmt_ul
 
 # with lmt_ilv_geom
 PNR_BUILDS += rate_recovery
@@ -83,18 +89,21 @@ rate_recovery_TOP = lmt_rate_recovery
 rate_recovery_FLIST = rtl/lmt_core.f
 rate_recovery_PARAMS = N_MAX 1024
 rate_recovery_LAYOUT = PNR_UTILIZATION=40
+rate_recovery_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += pe_array
 pe_array_TOP = lmt_pe_array
 pe_array_FLIST = rtl/lmt_core.f
 pe_array_PARAMS =
 pe_array_LAYOUT = PNR_UTILIZATION=40
+pe_array_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += leaf_reduce
 leaf_reduce_TOP = lmt_leaf_reduce
 leaf_reduce_FLIST = rtl/lmt_core.f
 leaf_reduce_PARAMS =
 leaf_reduce_LAYOUT = PNR_UTILIZATION=40
+leaf_reduce_BUDGET_FROM = lmt_ul
 
 # The partial sums with their submodules are over three times the build
 # size, so lmt_psum_slot (eight instances of one build) and lmt_msg_rows
@@ -104,12 +113,14 @@ psum_TOP = lmt_psum
 psum_FLIST = rtl/lmt_core.f
 psum_PARAMS = N_MAX 1024 IHP_MACRO 1
 psum_LAYOUT = PNR_UTILIZATION=40
+psum_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += psum_slot
 psum_slot_TOP = lmt_psum_slot
 psum_slot_FLIST = rtl/lmt_core.f
 psum_slot_PARAMS = N_MAX 1024
 psum_slot_LAYOUT = PNR_UTILIZATION=40
+psum_slot_BUDGET_FROM = lmt_ul
 
 # 16 one-port 64 x 64 macros. Its input ports reach the macro pins through
 # little logic, as in the LLR buffer, so hold repair gets the larger cap.
@@ -118,6 +129,7 @@ msg_rows_TOP = lmt_msg_rows
 msg_rows_FLIST = rtl/lmt_core.f
 msg_rows_PARAMS = N_MAX 1024 IHP_MACRO 1
 msg_rows_LAYOUT = PNR_CORE_SIDE=1800 PNR_MAX_BUFFER_PERCENT=100
+msg_rows_BUDGET_FROM = lmt_ul
 
 # The PM unit with its submodules is over three times the build size, so
 # its submodules also have builds of their own. Its eight lmt_leaf_eval
@@ -128,42 +140,49 @@ pm_unit_TOP = lmt_pm_unit
 pm_unit_FLIST = rtl/lmt_core.f
 pm_unit_PARAMS =
 pm_unit_LAYOUT = PNR_UTILIZATION=40
+pm_unit_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += leaf_eval
 leaf_eval_TOP = lmt_leaf_eval
 leaf_eval_FLIST = rtl/lmt_core.f
 leaf_eval_PARAMS =
 leaf_eval_LAYOUT = PNR_UTILIZATION=40
+leaf_eval_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += child_sort
 child_sort_TOP = lmt_child_sort
 child_sort_FLIST = rtl/lmt_core.f
 child_sort_PARAMS =
 child_sort_LAYOUT = PNR_UTILIZATION=40
+child_sort_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += survivor_sel
 survivor_sel_TOP = lmt_survivor_sel
 survivor_sel_FLIST = rtl/lmt_core.f
 survivor_sel_PARAMS =
 survivor_sel_LAYOUT = PNR_UTILIZATION=40
+survivor_sel_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += path_mgr
 path_mgr_TOP = lmt_path_mgr
 path_mgr_FLIST = rtl/lmt_core.f
 path_mgr_PARAMS =
 path_mgr_LAYOUT = PNR_UTILIZATION=40
+path_mgr_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += crc_unit
 crc_unit_TOP = lmt_crc_unit
 crc_unit_FLIST = rtl/lmt_core.f
 crc_unit_PARAMS =
 crc_unit_LAYOUT = PNR_UTILIZATION=40
+crc_unit_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += result_writer
 result_writer_TOP = lmt_result_writer
 result_writer_FLIST = rtl/lmt_core.f
 result_writer_PARAMS = N_MAX 1024
 result_writer_LAYOUT = PNR_UTILIZATION=40
+result_writer_BUDGET_FROM = lmt_ul
 
 # These units have no reset, so the reset check has nothing to look at. The
 # PE array and the leaf evaluation have no clock either.

@@ -57,7 +57,7 @@ endef
 
 .PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler mutants planted clean
 .PHONY: synth synth-unit formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
-.PHONY: pnr pnr-report $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET)
+.PHONY: pnr pnr-report $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
 
 all: lint test elab
 
@@ -254,6 +254,17 @@ $(GL_RESET): gl-reset-%:
 	if [ ! -f $$netlist ]; then echo "make gl-reset-$*: FAILED, no netlist, run make pnr-$* first"; exit 1; fi; \
 	echo "make gl-reset-$*: $$netlist"; \
 	$(PYTHON) dv/gl/reset_from_x.py --top $($*_TOP) --netlist $$netlist --cells $(GL_CELLS) \
+	  --macros $(GL_MACROS) --out $(BUILD)/gl/reset_$*
+
+# The whole tops start from X on the netlists that make synth writes. Each
+# needs about 10 GB in Icarus, so run them one at a time.
+GL_RESET_TOPS := $(addprefix gl-reset-,$(TOPS))
+
+$(GL_RESET_TOPS): gl-reset-%:
+	@netlist=$(BUILD)/synth/$*/results/ihp-sg13g2/$*/base/1_2_yosys.v; \
+	if [ ! -f $$netlist ]; then echo "make gl-reset-$*: FAILED, no netlist, run make synth-$* first"; exit 1; fi; \
+	echo "make gl-reset-$*: $$netlist"; \
+	$(PYTHON) dv/gl/reset_from_x.py --top $* --netlist $$netlist --cells $(GL_CELLS) \
 	  --macros $(GL_MACROS) --out $(BUILD)/gl/reset_$*
 
 # gl-top runs one short L = 8 search of the downlink top-level tests on a

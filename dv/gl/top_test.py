@@ -2,7 +2,6 @@
 """One top-level cocotb test against a synthesized or routed netlist of the top, in Icarus."""
 
 import argparse
-import os
 import sys
 from pathlib import Path
 
@@ -33,12 +32,14 @@ def main():
                  build_args=["-gno-specify"], build_dir=args.out, timescale=("1ns", "1ps"),
                  log_file=args.out / "build.log")
     results = args.out / "results.xml"
-    environment = {"PYTHONPATH": os.pathsep.join([str(path) for path in PYTHON_PATHS]
-                                                 + [os.environ.get("PYTHONPATH", "")])}
+    # the runner passes its own sys.path as the simulator's PYTHONPATH
+    for path in reversed(PYTHON_PATHS):
+        if str(path) not in sys.path:
+            sys.path.insert(0, str(path))
     try:
         runner.test(test_module=args.module, hdl_toplevel=args.top, hdl_toplevel_lang="verilog",
                     build_dir=args.out, test_dir=args.out, test_filter=rf"^{args.module}\.{args.case}$",
-                    extra_env=environment, results_xml=str(results), timescale=("1ns", "1ps"),
+                    results_xml=str(results), timescale=("1ns", "1ps"),
                     log_file=args.out / "test.log")
     except SystemExit as status:
         print(f"top_test: FAILED, {args.module}.{args.case} exited with {status.code}, log in {args.out}/test.log")

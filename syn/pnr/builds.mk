@@ -123,12 +123,14 @@ psum_slot_LAYOUT = PNR_UTILIZATION=40
 psum_slot_BUDGET_FROM = lmt_ul
 
 # 16 one-port 64 x 64 macros. Its input ports reach the macro pins through
-# little logic, as in the LLR buffer, so hold repair gets the larger cap.
+# little logic, as in the LLR buffer, so hold repair gets the larger cap. The
+# default 40 um halo stacked the macros so tightly that global routing
+# overflowed between them, so they get 70 um above and below.
 PNR_BUILDS += msg_rows
 msg_rows_TOP = lmt_msg_rows
 msg_rows_FLIST = rtl/lmt_core.f
 msg_rows_PARAMS = N_MAX 1024 IHP_MACRO 1
-msg_rows_LAYOUT = PNR_CORE_SIDE=1800 PNR_MAX_BUFFER_PERCENT=100
+msg_rows_LAYOUT = PNR_CORE_SIDE=2000 PNR_MAX_BUFFER_PERCENT=100 PNR_MACRO_HALO="40 70"
 msg_rows_BUDGET_FROM = lmt_ul
 
 # The PM unit with its submodules is over three times the build size, so

@@ -21,6 +21,12 @@ export CORE_UTILIZATION = $(or $(PNR_UTILIZATION),40)
 endif
 export PLACE_DENSITY = $(or $(PNR_PLACE_DENSITY),0.60)
 
+# halo around each macro, x and y in microns, where the default packs macros
+# too tightly for their pins' wiring
+ifneq ($(PNR_MACRO_HALO),)
+export MACRO_PLACE_HALO = $(PNR_MACRO_HALO)
+endif
+
 ifneq ($(PNR_MAX_BUFFER_PERCENT),)
 export PNR_MAX_BUFFER_PERCENT
 export PRE_CTS_TCL = $(LMT_ROOT)/syn/pnr/hold_buffers.tcl

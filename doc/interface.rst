@@ -22,10 +22,12 @@ deassertion of ``rst_n`` is synchronized inside the block by two flip-flops, so
 the logic leaves reset on the second rising edge of ``clk`` after ``rst_n``
 rises. Until then no port accepts a transfer: ``s_axil_awready``,
 ``s_axil_wready``, ``s_axil_arready`` and ``s_axis_tready`` are low, and every
-AXI4 manager valid signal of ``lmt_ul`` is low. A transfer that a peer presents
-in the first cycle after ``rst_n`` rises is held by the AXI rules and completes
-normally once the block has left reset. After reset the block is idle, with
-empty queues, and ``irq`` is low.
+AXI4 manager valid signal of ``lmt_ul`` is low. The register port raises its
+ready signals one cycle later, so the first register transfer is accepted on the
+fourth rising edge at the earliest. A transfer that a peer presents in the first
+cycle after ``rst_n`` rises is held by the AXI rules and completes normally once
+the block has left reset. After reset the block is idle, with empty queues, and
+``irq`` is low.
 
 Common ports
 ------------
@@ -64,12 +66,15 @@ The register port accepts the write address and the write data in either order
 and answers with one write response after both have arrived. It handles one
 write and one read at a time, and the read and write channels are independent.
 When a read and a write are accepted in the same cycle, the read returns the
-value before the write. ``awprot`` and ``arprot`` are ignored.
+value before the write. A read accepted after that cycle but before the write
+response can return either value, and after the write response it returns the
+new one. ``awprot`` and ``arprot`` are ignored.
 
 * Registers are 32 bits wide at 4-byte aligned offsets. The two low address bits
   are ignored.
 * A write to a read/write register updates only the bytes whose ``wstrb`` bit is
   set. A write-1-to-clear register clears the bits set in the enabled bytes.
+  A bit that is cleared and set by a new event in the same cycle stays set.
   A write to a command register (``SD_SUBMIT``, ``RES_POP``) acts when any
   strobe bit is set. The command bit ``CTRL.RESTART`` acts when byte 0 is
   written with bit 1 set.
@@ -279,16 +284,17 @@ Binding packets to searches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When the first beat of a packet is presented, its tag is compared with the
-searches in the job queue that have no packet yet. The compare uses the queue
-as it is in the cycle the beat is first presented, so a search submitted in that
-cycle or later does not take part. The packet binds to the
-oldest of them with the same tag. A packet whose first beat matches no such
-search is accepted and dropped whole: ``DROP_COUNT`` is incremented and
-``ERR.ORPHAN`` is set. A packet bound to a search with an invalid header is
-accepted and dropped whole too, without waiting for the LLR buffer, and that
-search returns an error summary after the packet's last beat. Such a summary
-counts no invalid candidates. Its ``OVERFLOW`` flag is set when the packet was
-longer than 1,024 beats. An orphan packet never sets ``ERR.OVERFLOW``.
+searches in the job queue that are still waiting for a packet, which excludes
+those closed as missing (see `Missing packets`_). The compare uses the queue as
+it is in the cycle the beat is first presented, so a search submitted in that
+cycle or later does not take part. The packet binds to the oldest of them with
+the same tag. A packet whose first beat matches no such search is accepted and
+dropped whole: ``DROP_COUNT`` is incremented and ``ERR.ORPHAN`` is set. A packet
+bound to a search with an invalid header is accepted and dropped whole too,
+without waiting for the LLR buffer, and that search returns an error summary
+after the packet's last beat. Such a summary counts no invalid candidates. Its
+``OVERFLOW`` flag is set when the packet was longer than 1,024 beats. An orphan
+packet never sets ``ERR.OVERFLOW``.
 
 The LLR buffer holds one search's packet. A bound packet loads when the buffer
 is free, which is when the previous search has read its last candidate's LLRs.
@@ -327,24 +333,26 @@ after the packet's last beat and after the last candidate's result, so it is
 always the last record of its search. Records of two searches never interleave.
 
 The result queue holds 16 records. When it is full the decoder stalls, and no
-record is ever lost. ``RES_WORD0`` to ``RES_WORD7`` show the head record, which
-changes only on ``RES_POP``. A record becomes visible only when it is complete,
-so a read never returns a partly written record. When the queue is empty every
-word reads 0, so ``RES_WORD0.VALID`` is clear, and a read pops nothing.
+record is ever lost. ``RES_WORD0`` to ``RES_WORD7`` show the head record. While
+the queue holds a record, the head changes only on ``RES_POP``. A record becomes
+visible only when it is complete, so a read never returns a partly written
+record. When the queue is empty every word reads 0, so ``RES_WORD0.VALID`` is
+clear, and a read pops nothing.
 
 Shared LLRs
 ~~~~~~~~~~~
 
 Candidates of one search can cover the same LLRs, for example where the
-candidates of two search space sets coincide. A candidate whose offset and E equal those of the candidate dispatched
-just before it, in the same search, reuses that candidate's channel LLRs and
-skips rate recovery. All candidates of a search share K, so equal offset and E
-means the same code and the same channel LLRs. The rule looks only at the
-previous dispatch: with the order c0 (offset 0, E = 216), c1 (offset 108, E =
-108), c2 (offset 0, E = 216), candidate c2 has its own rate recovery. The first
-candidate of a search never reuses anything, even when it equals the last
-candidate of the search before it, because that search had other LLRs. Reuse
-changes no record, only the time the decoder waits for preparation.
+candidates of two search space sets coincide. A candidate whose offset and E
+equal those of the candidate dispatched just before it, in the same search,
+reuses that candidate's channel LLRs and skips rate recovery. All candidates of
+a search share K, so equal offset and E means the same code and the same channel
+LLRs. The rule looks only at the previous dispatch: with the order c0 (offset 0,
+E = 216), c1 (offset 108, E = 108), c2 (offset 0, E = 216), candidate c2 has its
+own rate recovery. The first candidate of a search never reuses anything, even
+when it equals the last candidate of the search before it, because that search
+had other LLRs. Reuse changes no record, only the time the decoder waits for
+preparation.
 
 Early termination
 ~~~~~~~~~~~~~~~~~
@@ -578,7 +586,8 @@ Registers
      - W1C
      - 0
      - [0] ``HALT`` (the engine halted), [1] ``UNMAPPED``, [2] ``REG_BUSY``
-       (a ring register was written while enabled, or ``PROD_IDX`` out of range)
+       (a ring register was written while enabled or busy, or ``PROD_IDX`` out
+       of range)
    * - 0x014
      - ``IRQ_STATUS``
      - W1C
@@ -613,9 +622,10 @@ Registers
 Ring operation
 ~~~~~~~~~~~~~~
 
-The ring holds S descriptors of 32 bytes at ``RING_BASE``. Indices run from 0
-to S - 1 and wrap to 0. Descriptors ``CONS_IDX`` up to ``PROD_IDX - 1`` (modulo
-S) are pending. While ``CTRL.ENABLE`` is set and the engine is not halted, it
+The ring holds S descriptors of 32 bytes at ``RING_BASE``. Indices run from 0 to
+S - 1 and wrap to 0. Descriptors ``CONS_IDX`` up to ``PROD_IDX - 1`` (modulo S)
+are pending. Equal indices mean an empty ring, so at most S - 1 descriptors can
+be pending. While ``CTRL.ENABLE`` is set and the engine is not halted, it
 fetches pending descriptors in ring order, decodes them, and for each writes the
 result record, then the status word, and then advances ``CONS_IDX`` and sets
 ``IRQ_STATUS.DONE``. Result records and status words are each written in ring
@@ -812,7 +822,8 @@ Errors and contention
        again at ``CONS_IDX``: the descriptor is fetched and the job is run and
        written back again. Jobs fetched after the failing one are discarded
        when the engine halts, and ``STATUS.busy`` stays set until they have
-       drained; a restart during the drain acts when the drain ends.
+       drained. A restart during the drain clears the halt at once, and the
+       fetch from ``CONS_IDX`` starts when the drain ends.
    * - ``CTRL.RESTART`` while not halted (ul)
      - Ignored
    * - ``PROD_IDX`` write during a fetch (ul)

@@ -51,9 +51,12 @@
 #define LMT_DL_CFG_EARLY_STOP     0x00000010u
 #define LMT_DL_CFG_GAP_SHIFT      16
 #define LMT_DL_CFG_GAP_MASK       0x03FF0000u
+#define LMT_DL_PKT_TIMEOUT_MASK   0x0000FFFFu
+#define LMT_DL_DROP_COUNT_MASK    0x0000FFFFu
 
 #define LMT_DL_SD_ID_TAG_MASK     0x000000FFu
 #define LMT_DL_SD_ID_RNTI_SHIFT   16
+#define LMT_DL_SD_ID_RNTI_MASK    0xFFFF0000u
 #define LMT_DL_SD_CODE_K_MASK     0x000003FFu
 #define LMT_DL_SD_CODE_CRC_SHIFT  16
 #define LMT_DL_SD_CODE_CRC_MASK   0x001F0000u
@@ -81,6 +84,15 @@
 #define LMT_DL_HIT_GAP_SHIFT      16
 #define LMT_DL_HIT_GAP_MASK       0x03FF0000u
 #define LMT_DL_HIT_PAYLOAD_WORD   3
+/* summary record word 1 */
+#define LMT_DL_SUM_CANDS_MASK     0x0000007Fu
+#define LMT_DL_SUM_HITS_MASK      0x00007F00u
+#define LMT_DL_SUM_INVALID_MASK   0x007F0000u
+#define LMT_DL_SUM_SPAN_ERR_MASK  0x7F000000u
+/* summary record word 3, after the search cycle count in word 2 */
+#define LMT_DL_SUM_DECODED_MASK   0x0000007Fu
+#define LMT_DL_SUM_EARLY_MASK     0x00007F00u
+#define LMT_DL_SUM_DUP_MASK       0x007F0000u
 
 /* lmt_ul */
 #define LMT_UL_CTRL               0x01Cu
@@ -98,6 +110,10 @@
 #define LMT_UL_STATUS_CAUSE_SHIFT 4
 #define LMT_UL_STATUS_CAUSE_MASK  0x000000F0u
 #define LMT_UL_STATUS_INDEX_SHIFT 16
+#define LMT_UL_STATUS_INDEX_MASK  0xFFFF0000u
+
+#define LMT_UL_RING_BASE_MASK     0xFFFFFFE0u
+#define LMT_UL_IDX_MASK           0x0000FFFFu
 
 #define LMT_UL_ERR_HALT           0x00000001u
 #define LMT_UL_ERR_UNMAPPED       0x00000002u
@@ -107,6 +123,37 @@
 #define LMT_UL_IRQ_HALT           0x00000002u
 
 #define LMT_UL_DESC_BYTES         32u
+
+/* 64-bit memory words of the uplink: field shift and width */
+/* descriptor word 0; words 1, 2 and 3 hold the LLR, result and status addresses */
+#define LMT_UL_DESC_K_SHIFT       0
+#define LMT_UL_DESC_K_WIDTH       11
+#define LMT_UL_DESC_E_SHIFT       16
+#define LMT_UL_DESC_E_WIDTH       14
+#define LMT_UL_DESC_CRC_SHIFT     32
+#define LMT_UL_DESC_CRC_WIDTH     4
+#define LMT_UL_DESC_ILV_SHIFT     36
+#define LMT_UL_DESC_LIST_SHIFT    40
+#define LMT_UL_DESC_LIST_WIDTH    2
+#define LMT_UL_DESC_TAG_SHIFT     48
+#define LMT_UL_DESC_TAG_WIDTH     16
+/* result record word 0; the payload follows from word 1 */
+#define LMT_UL_RES_CODE_SHIFT     0
+#define LMT_UL_RES_CODE_WIDTH     8
+#define LMT_UL_RES_GAP_SHIFT      16
+#define LMT_UL_RES_GAP_WIDTH      10
+#define LMT_UL_RES_CYCLES_SHIFT   32
+#define LMT_UL_RES_CYCLES_WIDTH   16
+#define LMT_UL_RES_A_SHIFT        48
+#define LMT_UL_RES_A_WIDTH        10
+/* status word */
+#define LMT_UL_STW_DONE_SHIFT     0
+#define LMT_UL_STW_CODE_SHIFT     8
+#define LMT_UL_STW_CODE_WIDTH     8
+#define LMT_UL_STW_INDEX_SHIFT    16
+#define LMT_UL_STW_INDEX_WIDTH    16
+#define LMT_UL_STW_TAG_SHIFT      48
+#define LMT_UL_STW_TAG_WIDTH      16
 
 /* status codes of the uplink result record and status word */
 #define LMT_UL_ST_CRC_OK          0x00u

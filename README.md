@@ -8,37 +8,43 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
       |            |                               |           ^
       v            v                               v           v
   +--------+  +------------+                   +--------+  +-------------+
-  | csr_dl |  | llr_ingest |                   | csr_ul |  | axi_mgr     |
+  | csr_dl |  | llr_ingest |                   | csr_ul |->| axi_mgr     |
   +--------+  +------------+                   +--------+  | ring, fetch,|
-      |            |                               |       | write-back  |
-      v            v                               |       +-------------+
-  +-------------+  +------------+                  |           |
-  | search_ctrl |  | llr_buffer |                  |       +------------+
-  +-------------+  +------------+                  |       | llr_buffer |
-         |               |                         |       +------------+
-         +-------+-------+                         +-----+-----+
-                 |                                       |
-  +--------------v---------------------------------------v--------------+
-  | lmt_core                                                            |
-  |                                                                     |
-  |  rate recovery ---> channel memory      code construction           |
-  |                          |                     |                    |
-  |                          v                     v                    |
-  |  PE array + path LLR memory <---------- tree sequencer              |
-  |        |                 |                                          |
-  |        v                 v                                          |
-  |  partial sums        PM unit ---> survivor selection ---> CRC unit  |
-  |                                                              |      |
-  |                                        result writer <-------+      |
-  +---------------------------------------------|-----------------------+
-                                                v
-                          result queue (csr_dl) or result records (axi_mgr)
+      ^            |                                       | write-back  |
+      v            v                                       +-------------+
+  +-------------+  +------------+                             |        ^
+  | search_ctrl |  | llr_buffer |                      +------------+  |
+  +-------------+  +------------+                      | llr_buffer |  |
+         ^               |                             +------------+  |
+         |               |                                   |         |
+  +------v---------------v-----------------------------------v---------v-+
+  | lmt_core                                                             |
+  |                                                                      |
+  |  code construction ---> rate recovery ---> channel memory            |
+  |          |                                       |                   |
+  |          v                                       v                   |
+  |  tree sequencer ------> PE array <-------> path LLR memory           |
+  |                          ^    |                                      |
+  |                          |    v                                      |
+  |  partial sums,           |  leaf reduction                           |
+  |  message rows -----------+    |                                      |
+  |  and slot log                 v                                      |
+  |    ^    |             PM unit: sorters, survivor                     |
+  |    |    |             selection, path manager ---> CRC unit          |
+  |    |    |                     |                        |             |
+  |    +----|---------------------+                        |             |
+  |         v                                              |             |
+  |  result writer <---------------------------------------+             |
+  +-------|--------------------------------------------------------------+
+          v
+  hit records and summaries (search_ctrl into the result queue of csr_dl),
+  or result records and status words (axi_mgr)
 ```
 
 ## Features
 
 - Run-time K, E and CRC per job, with N from 32 to 512 (lmt_dl) or 1024 (lmt_ul), every 38.212 rate-matching mode, and the puncturing frozen prefix of 38.212 section 5.4.1.1.
-- List sizes 1, 2, 4 and 8 per job. Both child lists are sorted by an eight-input network and merged by Batcher's odd-even merge network, pruned to the first L outputs, in two pipeline stages, then renormalized to the best path. The survivor set comes a cycle early from L split comparisons at the job's list size. A fork step takes three cycles and the next step starts from the survivor set.
+- List sizes 1, 2, 4 and 8 per job. Both child lists are sorted by an eight-input network and merged by Batcher's odd-even merge network, pruned to the first eight outputs, in two pipeline stages, then renormalized to the best path. The survivor set comes a cycle early from L split comparisons at the job's list size. A fork step takes three cycles and the next step starts from the survivor set.
 - Special leaves: rate-0 of any size, repetition, single-parity-check and rate-1 up to 32 bits, with the leaf sums and the three smallest magnitudes reduced in the step that produces the leaf's LLRs. SPC and R1 leaves take two fork steps.
 - Code construction from generated 38.212 tables, double-buffered with a user count per half and reused when consecutive jobs share a code. The leaf schedule is built at one leaf a cycle, and a job can start on a schedule that is still being built.
 - Rate recovery at eight LLRs a cycle with saturating soft combining, zero fill for punctured and +127 for shortened positions, into a double-buffered channel memory of 64-LLR rows that takes at most two row writes and gives two row reads a cycle per half.

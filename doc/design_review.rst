@@ -15,7 +15,7 @@ The architecture was reviewed before any design work by reviewers who had only t
    * - Traceback against the next job
      - A downlink job at N = 128 (K = 64, E = 108) is followed by one at N = 256 whose first leaf is a rate-0 leaf at bit 0. The second job overwrites message row and slot-log entry 0 before the first job's traceback reads them, so a CRC-passing record carries wrong payload bits.
      - serious
-     - Message rows and the slot log are double-buffered, and every double-buffered half, tables included, is released only by the result writer.
+     - Message rows and the slot log are double-buffered, and every double-buffered half is released by the last unit that reads it. The result writer releases the message rows and slot log, the code tables and the column table, and the sequencer releases the channel memory half after the root's last read.
      - test_dl_search[low_half_then_bit_zero] and test_ul_jobs[traceback_overlap] pass, and so do their L = 8 versions [low_half_then_bit_zero_list_size_8] and [traceback_overlap_list_size_8]. The checkers of code construction, rate recovery and the partial sums assert that no half with users is written, in every test.
    * - Unordered kept list into the merge
      - At L = 4 the survivors have metrics 0, 1, 2 and 9, and a rate-0 leaf adds 0, 9, 0 and 0. The kept list 0, 10, 2, 9 is out of order, and the merge keeps 10 instead of 9. A missing path in the middle of the list fails the same way.
@@ -46,12 +46,12 @@ The architecture was reviewed before any design work by reviewers who had only t
      - For (K = 512, E = 1,060) the plan added a late row gather, combine steps, a read pass per leaf, the traceback and the write, about 1,650 to 1,740 cycles against 1,600.
      - serious
      - Rows are gathered as soon as they are complete, the partial-sum network updates all ancestors in a leaf's last cycle, the PM unit takes leaf sums and minima from the producing PE step, and the budget is written line by line.
-     - test_ul_perf[perf_target] (make perf) measures 811, 1,284 and 1,428 cycles for (K = 120, E = 1,600, ilv = 1), (370, 1,600) and (512, 1,060) at L = 8 on an idle core, against 1,600, and fails above it. The line-by-line budget is in the architecture document.
+     - test_ul_perf[perf_target] (make perf) measures 811, 1,270 and 1,400 cycles for (K = 120, E = 1,600, ilv = 1), (370, 1,600) and (512, 1,060) at L = 8 on an idle core, against 1,600, and fails above it. The line-by-line budget is in the architecture document.
    * - PM update and sort in one stage
      - A 10-bit saturating add plus six compare-exchange levels is about 60 gate levels, 9 to 18 ns against a 15.6 ns clock.
      - serious
      - The PM update of a fork step moves to the stage before the sort, so the sort stage holds only the compare-exchange levels.
-     - The PM update sits in the stage before the sort in lmt_pm_unit. Synthesized alone through the flow's configuration at the slow corner, lmt_child_sort has about 10 ns of logic from its inputs to its flops, and lmt_pm_unit with both sorters, survivor selection and the path manager has +2.19 ns of register-to-register slack at 15.625 ns. Not covered by a full-size timing run, because make synth of the two tops has not finished (README known issues).
+     - The PM update sits in the stage before the sort in lmt_pm_unit. Synthesized alone through the flow's configuration at the slow corner, lmt_child_sort has about 10 ns of logic from its inputs to its flops, and lmt_pm_unit with both sorters, survivor selection and the path manager has +2.19 ns of register-to-register slack at 15.625 ns. make synth of both tops at full size has no failing endpoint at 15.625 ns at the slow corner (worst setup slack +3.88 ns for lmt_dl and +3.66 ns for lmt_ul), timed after fanout buffering and before placement. No layout build covers the whole PM unit yet.
    * - Target job outside the subset
      - (K = 371, E = 1,600) has A = 360 and E ≥ 1,088, which the standard segments, and every standard CRC-6 payload has parity-check bits.
      - minor
@@ -81,7 +81,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - An aggregation-level-16 rate recovery takes 216 cycles against 154 for an aggregation-level-1 decode, and read-modify-write combining in a single-port memory would take longer.
      - minor
      - The channel memory is built from registers with full-rate combining, and the waits are counted in the budget.
-     - test_dl_search[perf_search_mix_target] (make perf) reports, for the 36-candidate mix at L = 8, 88 decoder idle cycles and 10 schedule wait cycles within 10,007 cycles (early_stop = 1).
+     - test_dl_search[perf_search_mix_target] (make perf) reports, for the 36-candidate mix at L = 8, 82 decoder idle cycles and 4 schedule wait cycles within 10,001 cycles (early_stop = 1).
    * - Channel memory in macros
      - Reading 1,024 bits a cycle needs 16 macros per copy, mostly empty.
      - minor
@@ -91,7 +91,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - With prefetch, the latency of a job depends on the job before it, so the target was undefined.
      - minor
      - The target is for a job that finds the core idle, and the back-to-back figure is reported separately.
-     - test_ul_perf[perf_target] measures the three target jobs on an idle core and back to back (811, 1,749 and 2,961 cycles back to back at L = 8).
+     - test_ul_perf[perf_target] measures the three target jobs on an idle core and back to back (811, 1,735 and 2,935 cycles back to back at L = 8).
    * - Slot log missing from the memory plan
      - The memory table left out the slot log that traceback reads.
      - minor
@@ -106,7 +106,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - A job that reuses the previous job's tables and channel LLRs can see them released and rewritten by the earlier job's last reader while it still reads them.
      - serious
      - Each double-buffered half keeps a user count instead of an owner flag. Reuse adds a user, the last reader of each job removes one, and only a half with no users may be rewritten.
-     - test_dl_control[table_reuse_under_backpressure] passes (two candidates share a code while the result queue is full), the code construction unit test reuse_chain and the rate recovery shared-half test pass, and the checkers assert that no half with users is written. The search controller now shares channel LLRs within a search, and test_dl_search[shared_llr_reuse] passes at L = 8.
+     - test_dl_control[table_reuse_under_backpressure] passes (two candidates share a code while the result queue is full), the code construction unit test reuse_chain and the rate recovery unit test random_jobs (shared halves and slow releases) pass, and the checkers assert that no half with users is written. The search controller now shares channel LLRs within a search, and test_dl_search[shared_llr_reuse] passes at L = 8.
    * - Puncturing frozen prefix missing
      - For K = 80, E = 216 (N = 256, puncturing) 38.212 section 5.4.1.1 also freezes bits 0 to 83, that is bits below ceil(3N/4 - E/2), or below ceil(9N/16 - E/4) when E < 3N/4. Without them the information set is wrong.
      - serious
@@ -116,12 +116,12 @@ The architecture was reviewed before any design work by reviewers who had only t
      - Counting the pipeline cycles that the plan leaves out (a bubble per RAM step, deeper leaf reductions, a path-manager cycle per forking leaf, a 40-cycle write response) gives about 1,690 cycles against 1,600.
      - serious
      - The uplink token goes to the core when the descriptor is validated, rate recovery gets N and the mode without waiting for the table build and follows the loaded count, the sequencer starts on a schedule still being built, the first merge stage releases the survivor set to the path manager, and the result path reads two slot-log entries a cycle. The budget is written line by line in the architecture document.
-     - test_ul_perf[perf_target] measures 1,428 cycles for (512, 1,060) at L = 8 on an idle core against 1,600. The rate recovery unit test tail_after_last_beat measures 4 cycles from the last beat to the prepared job without the interleaver.
+     - test_ul_perf[perf_target] measures 1,400 cycles for (512, 1,060) at L = 8 on an idle core against 1,600. The rate recovery unit test tail_after_last_beat measures 4 cycles from the last beat to the prepared job without the interleaver.
    * - Preparation not hidden behind a short fetch
      - At (512, 1,060) the information walk, the scan and the schedule builder take about 240 cycles against a 133-beat fetch, so the schedule arrives about 108 cycles after the last beat even when built during the fetch.
      - serious
      - As above. lmt_ul_fetch hands the token over at validation, and rate recovery waits on the loaded count instead of on the whole job.
-     - The front-end unit tests pass with a stand-in core that takes each token before its LLRs and reads only once the loaded count covers them. The rate recovery unit tests follow_loaded_count and ilv_jobs check that no LLR is read before it is loaded. make perf reports the schedule waits from the sequencer's counter (5 to 15 cycles on the first job after reset and none after it in the core test, 10 in the search mix).
+     - The front-end unit tests pass with a stand-in core that takes each token before its LLRs and reads only once the loaded count covers them. The rate recovery unit tests follow_loaded_count and ilv_jobs check that no LLR is read before it is loaded. make perf reports the schedule waits from the sequencer's counter: 3 cycles on the first job after reset and none after it in the core test at N_MAX = 1,024 (test_core_perf[1024-special]), and 4 in the search mix. In the core test at N_MAX = 512, whose jobs change K with every N, a job also waits 13 to 47 cycles for the downlink column table of the job ahead, which does not happen through lmt_dl, where the candidates of a search share one K and a search starts only after the summary of the one before.
    * - Combining order of gathered rows
      - Triangle rows complete from the bottom up, so repeated LLRs reach the combiner from the last copy to the first, while the model combined from the first to the last. Contributions +31 five times and then -31 give 96 one way and 124 the other, and (K = 64, E = 3,000, ilv = 1) has 440 positions with six contributions.
      - serious

@@ -39,19 +39,23 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
    * - dv/unit/crc_result
      - The CRC unit and the result writer together: syndromes, failed marks, early termination, the final choice and PM gap at L = 1 on real codes and at L = 1, 2, 4 and 8 on synthetic decisions of leaves with up to 32 information bits, whose paths move between the slots in use at that list size. The traceback runs through random parent maps, and through the forking leaves of real special-leaf schedules, where the time from the end of decode to the last beat is also measured. It is built once per variant, without the interleaved CRC at N_MAX = 1,024 (N = 32 to 1,024) and with it at N_MAX = 512 (N = 128 to 512). The testbench plays code construction and the column table: frozen-map words from the information set of each job, with noise in the upper half of the word at N = 32, and on the downlink the payload index of each rank from the model's CRC interleaver, with noise past K. A released frozen-map half or column table reads as noise, and a table for another K is granted only after every job has released the old one.
    * - dv/unit/crc_column
-     - lmt_crc_unit alone in both builds. Without the interleaved CRC, its running column against the model's x^-j mod g columns for every uplink K with CRC-6 and with CRC-11 (eight K a job, one per slot), leaves of 1 to 32 information bits per decision, decisions without information bits, forks and the first information bit of back-to-back jobs, with noise on the unused column port. With it, a smoke case on a column table in the harness.
+     - lmt_crc_unit alone in both builds. Without the interleaved CRC, its running column against the model's x^-j mod g columns for every uplink K with CRC-6 and with CRC-11 (eight K a job, one per slot), leaves of 1 to 32 information bits per decision, decisions without information bits, forks and the first information bit of back-to-back jobs, with noise on the unused column port. The same running column with CRC-24 at K from 25 to 1,023, which no uplink job uses but the unit supports. With the interleaved CRC, a smoke case on a column table in the harness.
    * - dv/unit/psum
      - lmt_psum alone: the commits of real special-leaf schedules at L = 1, 2, 4 and 8, with every slot's path continuing a random path of the step before, and the left partial sums that each G step reads for every slot, against the polar transform of that path's bits. R0 leaves above 32 bits are committed whole, or in pieces of the largest size the leaf size field can carry.
    * - dv/unit/leaf
-     - lmt_leaf_reduce against the reductions computed from the rules, for every class and size at every list split, with gaps, dropped paths, aborts, job starts and a reset, and one-block leaves on consecutive cycles. lmt_leaf_eval for both steps of every class and size, SPC leaves of odd and even parity, and equal magnitudes among the three smallest.
+     - lmt_leaf_reduce against the reductions computed from the rules, for every class and size at every list split, with gaps, dropped paths, aborts, job starts and a reset, and one-block leaves on consecutive cycles. lmt_leaf_eval for both steps of every class and size, SPC leaves of odd and even parity, and equal magnitudes among the three smallest. test_leaf_core checks every leaf reduction inside lmt_core on decoded jobs against the model's leaf LLRs of each valid list position, with bit leaves and with special leaves at L = 1 and 8, and test_leaf_rules replays the testbench's leaf rules against every fork step of the model.
    * - dv/unit/core
      - lmt_core with a behavioral LLR buffer, against the model's trace at N_MAX = 512 and 1024. See below.
    * - dv/unit/survivor_sel
      - Two lmt_child_sort instances (kept and alternative list) feeding lmt_survivor_sel in a small harness, against a Python sort by the total key. Every input over PMs 0 to 2 with invalid children at L = 1, 2 and 4 (65,808 inputs, one a cycle), random inputs at L = 8, 4 and 2 back to back and with idle cycles, and a reset with children in flight. Each sorter must deliver its valid children in key order one cycle later, ``set_child`` must hold the first L children in any order one cycle after that, and ``out_child`` the same children in key order, renormalized to the first, one cycle later still.
+   * - dv/unit/list_sel
+     - The same two sorters and survivor selection on 4,000 lists, one a cycle, at L = 1, 2, 4 and 8 in shuffled input order: lists of up to L paths with many equal metrics, and lists with valid children anywhere, past L included. Every sorted list, the survivor set with its ranks and the renormalized output are checked against a key-order reference.
+   * - dv/unit/msg_rows
+     - The register and the macro form of lmt_msg_rows side by side at N_MAX = 1,024 and 512, against a model: masked leaf writes to one half, two reads a cycle of random slots and blocks of the other half (the same slot in about a third of the cycles), idle and junk cycles, and the halves swapping roles.
    * - dv/unit/dl_frontend, dv/unit/ul_frontend
-     - Bring-up of each front end around a stand-in core: registers, error paths and resets.
+     - Bring-up of each front end around a stand-in core: registers, error paths and resets. On the downlink also the duplicate table, the LLR reuse rule of every job token and a summary that waits for room in the result queue, and on the uplink the ring walk, halts and restart, the triangle layout of ilv = 1 and the last-beat mask.
    * - dv/unit/ram_wrappers
-     - The behavioral and the SG13G2 macro paths of the RAM wrappers against each other on random traffic, using the project's own models of the macros.
+     - The behavioral and the SG13G2 macro paths of the RAM wrappers against each other on random traffic, using the project's own models of the macros. A list of array shapes, with and without ``MACRO_ALWAYS``, is linted with Verilator and slang in both forms, and the macros each shape maps to are compared with the expected ones.
 
 Core testbench
 --------------
@@ -93,6 +97,8 @@ Every result record must carry the model's status, PM gap and payload, and the c
      - Built with ``SPECIAL_LEAVES = 1`` and checked against the model with special leaves. A fixed set of codes brings every leaf class at every size the variant reaches (REP and R1 from 2 to 32, SPC from 4 to 32, R0 up to 128 on the downlink and 256 on the uplink, the largest that any code reaches), and the test checks that against the model's schedules. Each code runs with AWGN, noise and saturated LLRs, with the corner codes, and the test requires SPC leaves of odd and even parity and equal magnitudes among the three smallest of SPC and R1 leaves.
    * - test_core_small_roots
      - N = 32 and 64 in every mode the variant reaches at L = 1 and 8, with noisy, noise and saturated LLRs, so every root step reads its a- and b-chunks from channel row 0. Run with bit leaves at N_MAX = 512 and 1024 and with special leaves at N_MAX = 1024.
+   * - test_core_macro
+     - The L = 8 random case at N_MAX = 512 on a core built with ``IHP_MACRO = 1``, so the path LLR banks, the leaf schedule, the message rows and the slot log run on the macro models.
    * - test_core_perf
      - Marked ``perf``. Decode cycles per codeword for every N at L = 1, 2, 4 and 8 with bit and with special leaves, next to the PE budget (the sum of ceil(a M / 64) over the steps, with a the active paths, plus one cycle before an F step that reads RAM) and the sequencer's schedule waits (``sched_wait_cycles_q``). The table is printed and written to build/unit_core/<configuration>/perf_cycles. Nothing is asserted beyond the records, because the specification states no cycle figure per codeword.
 
@@ -109,7 +115,7 @@ Three situations need more than this pairing:
 - A job whose LLR read fails is still decoded by the core, from whatever the LLR buffer holds. The monitor records every buffer read of the core (``core_buf_rd_en`` and ``core_buf_rd_addr``, and ``buf_core_rd_llr`` a cycle later) until the core releases the buffer (``core_fe_llr_done``), puts the values back in transmission order by the buffer layout (by address for ilv = 0, by the triangle for ilv = 1), and the model decodes those LLRs. The scoreboard still expects status 0x20 and no payload.
 - After a halt, the jobs fetched behind the halted one are decoded and discarded, and after ``CTRL.RESTART`` the halted job and those behind it are decoded again. Every decode is compared from its start, so a replayed job is compared once per decode. The replay begins with the first read of the halted job's descriptor after the environment writes ``CTRL.RESTART`` (from the memory model's read log), so the ring order goes back to the halted job for the tokens after that read, and tokens of jobs still draining before it continue the old order.
 
-The monitor does not follow a job with an LLR read error when a buffer entry the core read for it holds a value outside [-31, 31], which only an entry that no fetch has written since power-on can hold, or when a position of the job was never read. The specification leaves those LLRs undefined. The job is then skipped, with its trace events up to the first event of the next job, and counted with its reason. Every case writes one line (``core trace:``) to its log, which the pytest case prints, with the decodes followed, how many of them came from the buffer, were replays, ended early or were cut by a reset, and the decodes not followed with their reasons. In the latest run (``make test-top JOBS=2``, 82 cases) the monitor followed 1,319 decodes, 902 on lmt_dl (85 early-terminated, 2 cut by a reset) and 417 on lmt_ul (5 decoded from the buffer after a read error, 28 replays after a restart, 3 cut by a reset). It did not follow one decode:
+The monitor does not follow a job with an LLR read error when a buffer entry the core read for it holds a value outside [-31, 31], which only an entry that no fetch has written since power-on can hold, or when a position of the job was never read. The specification leaves those LLRs undefined. The job is then skipped, with its trace events up to the first event of the next job, and counted with its reason. Every case writes one line (``core trace:``) to its log, which the pytest case prints, with the decodes followed, how many of them came from the buffer, were replays, ended early or were cut by a reset, and the decodes not followed with their reasons. In a run of 82 top-level cases (``make test-top JOBS=2``), made before test_dl_tables and the column hand-over cases of test_ul_jobs were added, the monitor followed 1,319 decodes, 902 on lmt_dl (85 early-terminated, 2 cut by a reset) and 417 on lmt_ul (5 decoded from the buffer after a read error, 28 replays after a restart, 3 cut by a reset). It did not follow one decode:
 
 .. list-table::
    :header-rows: 1
@@ -252,7 +258,7 @@ Targets
      - 0.3 dB loss
      - make bler (outside CI)
 
-``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1.
+``make perf`` also reports the search mix at L = 1 (test_dl_search[perf_search_mix]), the downlink decode cycles of six codes (test_dl_search[perf_cycles]), the three uplink jobs at L = 1, at L = 8 and at L = 8 with ilv = 1 (test_ul_perf[perf_target_l1], [perf_target_l8] and [perf_target_ilv]), the uplink decode cycles per N at L = 1 (test_ul_perf[perf_decode_by_length]) and the core's decode cycles per codeword (test_core_perf).
 
 Formal proofs
 -------------
@@ -295,7 +301,9 @@ Two limits apply. A proof of both sorters and the merge together did not finish 
 Mutants
 -------
 
-doc/mutants.rst lists 32 deliberate one-line faults, 30 drawn once by syn/mutants/draw.py across the RTL units, half in control logic, and two more drawn with a second seed when the lines of M14 and M16 were gone from the RTL. ``make mutants`` applies each to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run 29 are killed, M14 and M16 have left the table, and M17 survives, waived with its reason (a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof). M09, M10 and M26, which survived while only list size 1 was built, are now killed, M26 by the special-leaf list case named in its row.
+doc/mutants.rst lists 37 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 31 to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run 29 are killed, and two survive under waivers with their reasons: M17, a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof, and M36, which a Yosys SAT proof run outside the repository found equivalent. M09 and M26, which survived while only list size 1 was built, are now killed, M26 by the special-leaf list case named in its row.
+
+The runner finds a row's line by its text. When the text is no longer at the row's line number, it takes the nearest line with the same text and says only that the line moved. The old texts of M04, M23, M24, M26 and M34 occur more than once in their files, so after an edit above them these rows must be checked by hand against the line they were drawn on.
 
 Planted bugs
 ------------
@@ -425,7 +433,7 @@ Invariants
    * - After each selection the survivors are distinct (parent, bit) pairs.
      - The model checks it under its debug flag, dv/unit/survivor_sel checks the selected set against the key order, and dv/unit/core compares every selection with the model. The survivor_sel_l4 proof proves the selection exact at L = 4.
    * - The path pointer map is a permutation of the list after every step.
-     - rtl/chk/lmt_pm_unit_chk.sv and lmt_core_chk.sv assert that valid list positions map to distinct slots, and the core trace monitor (dv/unit/core and every top-level case) checks after every CRC decision that the valid slots are exactly those of the model's valid list positions in the PM unit's map at that decision. The path_mgr and llr_ptr proofs prove the map and the copy-on-write pointers unbounded.
+     - rtl/chk/lmt_path_mgr_chk.sv asserts that the valid list positions are 0 to a-1 and map to distinct slots, the first a of the slot order, and the core trace monitor (dv/unit/core and every top-level case) checks after every CRC decision that the valid slots are exactly those of the model's valid list positions in the PM unit's map at that decision. The path_mgr and llr_ptr proofs prove the map and the copy-on-write pointers unbounded.
    * - Renormalization never reorders metrics.
      - The model checks it under its debug flag, and dv/unit/survivor_sel checks every output list in key order after renormalization.
    * - Exactly one summary per descriptor (or one result per uplink descriptor), within the stated cycle bound.

@@ -56,7 +56,7 @@ Units
      - AXI4-Stream to the LLR buffer, packet binding by tag, loaded length,
        missing-packet closing
    * - Memory manager (ul)
-     - ``lmt_axi_mgr``
+     - ``lmt_axi_mgr``, ``lmt_ul_fetch``, ``lmt_ul_writeback``
      - AXI4 manager: descriptor ring, LLR fetch, result and status write-back
    * - LLR buffer
      - ``lmt_llr_buffer``
@@ -66,7 +66,8 @@ Units
      - ``lmt_search_ctrl``
      - Validation, candidate order, hit and summary records
    * - Code construction
-     - ``lmt_code_ctor``, ``lmt_crc_cols``
+     - ``lmt_code_ctor``, ``lmt_code_params``, ``lmt_info_walk``,
+       ``lmt_info_scan``, ``lmt_crc_cols``
      - N, mode, frozen map; on the downlink one copy of the syndrome columns
        and payload indices for the current K
    * - Rate recovery
@@ -74,7 +75,7 @@ Units
      - Coded-bit de-interleaving (ul), de-selection, combining, fill and
        sub-block de-interleaving into the channel memory
    * - Tree sequencer
-     - ``lmt_tree_seq``
+     - ``lmt_tree_seq``, ``lmt_sched_build``
      - Leaf schedule per job, F and G steps at run time
    * - LLR processing
      - ``lmt_pe_array``, ``lmt_llr_mem``, ``lmt_ch_mem``
@@ -95,11 +96,15 @@ Units
      - Sorting of both child lists, merge into the survivors, slots of the
        list positions
    * - CRC
-     - ``lmt_crc_unit``
+     - ``lmt_crc_unit``, ``lmt_crc_min_tree``
      - Syndromes per slot, early termination, CRC-aided final choice, PM gap
    * - Result writer
      - ``lmt_result_writer``
      - Traceback, payload assembly, result record
+
+The units share a few building blocks: ``lmt_fifo``, the constant table
+``lmt_rom``, the RAM wrappers ``lmt_ram_1p`` and ``lmt_ram_2p``, and
+``lmt_reset_sync`` at each top.
 
 Leaf reductions
 ~~~~~~~~~~~~~~~
@@ -318,9 +323,9 @@ Uplink latency budget
 
 The uplink target counts from the last LLR beat of a job that finds the core
 idle to the write response of its result record. The table gives the plan's
-estimate for (K = 512, E = 1,060, L = 8) line by line, with the figures measured
-so far. The decode lines can only be measured at L = 8 once list decoding is
-built; ``make perf`` reports the whole latency at L = 1 today.
+estimate for (K = 512, E = 1,060, L = 8) line by line, next to what
+test_ul_perf[perf_target] (``make perf``) and the unit testbenches measure for
+that job.
 
 .. list-table::
    :header-rows: 1
@@ -338,30 +343,35 @@ built; ``make perf`` reports the whole latency at L = 1 today.
    * - Rate recovery after the last beat, ilv = 1
      - 10
      - 82 (121 at E = 1,600) in the unit testbench. At the top, ilv = 1
-       adds 63, 101 and 101 cycles to the three target codes at L = 1.
+       adds 101, 101 and 66 cycles to the three target jobs at L = 8
+       (test_ul_perf[perf_target_l8] against [perf_target_ilv])
    * - Decode, including the wait for the schedule
      - 1,150
-     - not measurable before L = 8
+     - 1,328, the cycle count of the job's record
    * - Traceback
      - 100
-     - not measurable before L = 8
+     - 51 with the payload beats, from the final choice to the last beat
+       (CRC and result unit testbench, ``final_to_last_beat``)
    * - Payload beats and write response
      - 15 plus the memory's response time
-     - not measurable before L = 8
+     - The remaining 14 cycles of the total, which also hold the handovers
+       between these lines
    * - Total
      - about 1,280 (ilv = 0)
-     - 2,234 / 2,363 / 2,439 at L = 1 with bit leaves for the three target
-       codes, ilv = 0, of which 2,145 decode (``make perf``,
-       test_ul_perf[perf_target_l1])
+     - 1,400. The other target jobs take 1,270 (K = 370, E = 1,600) and 811
+       (K = 120, E = 1,600, ilv = 1), and at L = 1 the three jobs with
+       ilv = 0 take 360, 662 and 744 (test_ul_perf[perf_target_l1])
 
 A punctured or shortened job writes its fill positions first, while its LLRs
 are still arriving. When the fetch delivers eight LLRs a cycle from the start,
-the reads then trail it by the fill, up to (N - E) / 8 cycles (44 at E = 700,
-N = 1,024 in the same testbench). The three target codes are repetitions.
+the reads then trail it by about the fill, (N - E) / 8 cycles. At E = 700 and
+N = 1,024 the same testbench prepares the job 44 cycles after the last beat
+when punctured and 45 when shortened. The three target codes are repetitions.
 
 The review of the list and special-leaf work counted the pipeline cycles that
 this estimate leaves out and found about 1,690 cycles at (512, 1,060). With the
-interleaver the row gather adds about 70 cycles more.
+interleaver the row gather adds about 70 cycles more. The measured 1,400 cycles
+stay below that count.
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1080,8 +1090,9 @@ at (K = 120, E = 1,600), at or past the 0.3 dB limit. The second fork step
 brings the loss to about 0.1 dB at a cost of 8 to 26 extra fork steps per
 codeword. A third step gained only 0.02 to 0.03 dB more, and R1 leaves gained
 nothing from more steps. The PM unit therefore finds the three smallest
-magnitudes of a leaf with comparator trees. The full 10,000-frame comparison
-(``make bler``) has not been run yet.
+magnitudes of a leaf with comparator trees. The full comparison at 10,000
+frames a point (``make bler``) gives a loss of +0.11 dB at (64, 432), +0.04 dB
+at (140, 240) and +0.13 dB at (120, 1,600) with special leaves.
 
 Between fork steps a leaf works on each surviving path's own LLRs, so the second
 fork step of an SPC or R1 leaf finds its positions again on the LLRs of each

@@ -481,9 +481,9 @@ Memories
 
 The table lists every array of 2 kbit or more in ``lmt_ul`` (N_MAX = 1,024)
 and ``lmt_dl`` (N_MAX = 512), with its form in the IHP SG13G2 build
-(``IHP_MACRO`` = 1). Ports are what the array serves in one cycle. No FIFO or
-queue reaches 2 kbit: the largest, the PM unit's decision queue, holds
-4 x 341 bits.
+(``IHP_MACRO`` = 1). Ports are what the array serves in one cycle. Apart from
+the downlink job queue, no FIFO or queue reaches 2 kbit: the largest, the PM
+unit's decision queue, holds 4 x 341 bits.
 
 .. list-table::
    :header-rows: 1
@@ -573,6 +573,14 @@ queue reaches 2 kbit: the largest, the PM unit's decision queue, holds
      - Logic (``lmt_rom``)
      - One word a read
      - Constant table
+   * - Job queue (dl)
+     - 2 searches x 64 candidates x 27 bits (3,456 bits), and the descriptor
+       being written (1,728 bits)
+     - Registers in ``lmt_csr_dl``
+     - Every candidate of the head search at once, one candidate a register
+       write
+     - The search controller compares the spans of all candidates of the
+       head search every cycle to dispatch them by span end
    * - Result queue (dl)
      - 16 records x 8 words x 32 bits
      - One 256 x 32 two-port macro, half used (0.096 mm² by the datasheet)

@@ -344,7 +344,7 @@ Toggle and expression coverage are not collected. rtl/chk is left out because th
 Cover points
 ~~~~~~~~~~~~
 
-The test plan's cover points are SystemVerilog cover properties in four cover modules in rtl/chk: lmt_core_cov, bound to lmt_core in both tops, lmt_pm_unit_cov, bound to lmt_pm_unit, and lmt_dl_cov and lmt_ul_cov, bound to the tops. They sit in the tops' checker lists (rtl/chk/lmt_dl_chk.f and lmt_ul_chk.f), so every top-level simulation and both lint runs include them, and the unit testbenches do not. They read ports and internal signals of lmt_core, the tops and the control units only. A property counts from the first reset on, because the state before it is random.
+The test plan's cover points are SystemVerilog cover properties in four cover modules in rtl/chk: lmt_core_cov, bound to lmt_core in both tops, lmt_pm_unit_cov, bound to lmt_pm_unit, and lmt_dl_cov and lmt_ul_cov, bound to the tops. They sit in the tops' checker lists (rtl/chk/lmt_dl_chk.f and lmt_ul_chk.f), so every top-level simulation and both lint runs include them, and the unit testbenches do not. They read ports of lmt_core and the tops, and internal signals of the units below them, for example the sequencer's run state, the result writer's state and the column table's user count. A property counts from the first reset on, because the state before it is random.
 
 Verilator counts a cover property under ``--coverage-user`` on the page v_user/<module>, with its label as the comment. It merges the points of one source line over every instance, so a property that several units need (a reset while busy) is written once for each unit, and the points of lmt_core_cov and lmt_pm_unit_cov add up over both tops. The report names a point by its instance and label, for example u_core_cov.c_leaf_spc_l8.
 

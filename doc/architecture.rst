@@ -309,9 +309,10 @@ the core presents it, without waiting for earlier write responses. The job then
 waits in a pending table of four entries. The status side writes status words
 in ring order, one at a time, each once every burst of its record was answered
 OKAY. So the status write of job n overlaps the record and decode of job n+1,
-and the fetch of job n+2 goes on meanwhile. Write responses arrive in address
-order, and the status word in flight is the response that follows the record
-bursts still open when its address went out.
+and the fetch of job n+2 goes on meanwhile. Every write uses ID 0, so write
+responses arrive in the order the write addresses went out, and the status
+word in flight is the response that follows the record bursts still open when
+its address went out.
 
 An error response halts the engine at the job's ring index once every job ahead
 of it has its status written. The records of jobs behind it may already be in

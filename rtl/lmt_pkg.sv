@@ -194,7 +194,7 @@ package lmt_pkg;
     logic [CYC_W-1:0]  cycles;
   } lmt_final_t;
 
-  // slot log entry, one per fork step
+  // slot log entry, one per forking leaf
   typedef struct packed {
     logic [POS_W-1:0] first_bit;
     logic [L_MAX-1:0][SLOT_W-1:0] parent;

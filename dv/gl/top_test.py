@@ -39,7 +39,7 @@ def main():
     try:
         runner.test(test_module=args.module, hdl_toplevel=args.top, hdl_toplevel_lang="verilog",
                     build_dir=args.out, test_dir=args.out, test_filter=rf"^{args.module}\.{args.case}$",
-                    results_xml=str(results), timescale=("1ns", "1ps"),
+                    extra_env={"LMT_GATE_LEVEL": "1"}, results_xml=str(results), timescale=("1ns", "1ps"),
                     log_file=args.out / "test.log")
     except SystemExit as status:
         print(f"top_test: FAILED, {args.module}.{args.case} exited with {status.code}, log in {args.out}/test.log")

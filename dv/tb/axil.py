@@ -4,6 +4,7 @@ import random
 
 import cocotb
 from cocotb.triggers import FallingEdge, First, Lock, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 
 OKAY = 0
 SLVERR = 2
@@ -19,7 +20,11 @@ class AxilProtocolError(AssertionError):
 
 
 def _bit(signal):
-    return int(signal.value) & 1
+    try:
+        return int(signal.value) & 1
+    except ValueError:
+        # only a gate-level netlist has X or Z here
+        raise AxilProtocolError(f"{signal._name} is {signal.value} at {get_sim_time('ns')} ns") from None
 
 
 class AxilManager:
@@ -185,6 +190,9 @@ class AxilMonitor:
             if not _bit(self.reset):
                 self.clear()
                 self.reset_edges = 0
+                # rst_n falls with the first edge at time 0, so a netlist's outputs may still be X there
+                if get_sim_time("ns") == 0:
+                    continue
                 for name in ("awready", "wready", "arready", "bvalid", "rvalid"):
                     if _bit(self.port[name]):
                         self._fail(f"{name} high while rst_n is low")

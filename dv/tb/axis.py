@@ -6,6 +6,7 @@ from dataclasses import dataclass, field
 
 import cocotb
 from cocotb.triggers import Event, FallingEdge, First, ReadOnly, RisingEdge
+from cocotb.utils import get_sim_time
 
 LLRS_PER_BEAT = 8
 
@@ -22,7 +23,11 @@ async def _wait_high(signal):
 
 
 def _bit(signal):
-    return int(signal.value) & 1
+    try:
+        return int(signal.value) & 1
+    except ValueError:
+        # only a gate-level netlist has X or Z here
+        raise AxisProtocolError(f"{signal._name} is {signal.value} at {get_sim_time('ns')} ns") from None
 
 
 def pack_beats(llrs, beats=None):
@@ -166,6 +171,9 @@ class AxisMonitor:
             if not _bit(self.reset):
                 self.reset_edges = 0
                 self._held = None
+                # rst_n falls with the first edge at time 0, so a netlist's outputs may still be X there
+                if get_sim_time("ns") == 0:
+                    continue
                 if _bit(self.tready):
                     self._fail("tready high while rst_n is low")
                 continue

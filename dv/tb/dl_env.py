@@ -1,5 +1,6 @@
 """lmt_dl environment: clock, reset, registers, stream, result reader and scoreboard."""
 
+import os
 from dataclasses import dataclass, field
 
 import cocotb
@@ -75,7 +76,9 @@ class DlEnv:
         self.stream_monitor = AxisMonitor(dut, self.clock, dut.rst_n)
         self.watchdog = Watchdog(CLOCK_PS, watchdog_cycles)
         # trace compares every selection, leaf PM, leaf LLR and CRC state of the core with the model
-        self.trace = TopTrace(dut, LEAVES, CLOCK_PS) if trace else None
+        # a gate-level netlist keeps none of the core's internal signals, so it is checked at the ports alone
+        gate_level = os.environ.get("LMT_GATE_LEVEL", "0") == "1"
+        self.trace = TopTrace(dut, LEAVES, CLOCK_PS) if trace and not gate_level else None
 
     @property
     def cycle(self):

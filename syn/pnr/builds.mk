@@ -51,12 +51,13 @@ axi_mgr_FLIST = rtl/lmt_ul.f
 axi_mgr_PARAMS = AXI_ADDR_W 32 AXI_ID_W 4
 axi_mgr_LAYOUT = PNR_UTILIZATION=40
 
-# 24 two-port 512 x 8 macros, 8 banks of 1,152 LLRs
+# 24 two-port 512 x 8 macros, 8 banks of 1,152 LLRs. With their halos the
+# macros took 76 % of a 1,800 um core, and the macro placer found no tiling.
 PNR_BUILDS += llr_buffer_ul
 llr_buffer_ul_TOP = lmt_llr_buffer
 llr_buffer_ul_FLIST = rtl/lmt_ul.f
 llr_buffer_ul_PARAMS = DEPTH 1152 IHP_MACRO 1
-llr_buffer_ul_LAYOUT = PNR_CORE_SIDE=1800 PNR_MAX_BUFFER_PERCENT=100
+llr_buffer_ul_LAYOUT = PNR_CORE_SIDE=2300 PNR_MAX_BUFFER_PERCENT=100
 
 # both tops
 PNR_BUILDS += reset_sync

@@ -27,6 +27,13 @@ def _bit(signal):
         raise AxilProtocolError(f"{signal._name} is {signal.value} at {get_sim_time('ns')} ns") from None
 
 
+def _word(signal):
+    try:
+        return int(signal.value)
+    except ValueError:
+        raise AxilProtocolError(f"{signal._name} is {signal.value} at {get_sim_time('ns')} ns") from None
+
+
 class AxilManager:
     """Drives one write and one read at a time, optionally with random valid and ready gaps."""
 
@@ -172,15 +179,17 @@ class AxilMonitor:
         self.held = {"b": None, "r": None}
 
     def _check_held(self, channel, valid, ready, fields):
-        value = tuple(int(self.port[name].value) for name in fields)
         previous = self.held[channel]
-        if previous is not None:
-            if not _bit(self.port[valid]):
+        if not _bit(self.port[valid]):
+            if previous is not None:
                 self._fail(f"{channel}valid dropped before {channel}ready")
-            if previous != value:
-                self._fail(f"{channel} payload changed while {channel}valid waited: {previous} -> {value}")
-        waiting = _bit(self.port[valid]) and not _bit(self.port[ready])
-        self.held[channel] = value if waiting else None
+            self.held[channel] = None
+            return
+        # the payload is read only while valid, because a netlist's may be X otherwise
+        value = tuple(_word(self.port[name]) for name in fields)
+        if previous is not None and previous != value:
+            self._fail(f"{channel} payload changed while {channel}valid waited: {previous} -> {value}")
+        self.held[channel] = None if _bit(self.port[ready]) else value
 
     async def _run(self):
         self.clear()

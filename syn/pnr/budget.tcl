@@ -19,11 +19,6 @@ foreach name {clk_period io_max input_min output_min} {
 }
 set period $::clk_period
 
-# same buffering as sta_synth.tcl, so the budgets match make synth's timing
-set sta_recovery_removal_checks_enabled 0
-set_max_fanout 16 [current_design]
-repair_design -pre_placement
-report_worst_slack -max -digits 3
 
 proc max_of {values} {
   set best ""
@@ -100,34 +95,47 @@ proc pin_budget {pin inst_name} {
   return [list [max_of $arr_max] [min_of $arr_min] [min_of $req_max] [max_of $req_min]]
 }
 
-# The filter of get_cells does not see the module name of a hierarchical
-# instance, so every instance is looked at once.
-set all_cells [get_cells -hierarchical *]
 
-# BUDGETS holds pairs of build name and module name. A module with several
-# instances gets the tightest figure of each port over all of them.
+# BUDGETS holds pairs of build name and module name. The instances and their
+# pins are taken before buffering, because repair_design adds ports to the
+# modules that a buffered net crosses. The filter of get_cells does not see
+# the module name of a hierarchical instance, so every instance is looked at.
+set all_cells [get_cells -hierarchical *]
 foreach {build module} $::env(BUDGETS) {
-  set matched {}
+  set names {}
   foreach inst $all_cells {
     set ref [get_property $inst ref_name]
     if {$ref eq $module || [string match "${module}\$*" $ref]} {
-      lappend matched $inst
+      set inst_name [get_full_name $inst]
+      lappend names $inst_name
+      set pins($inst_name) [get_pins -of_objects $inst]
     }
   }
-  set names $matched
   if {[llength $names] == 0} {
     puts "budget: FAILED, no instance of $module in $::env(LMT_TOP)"
     exit 1
   }
+  set instances($build) $names
+}
+
+# same buffering as sta_synth.tcl, so the budgets match make synth's timing
+set sta_recovery_removal_checks_enabled 0
+set_max_fanout 16 [current_design]
+repair_design -pre_placement
+report_worst_slack -max -digits 3
+
+# A module with several instances gets the tightest figure of each port over
+# all of them.
+foreach {build module} $::env(BUDGETS) {
+  set names $instances($build)
   array unset in_max
   array unset in_min
   array unset out_max
   array unset out_min
   array unset seen
   array unset bus
-  foreach inst $matched {
-    set inst_name [get_full_name $inst]
-    foreach pin [get_pins -of_objects $inst] {
+  foreach inst_name $names {
+    foreach pin $pins($inst_name) {
       # one figure per bus, so that a build at a reduced size, whose buses
       # are narrower, takes the same file
       set port [regsub {\[[0-9]+\]$} [get_name $pin] {}]

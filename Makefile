@@ -211,12 +211,12 @@ $(PNR): pnr-%:
 
 # Port budgets of the builds that name a source in <build>_BUDGET_FROM. A top
 # as the source gives its make synth netlist and constraints, a build gives
-# its make pnr-synth netlist and its own budget. One run writes the budget
+# its make pnr-synth netlist and its own budget, if it has one. One run writes the budget
 # of every build of that source into $(BUILD)/pnr/budgets.
 budget_builds = $(foreach build,$(PNR_BUILDS),$(if $(filter $(1),$($(build)_BUDGET_FROM)),$(build) $($(build)_TOP)))
 budget_netlist = $(if $(filter $(TOPS),$(1)),$(BUILD)/synth/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v,$(BUILD)/pnr/$(1)/results/ihp-sg13g2/$($(1)_TOP)/base/1_2_yosys.v)
 budget_top = $(if $(filter $(TOPS),$(1)),$(1),$($(1)_TOP))
-budget_own = $(if $(filter $(TOPS),$(1)),,$(CURDIR)/$(BUILD)/pnr/budgets/$(1).sdc)
+budget_own = $(if $($(1)_BUDGET_FROM),$(CURDIR)/$(BUILD)/pnr/budgets/$(1).sdc)
 
 $(addprefix pnr-budgets-,$(BUDGET_SOURCES)): pnr-budgets-%:
 	@netlist=$(call budget_netlist,$*); \

@@ -26,6 +26,8 @@ rtl/lmt_psum.sv
 rtl/lmt_child_sort.sv
 rtl/lmt_survivor_sel.sv
 rtl/lmt_path_mgr.sv
+rtl/lmt_pm_lane.sv
+rtl/lmt_pm_commit.sv
 rtl/lmt_pm_unit.sv
 rtl/lmt_crc_min_tree.sv
 rtl/lmt_crc_unit.sv

@@ -54,33 +54,14 @@ module lmt_pm_unit
   output logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos
 );
 
-  localparam int DEC_W = $bits(lmt_dec_t);
-  localparam int QUEUE_DEPTH = 4;
-  localparam int QUEUE_CNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int FLIGHT_W = 3;
-
-  function automatic logic [LEAF_MAX-1:0] leaf_info_mask(input lmt_leaf_cls_e cls,
-                                                         input logic [LEAF_LOG_W-1:0] size_log2);
-    logic [LEAF_MAX-1:0] all_bits;
-    all_bits = (LEAF_MAX'(1) << (1 << size_log2)) - LEAF_MAX'(1);
-    case (cls)
-      LEAF_BIT: return LEAF_MAX'(1);
-      LEAF_REP: return LEAF_MAX'(1) << ((1 << size_log2) - 1);
-      LEAF_SPC: return all_bits & ~LEAF_MAX'(1);
-      LEAF_R1:  return all_bits;
-      default:  return '0;
-    endcase
-  endfunction
 
   // job state
   logic running_q;
   logic [LIST_LOG_W-1:0] list_log2_q;
   logic single_path;
-  logic [K_W-1:0] info_count_q;
-  logic [L_MAX-1:0][PM_W-1:0] pm_q;
   logic [FLIGHT_W-1:0] flight_q;
   logic hold_q;
-  logic discard_q;
 
   assign single_path = (list_log2_q == '0);
 
@@ -113,10 +94,11 @@ module lmt_pm_unit
   logic out_last_q;
   lmt_leaf_t leaf_q;
 
-  // per-position state of the step in flight
+  // per-position state of the step in flight, held in the lanes
   lmt_leaf_red_t [L_MAX-1:0] red_q;
   logic [L_MAX-1:0][LEAF_MAX-1:0] kept_word_q;
   logic [L_MAX-1:0][LEAF_MAX-1:0] alt_word_q;
+  logic [L_MAX-1:0][PM_W-1:0] pm_q;
 
   // survivor set and order, from the merge or, at list size 1, the kept child
   lmt_child_t [L_MAX-1:0] kept_child_q;
@@ -133,6 +115,8 @@ module lmt_pm_unit
   lmt_child_t [L_MAX-1:0] set_child;
   logic [L_MAX-1:0][SLOT_W-1:0] set_rank;
   logic [L_MAX-1:0][SLOT_W-1:0] set_slot;
+  logic [L_MAX-1:0] set_valid;
+  logic [L_MAX-1:0][LEAF_MAX-1:0] set_bits;
   lmt_child_t [L_MAX-1:0] out_child;
   logic [PM_W-1:0] set_best_pm;
 
@@ -151,6 +135,7 @@ module lmt_pm_unit
     end
     set_best_pm = '0;
     for (int i = 0; i < L_MAX; i++) begin
+      set_valid[i] = set_child[i].valid;
       if (set_child[i].valid && (set_rank[i] == '0)) begin
         set_best_pm = set_child[i].pm;
       end
@@ -164,12 +149,11 @@ module lmt_pm_unit
   logic front_r0;
   lmt_leaf_cls_e front_cls;
   logic [LEAF_LOG_W-1:0] front_size_log2;
-  logic [L_MAX-1:0] lane_valid;
-  logic [L_MAX-1:0][PM_W-1:0] lane_pm;
   logic [L_MAX-1:0][SLOT_W-1:0] lane_pos;
   lmt_leaf_red_t [L_MAX-1:0] lane_red;
-  logic [L_MAX-1:0][LEAF_MAX-1:0] lane_word;
-  lmt_leaf_step_t [L_MAX-1:0] lane_step;
+  logic [L_MAX-1:0][LEAF_MAX-1:0] lane_kept_word;
+  logic [L_MAX-1:0][LEAF_MAX-1:0] lane_alt_word;
+  logic [L_MAX-1:0] lane_last;
 
   assign front_reduce = red_pm_valid && running_q && !seq_dp_abort;
   assign front_next = fork_set && !step_last_q;
@@ -178,59 +162,45 @@ module lmt_pm_unit
   assign front_fork = front_reduce ? (red_pm_leaf.cls != LEAF_R0) : front_next;
   assign front_r0 = front_reduce && (red_pm_leaf.cls == LEAF_R0);
 
-  always_comb begin
-    for (int i = 0; i < L_MAX; i++) begin
-      if (front_next) begin
-        lane_valid[i] = set_child[i].valid;
-        lane_pm[i] = set_child[i].pm - set_best_pm;
-        lane_pos[i] = set_rank[i];
-        lane_red[i] = red_q[set_child[i].parent];
-        lane_word[i] = set_child[i].alt ? alt_word_q[set_child[i].parent]
-                                        : kept_word_q[set_child[i].parent];
-      end else begin
-        lane_valid[i] = path_pos_valid[i];
-        lane_pm[i] = pm_q[i];
-        lane_pos[i] = SLOT_W'(i);
-        lane_red[i] = red_pm_red[i];
-        lane_word[i] = '0;
-      end
-    end
-  end
-
   for (genvar i = 0; i < L_MAX; i++) begin : g_lane
-    lmt_leaf_eval u_leaf_eval (
+    lmt_pm_lane u_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane(SLOT_W'(i)),
+      .seq_dp_start(seq_dp_start),
+      .front_next(front_next),
+      .front_fork(front_fork),
+      .front_r0(front_r0),
+      .fork_out(fork_out_q),
       .cls(front_cls),
       .size_log2(front_size_log2),
-      .step(front_next),
-      .red(lane_red[i]),
-      .word(lane_word[i]),
-      .out(lane_step[i])
+      .pos_valid(path_pos_valid[i]),
+      .red_pm_red(red_pm_red[i]),
+      .set_child(set_child[i]),
+      .set_rank(set_rank[i]),
+      .set_best_pm(set_best_pm),
+      .out_valid(out_child[i].valid),
+      .out_pm(out_child[i].pm),
+      .carry_red(red_q),
+      .carry_kept_word(kept_word_q),
+      .carry_alt_word(alt_word_q),
+      .step_pos(lane_pos),
+      .step_red(lane_red),
+      .step_kept_word(lane_kept_word),
+      .step_alt_word(lane_alt_word),
+      .lane_pos(lane_pos[i]),
+      .lane_red(lane_red[i]),
+      .lane_kept_word(lane_kept_word[i]),
+      .lane_alt_word(lane_alt_word[i]),
+      .lane_last(lane_last[i]),
+      .kept_child_q(kept_child_q[i]),
+      .alt_child_q(alt_child_q[i]),
+      .set_bits(set_bits[i]),
+      .pm_q(pm_q[i]),
+      .red_q(red_q[i]),
+      .kept_word_q(kept_word_q[i]),
+      .alt_word_q(alt_word_q[i])
     );
-  end
-
-  // children with their PM update, and the per-position state they carry
-  always_ff @(posedge clk) begin
-    if (front_fork) begin
-      for (int i = 0; i < L_MAX; i++) begin
-        kept_child_q[i].valid <= lane_valid[i];
-        kept_child_q[i].pm <= add_pm(lane_pm[i], lane_step[i].kept_add);
-        kept_child_q[i].alt <= 1'b0;
-        kept_child_q[i].parent <= lane_pos[i];
-        alt_child_q[i].valid <= lane_valid[i];
-        alt_child_q[i].pm <= add_pm(lane_pm[i], lane_step[i].alt_add);
-        alt_child_q[i].alt <= 1'b1;
-        alt_child_q[i].parent <= lane_pos[i];
-      end
-      for (int k = 0; k < L_MAX; k++) begin
-        for (int i = 0; i < L_MAX; i++) begin
-          if (lane_pos[i] == SLOT_W'(k)) begin
-            red_q[k] <= lane_red[i];
-            kept_word_q[k] <= lane_step[i].kept_word;
-            alt_word_q[k] <= lane_step[i].alt_word;
-          end
-        end
-      end
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -288,26 +258,6 @@ module lmt_pm_unit
     .src_slot(path_src_slot)
   );
 
-  // message bits of the last step's survivors, by slot
-  logic [L_MAX-1:0][LEAF_MAX-1:0] commit_bits;
-  logic [L_MAX-1:0][LEAF_MAX-1:0] commit_bits_q;
-
-  always_comb begin
-    commit_bits = '0;
-    for (int i = 0; i < L_MAX; i++) begin
-      if (set_child[i].valid) begin
-        commit_bits[set_slot[i]] = leaf_polar(
-            set_child[i].alt ? alt_word_q[set_child[i].parent] : kept_word_q[set_child[i].parent]);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fork_set && step_last_q) begin
-      commit_bits_q <= commit_bits;
-    end
-  end
-
   // pipeline control; at list size 1 the set stage is the cycle after the front
   assign fork_set = single_path ? fork_sort_q : fork_set_q;
 
@@ -333,7 +283,7 @@ module lmt_pm_unit
       fork_out_q   <= fork_set;
       if (front_fork) begin
         step_q <= front_next;
-        step_last_q <= lane_step[0].last;
+        step_last_q <= lane_last[0];
       end
       if (fork_set) begin
         out_step_q <= step_q;
@@ -342,54 +292,44 @@ module lmt_pm_unit
     end
   end
 
-  // commit after the last fork step, or at execute for an R0 leaf
+  // commits, decisions and path state by slot
   logic fork_commit;
-  lmt_dec_t commit;
+  logic queue_hold;
+  logic queue_empty;
 
   assign fork_commit = fork_out_q && out_last_q && !seq_dp_abort;
 
-  always_comb begin
-    commit = '0;
-    commit.slot_valid = path_slot_valid;
-    commit.first_info = info_count_q;
-    if (fork_commit) begin
-      commit.src_slot = path_src_slot;
-      commit.bits = commit_bits_q;
-      commit.info_mask = leaf_info_mask(leaf_q.cls, leaf_q.size_log2);
-      commit.first_bit = leaf_q.first_bit;
-      commit.last = leaf_q.last;
-    end else begin
-      for (int q = 0; q < L_MAX; q++) begin
-        commit.src_slot[q] = SLOT_W'(q);
-      end
-      commit.first_bit = seq_dp_leaf_s1.first_bit;
-      commit.last = seq_dp_leaf_s1.last;
-    end
-  end
-
-  assign pm_dp_commit_valid = fork_commit || leaf_s1_r0;
-  assign pm_dp_commit_fork = fork_commit;
-  assign pm_dp_commit_size_log2 = fork_commit ? leaf_q.size_log2 : seq_dp_leaf_s1.size_log2;
-  assign pm_dp_commit = commit;
-
-  // path metrics by list position
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pm_q <= '0;
-    end else if (seq_dp_start) begin
-      pm_q <= '0;
-    end else if (front_r0) begin
-      for (int p = 0; p < L_MAX; p++) begin
-        if (path_pos_valid[p]) begin
-          pm_q[p] <= add_pm(pm_q[p], lane_step[p].kept_add);
-        end
-      end
-    end else if (fork_out_q) begin
-      for (int p = 0; p < L_MAX; p++) begin
-        pm_q[p] <= out_child[p].valid ? out_child[p].pm : '0;
-      end
-    end
-  end
+  lmt_pm_commit u_commit (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_dp_start(seq_dp_start),
+    .seq_dp_abort(seq_dp_abort),
+    .seq_dp_leaf_s1(seq_dp_leaf_s1),
+    .leaf_s1_r0(leaf_s1_r0),
+    .leaf_q(leaf_q),
+    .fork_set(fork_set),
+    .fork_step_last(step_last_q),
+    .fork_commit(fork_commit),
+    .set_valid(set_valid),
+    .set_slot(set_slot),
+    .set_bits(set_bits),
+    .path_pos_valid(path_pos_valid),
+    .path_pos_slot(path_pos_slot),
+    .path_slot_valid(path_slot_valid),
+    .path_src_slot(path_src_slot),
+    .pm_q(pm_q),
+    .pm_dp_commit_valid(pm_dp_commit_valid),
+    .pm_dp_commit_fork(pm_dp_commit_fork),
+    .pm_dp_commit_size_log2(pm_dp_commit_size_log2),
+    .pm_dp_commit(pm_dp_commit),
+    .pm_crc_dec_valid(pm_crc_dec_valid),
+    .crc_pm_dec_ready(crc_pm_dec_ready),
+    .pm_crc_dec(pm_crc_dec),
+    .pm_crc_pm(pm_crc_pm),
+    .pm_crc_list_pos(pm_crc_list_pos),
+    .queue_hold(queue_hold),
+    .queue_empty(queue_empty)
+  );
 
   // job state, leaves in flight and the sequencer hold
   logic flight_up;
@@ -402,13 +342,11 @@ module lmt_pm_unit
     if (!rst_n) begin
       running_q <= 1'b0;
       list_log2_q <= '0;
-      info_count_q <= '0;
       flight_q <= '0;
       hold_q <= 1'b0;
     end else if (seq_dp_start) begin
       running_q <= 1'b1;
       list_log2_q <= seq_dp_prep.job.list_log2;
-      info_count_q <= '0;
       flight_q <= '0;
       hold_q <= 1'b0;
     end else if (seq_dp_abort) begin
@@ -424,68 +362,15 @@ module lmt_pm_unit
       end else if (fork_commit) begin
         hold_q <= 1'b0;
       end
-      if (fork_commit) begin
-        info_count_q <= info_count_q + K_W'($countones(commit.info_mask));
-      end
     end
   end
 
   assign pm_seq_pos_valid = path_pos_valid;
-  assign pm_seq_pos_slot  = path_pos_slot;
+  assign pm_seq_pos_slot = path_pos_slot;
   assign pm_seq_path_log2 = path_log2;
-
-  // path state by slot for the CRC unit
-  always_comb begin
-    pm_crc_pm = '0;
-    pm_crc_list_pos = '0;
-    for (int p = 0; p < L_MAX; p++) begin
-      if (path_pos_valid[p]) begin
-        pm_crc_pm[path_pos_slot[p]] = pm_q[p];
-        pm_crc_list_pos[path_pos_slot[p]] = SLOT_W'(p);
-      end
-    end
-  end
-
   assign pm_crc_slot_valid = path_slot_valid;
-
-  // decision queue to the CRC unit, emptied without delivery after an abort
-  logic queue_push;
-  logic queue_in_ready;
-  logic queue_out_valid;
-  logic [DEC_W-1:0] queue_out_data;
-  logic [QUEUE_CNT_W-1:0] queue_count;
-
-  assign queue_push = fork_commit || (leaf_s1_r0 && seq_dp_leaf_s1.last);
-
-  lmt_fifo #(
-    .WIDTH(DEC_W),
-    .DEPTH(QUEUE_DEPTH)
-  ) u_dec_queue (
-    .clk(clk),
-    .rst_n(rst_n),
-    .in_valid(queue_push),
-    .in_ready(queue_in_ready),
-    .in_data(commit),
-    .out_valid(queue_out_valid),
-    .out_ready(discard_q || crc_pm_dec_ready),
-    .out_data(queue_out_data),
-    .count(queue_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      discard_q <= 1'b0;
-    end else if (seq_dp_abort) begin
-      discard_q <= 1'b1;
-    end else if (queue_count == '0) begin
-      discard_q <= 1'b0;
-    end
-  end
-
-  assign pm_crc_dec_valid = queue_out_valid && !discard_q;
-  assign pm_crc_dec = queue_out_data;
-  assign pm_seq_hold = leaf_s1_fork || hold_q || (queue_count >= QUEUE_CNT_W'(QUEUE_DEPTH - 1));
-  assign pm_seq_dec_idle = (queue_count == '0) && (flight_q == '0) && !seq_dp_abort;
+  assign pm_seq_hold = leaf_s1_fork || hold_q || queue_hold;
+  assign pm_seq_dec_idle = queue_empty && (flight_q == '0) && !seq_dp_abort;
 
   // trace for the testbench: every selection, and every leaf's PM update
   logic sel_valid;
@@ -530,9 +415,9 @@ module lmt_pm_unit
   assign leaf_pos_valid = path_pos_valid;
 
   logic unused_signals;
-  assign unused_signals = ^{seq_dp_prep, queue_in_ready, sel_valid, sel_first_bit, sel_step,
-                            sel_parent, sel_alt, sel_pm, sel_pos_valid, leaf_valid,
-                            leaf_first_bit, leaf_pm, leaf_pos_valid, merge_out_valid,
-                            unused_sort_alt_valid, merge_set_valid, lane_step};
+  assign unused_signals = ^{seq_dp_prep, sel_valid, sel_first_bit, sel_step, sel_parent, sel_alt,
+                            sel_pm, sel_pos_valid, leaf_valid, leaf_first_bit, leaf_pm,
+                            leaf_pos_valid, merge_out_valid, unused_sort_alt_valid,
+                            merge_set_valid, lane_last[L_MAX-1:1]};
 
 endmodule

@@ -88,7 +88,7 @@ Units
      - Hard decisions, sums and three smallest magnitudes of every leaf,
        children and PM amounts of each fork step
    * - Path metrics
-     - ``lmt_pm_unit``
+     - ``lmt_pm_unit``, ``lmt_pm_lane``, ``lmt_pm_commit``
      - List state, PM update, fork steps, commits
    * - Survivor selection
      - ``lmt_child_sort``, ``lmt_survivor_sel``, ``lmt_path_mgr``
@@ -135,7 +135,8 @@ end of the eight-group join, which is the longest path of the reduction.
    * - Abort or job start
      - A result due in that cycle is dropped
 
-``lmt_leaf_eval`` is combinational, and the PM unit has one per list position.
+``lmt_leaf_eval`` is combinational, and the PM unit has one in each of its eight
+lanes.
 It turns a path's reduction into the kept and alternative words of one fork
 step, in the code domain, and the amounts they add to the parent's PM, as
 `Path metrics and forks`_ defines them. The PM unit adds each amount with one
@@ -235,6 +236,16 @@ alternative, and otherwise the alternative does. Every other survivor takes a
 free slot, the k-th of them the k-th free slot in the fixed order, where slots
 of parents without survivors count as free. The slot each path came from is
 composed over the leaf's fork steps, so the leaf commits once.
+
+The PM unit itself keeps only the pipeline control, the job state and the
+selection of the survivor set. The front sits in eight ``lmt_pm_lane``
+instances, one per lane. Lane i evaluates the path at list position i, or
+survivor i at a following step, and registers both children. It also holds the
+state of list position i: the PM and the reduction and words that the path
+there carries into the next step. Those are written by whichever lane's child
+ranks at position i, so every lane sees every other lane's step. ``lmt_pm_commit``
+gathers the survivors' message bits by slot, forms the commits, keeps the
+decision queue to the CRC unit and orders the PMs by slot for it.
 
 At L = 1 the kept child is always the only survivor, and the unit skips the
 sort and both merge stages. A fork step then takes one cycle, and the commit

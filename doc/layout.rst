@@ -71,10 +71,16 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
      - message rows, 16 one-port 64 x 64 macros
    * - pm_unit
      - lmt_pm_unit
-     - PM unit with lmt_leaf_eval, lmt_child_sort, lmt_survivor_sel and lmt_path_mgr
+     - PM unit with lmt_pm_lane, lmt_pm_commit, lmt_child_sort, lmt_survivor_sel and lmt_path_mgr
+   * - pm_lane
+     - lmt_pm_lane
+     - front of one lane and state of one list position, with its lmt_leaf_eval (lmt_pm_unit has eight)
+   * - pm_commit
+     - lmt_pm_commit
+     - leaf commits, decision queue and path metrics by slot
    * - leaf_eval
      - lmt_leaf_eval
-     - leaf evaluation of one list position (lmt_pm_unit has eight, no clock)
+     - leaf evaluation of one list position (one in each lmt_pm_lane, no clock)
    * - child_sort
      - lmt_child_sort
      - sort of one child list (lmt_pm_unit has two)
@@ -85,7 +91,7 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
      - lmt_path_mgr
      - path manager
 
-The partial sums and the PM unit are each over three times the build size with their submodules (141,948 and 132,364 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. The logic that lmt_psum and lmt_pm_unit hold outside their submodules (20,616 and 94,974 cells, 50,092 of the latter single buffers from technology mapping) is contained only in the psum and pm_unit builds themselves, because a build is synthesized from its top down and cannot leave the submodules out. Those two builds stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, but they are not routed. The leaf reduction is one module of 43,320 cells, a little above the build size, and cannot be split without an RTL change.
+The partial sums and the PM unit are each over three times the build size with their submodules (141,948 and 95,955 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. The logic that lmt_psum holds outside its submodules (20,616 cells) is contained only in the psum build itself, because a build is synthesized from its top down and cannot leave the submodules out. The PM unit holds 673 cells of its own (32 flip-flops of pipeline control and job state), because its front and list state are in lmt_pm_lane (7,944 cells with its lmt_leaf_eval) and its commits and decision queue in lmt_pm_commit (13,187 cells). Before that split it held 94,974 cells of its own, 50,092 of them single buffers from technology mapping. The psum and pm_unit builds stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, but they are not routed. The leaf reduction is one module of 43,320 cells, a little above the build size, and cannot be split without an RTL change.
 
 The path LLR memory (lmt_llr_mem with lmt_ch_mem) has no build yet, so the list does not yet cover the block. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
 
@@ -263,9 +269,15 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
    * - leaf_reduce
      - 43,320
      - above the 40,000-cell build size, one module
+   * - pm_lane
+     - 7,944
+     - not routed, with its lmt_leaf_eval
+   * - pm_commit
+     - 13,187
+     - not routed, with the decision queue
    * - pm_unit
-     - 132,364
-     - split, see the builds
+     - 95,955
+     - split, see the builds, 673 cells of its own
    * - psum
      - 141,948
      - split, see the builds, with 20 macros

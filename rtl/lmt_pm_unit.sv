@@ -7,7 +7,9 @@
 // merges them, and the path manager maps the survivors to slots. The next step
 // of the same leaf starts from the survivor set, so steps issue every three
 // cycles, and the leaf commits once after its last step. At list size 1 the
-// kept child is the only survivor and the sort and merge are skipped.
+// kept child is the only survivor and the sort and merge are skipped. The front
+// and the list positions' state sit in one lmt_pm_lane per lane, and
+// lmt_pm_commit forms the commits and queues the decisions.
 module lmt_pm_unit
   import lmt_pkg::*;
 (

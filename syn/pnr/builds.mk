@@ -120,14 +120,27 @@ msg_rows_PARAMS = N_MAX 1024 IHP_MACRO 1
 msg_rows_LAYOUT = PNR_CORE_SIDE=1800 PNR_MAX_BUFFER_PERCENT=100
 
 # The PM unit with its submodules is over three times the build size, so
-# its submodules also have builds of their own. Its eight lmt_leaf_eval
-# instances take no parameters and share one build, as do the two
-# lmt_child_sort instances.
+# its submodules also have builds of their own. Its eight lmt_pm_lane
+# instances take no parameters and share one build, which also holds the
+# lane's lmt_leaf_eval, as do the two lmt_child_sort instances.
 PNR_BUILDS += pm_unit
 pm_unit_TOP = lmt_pm_unit
 pm_unit_FLIST = rtl/lmt_core.f
 pm_unit_PARAMS =
 pm_unit_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += pm_lane
+pm_lane_TOP = lmt_pm_lane
+pm_lane_FLIST = rtl/lmt_core.f
+pm_lane_PARAMS =
+pm_lane_LAYOUT = PNR_UTILIZATION=40
+
+# with the decision queue
+PNR_BUILDS += pm_commit
+pm_commit_TOP = lmt_pm_commit
+pm_commit_FLIST = rtl/lmt_core.f
+pm_commit_PARAMS =
+pm_commit_LAYOUT = PNR_UTILIZATION=40
 
 PNR_BUILDS += leaf_eval
 leaf_eval_TOP = lmt_leaf_eval

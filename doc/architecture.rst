@@ -237,8 +237,9 @@ free slot, the k-th of them the k-th free slot in the fixed order, where slots
 of parents without survivors count as free. The slot each path came from is
 composed over the leaf's fork steps, so the leaf commits once.
 
-The PM unit itself keeps only the pipeline control, the job state and the
-selection of the survivor set. The front sits in eight ``lmt_pm_lane``
+Beside the sorters, the survivor selection and the path manager, the PM unit
+itself holds only the pipeline control, the job state and the choice of the
+survivor set at L = 1. The front sits in eight ``lmt_pm_lane``
 instances, one per lane. Lane i evaluates the path at list position i, or
 survivor i at a following step, and registers both children. It also holds the
 state of list position i: the PM and the reduction and words that the path

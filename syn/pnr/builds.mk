@@ -121,8 +121,9 @@ msg_rows_LAYOUT = PNR_CORE_SIDE=1800 PNR_MAX_BUFFER_PERCENT=100
 
 # The PM unit with its submodules is over three times the build size, so
 # its submodules also have builds of their own. Its eight lmt_pm_lane
-# instances take no parameters and share one build, which also holds the
-# lane's lmt_leaf_eval, as do the two lmt_child_sort instances.
+# instances take no parameters and share one build, as do the two
+# lmt_child_sort instances. The lane build contains the lane's
+# lmt_leaf_eval, which also has a build of its own.
 PNR_BUILDS += pm_unit
 pm_unit_TOP = lmt_pm_unit
 pm_unit_FLIST = rtl/lmt_core.f

@@ -151,6 +151,7 @@ pm_lane_TOP = lmt_pm_lane
 pm_lane_FLIST = rtl/lmt_core.f
 pm_lane_PARAMS =
 pm_lane_LAYOUT = PNR_UTILIZATION=40
+pm_lane_BUDGET_FROM = pm_unit
 
 # with the decision queue
 PNR_BUILDS += pm_commit
@@ -158,6 +159,7 @@ pm_commit_TOP = lmt_pm_commit
 pm_commit_FLIST = rtl/lmt_core.f
 pm_commit_PARAMS =
 pm_commit_LAYOUT = PNR_UTILIZATION=40
+pm_commit_BUDGET_FROM = pm_unit
 
 PNR_BUILDS += leaf_eval
 leaf_eval_TOP = lmt_leaf_eval

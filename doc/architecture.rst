@@ -81,7 +81,8 @@ Units
      - 64 min-sum PEs, channel memory, banked path-LLR memory with
        copy-on-write pointers
    * - Partial sums
-     - ``lmt_psum``, ``lmt_psum_slot``, ``lmt_msg_rows``
+     - ``lmt_psum``, ``lmt_psum_slot``, ``lmt_psum_ptr``, ``lmt_psum_log``,
+       ``lmt_msg_rows``
      - Partial sums per slot, message rows and slot log for the traceback
    * - Leaf reductions
      - ``lmt_leaf_reduce``, ``lmt_leaf_eval``
@@ -704,7 +705,10 @@ Every slot keeps its partial sums in its own ``lmt_psum_slot``, so synthesis
 maps eight slot-sized blocks of one module. A slot's row holds N_MAX - 1 bits.
 Stage t takes bits 2^t - 1 to 2^(t+1) - 2 and holds the 2^t partial sums of the
 last finished left child at stage t. Which slot's row holds a stage for a path
-is given by a 3-bit pointer per slot and stage in ``lmt_psum``.
+is given by a 3-bit pointer per slot and stage in ``lmt_psum_ptr``.
+``lmt_psum`` itself only connects the slots, the pointers, ``lmt_psum_log``
+(message half users, message row write alignment and the slot log) and
+``lmt_msg_rows``.
 
 On a commit, each valid slot takes its parent's pointers. Inside the slot, the
 parent path's stages below the top one are read through those pointers from all
@@ -792,8 +796,10 @@ figures in ``synth_stat.txt`` before any buffering, macros included.
 
 Of the 2.757 mm² of ``lmt_psum``, each ``lmt_psum_slot`` takes 0.170 mm²
 (1.358 mm² for the eight), the message rows 0.843 mm², the slot log's four
-macros 0.353 mm² and the pointers with the G-step select 0.204 mm². The 16
-macros alone cover 0.808 mm² of the message rows. The register form at
+macros 0.353 mm² and the pointers with the G-step select 0.204 mm². These
+figures are from before the pointers and the slot log moved into
+``lmt_psum_ptr`` and ``lmt_psum_log``. The 16 macros alone cover 0.808 mm² of
+the message rows. The register form at
 N_MAX = 1,024 was not synthesized, since it holds twice the bits of the
 512 case, which is already larger than the macros.
 

@@ -62,10 +62,16 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
      - leaf reduction
    * - psum
      - lmt_psum, N_MAX = 1024, IHP_MACRO = 1
-     - partial sums with lmt_psum_slot, lmt_msg_rows and the slot logs
+     - partial sums with lmt_psum_slot, lmt_psum_ptr, lmt_psum_log and lmt_msg_rows
    * - psum_slot
      - lmt_psum_slot, N_MAX = 1024
      - partial sums of one list slot (lmt_psum has eight)
+   * - psum_ptr
+     - lmt_psum_ptr, N_MAX = 1024
+     - copy-on-write pointers of the partial sums and the G-step select
+   * - psum_log
+     - lmt_psum_log, N_MAX = 1024, IHP_MACRO = 1
+     - message half users, message row write alignment and the slot log, four one-port macros (512 x 64 and 512 x 8 a half)
    * - msg_rows
      - lmt_msg_rows, N_MAX = 1024, IHP_MACRO = 1
      - message rows, 16 one-port 64 x 64 macros
@@ -85,7 +91,7 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
      - lmt_path_mgr
      - path manager
 
-The partial sums and the PM unit are each over three times the build size with their submodules (141,948 and 132,364 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. The logic that lmt_psum and lmt_pm_unit hold outside their submodules (20,616 and 94,974 cells, 50,092 of the latter single buffers from technology mapping) is contained only in the psum and pm_unit builds themselves, because a build is synthesized from its top down and cannot leave the submodules out. Those two builds stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, but they are not routed. The leaf reduction is one module of 43,320 cells, a little above the build size, and cannot be split without an RTL change.
+The partial sums and the PM unit are each over three times the build size with their submodules (142,798 and 132,364 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. lmt_psum keeps only the commit enable of each slot (16 cells) and is otherwise wiring between its submodules, since its pointers and G-step select are in lmt_psum_ptr and its message half users and slot log in lmt_psum_log. The logic that lmt_pm_unit holds outside its submodules (94,974 cells, 50,092 of them single buffers from technology mapping) is contained only in the pm_unit build itself, because a build is synthesized from its top down and cannot leave the submodules out. The psum and pm_unit builds stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, but they are not routed. The leaf reduction is one module of 43,320 cells, a little above the build size, and cannot be split without an RTL change.
 
 The path LLR memory (lmt_llr_mem with lmt_ch_mem) has no build yet, so the list does not yet cover the block. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
 
@@ -252,8 +258,14 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
      - 6,945
      - not routed, count from the pm_unit run
    * - psum_slot
-     - 14,765
+     - 14,758
      - not routed, the largest of the eight instances in the psum run
+   * - psum_ptr
+     - 17,904
+     - not routed
+   * - psum_log
+     - 3,402
+     - with four macros, not routed
    * - rate_recovery
      - 17,827
      - not routed
@@ -267,7 +279,7 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
      - 132,364
      - split, see the builds
    * - psum
-     - 141,948
+     - 142,798
      - split, see the builds, with 20 macros
 
 code_ctor and llr_buffer_ul have not been run.

@@ -110,7 +110,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
      - killed (test failed)
    * - M09
-     - rtl/lmt_psum.sv:95
+     - rtl/lmt_psum_log.sv:71
      - core
      - control
      - hold

@@ -22,6 +22,8 @@ rtl/lmt_ch_mem.sv
 rtl/lmt_llr_mem.sv
 rtl/lmt_psum_slot.sv
 rtl/lmt_msg_rows.sv
+rtl/lmt_psum_ptr.sv
+rtl/lmt_psum_log.sv
 rtl/lmt_psum.sv
 rtl/lmt_child_sort.sv
 rtl/lmt_survivor_sel.sv

@@ -45,6 +45,8 @@ UNITS = {
     "lmt_llr_mem.sv": CORE,
     "lmt_psum.sv": CORE,
     "lmt_psum_slot.sv": CORE,
+    "lmt_psum_ptr.sv": CORE,
+    "lmt_psum_log.sv": CORE,
     "lmt_msg_rows.sv": ("msg_rows", "dv/unit/msg_rows/test_msg_rows.py::test_msg_rows"),
     "lmt_ch_mem.sv": ("ch_mem", "dv/unit/ch_mem/test_ch_mem.py::test_ch_mem"),
     "lmt_pm_unit.sv": CORE_LIST,

@@ -97,8 +97,9 @@ leaf_reduce_PARAMS =
 leaf_reduce_LAYOUT = PNR_UTILIZATION=40
 
 # The partial sums with their submodules are over three times the build
-# size, so lmt_psum_slot (eight instances of one build) and lmt_msg_rows
-# also have builds of their own.
+# size, so lmt_psum_slot (eight instances of one build), lmt_psum_ptr,
+# lmt_psum_log and lmt_msg_rows also have builds of their own, and lmt_psum
+# itself holds little more than the wiring between them.
 PNR_BUILDS += psum
 psum_TOP = lmt_psum
 psum_FLIST = rtl/lmt_core.f
@@ -110,6 +111,19 @@ psum_slot_TOP = lmt_psum_slot
 psum_slot_FLIST = rtl/lmt_core.f
 psum_slot_PARAMS = N_MAX 1024
 psum_slot_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += psum_ptr
+psum_ptr_TOP = lmt_psum_ptr
+psum_ptr_FLIST = rtl/lmt_core.f
+psum_ptr_PARAMS = N_MAX 1024
+psum_ptr_LAYOUT = PNR_UTILIZATION=40
+
+# four one-port macros, 512 x 64 and 512 x 8 for each half of the slot log
+PNR_BUILDS += psum_log
+psum_log_TOP = lmt_psum_log
+psum_log_FLIST = rtl/lmt_core.f
+psum_log_PARAMS = N_MAX 1024 IHP_MACRO 1
+psum_log_LAYOUT = PNR_CORE_SIDE=1000 PNR_MAX_BUFFER_PERCENT=100
 
 # 16 one-port 64 x 64 macros. Its input ports reach the macro pins through
 # little logic, as in the LLR buffer, so hold repair gets the larger cap.

@@ -204,6 +204,8 @@ def test_psum():
         ROOT / "rtl" / "lmt_ram_1p.sv",
         ROOT / "rtl" / "lmt_psum_slot.sv",
         ROOT / "rtl" / "lmt_msg_rows.sv",
+        ROOT / "rtl" / "lmt_psum_ptr.sv",
+        ROOT / "rtl" / "lmt_psum_log.sv",
         ROOT / "rtl" / "lmt_psum.sv",
         ROOT / "rtl" / "chk" / "lmt_psum_chk.sv",
     ]

@@ -63,8 +63,10 @@ Units
      - Eight two-port banks. LLR p of a job sits in bank p mod 8, or in the
        triangle layout of the coded-bit interleaver (ul, ilv = 1)
    * - Blind search (dl)
-     - ``lmt_search_ctrl``
-     - Validation, candidate order, hit and summary records
+     - ``lmt_search_ctrl``, ``lmt_search_order``, ``lmt_search_issue``,
+       ``lmt_search_rec``, ``lmt_search_dup``
+     - Validation and candidate order, job tokens, hit and summary records,
+       duplicate check
    * - Code construction
      - ``lmt_code_ctor``, ``lmt_crc_cols``
      - N, mode, frozen map; on the downlink one copy of the syndrome columns

@@ -23,7 +23,22 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
      - lmt_dl registers, job and result queues (the result queue is 4,096 bits, so it stays in flip-flops)
    * - search_ctrl
      - lmt_search_ctrl
-     - blind-search controller
+     - blind-search controller with lmt_search_cand, lmt_search_order, lmt_search_issue, lmt_search_rec and lmt_search_dup
+   * - search_cand
+     - lmt_search_cand
+     - header and candidate checks of the blind search (no clock, every path runs from an input port to an output port)
+   * - search_order
+     - lmt_search_order
+     - eligible candidates, minimum tree over span ends, dispatch, span errors and buffer release
+   * - search_issue
+     - lmt_search_issue
+     - job tokens, LLR reuse, dispatch and LLR counts
+   * - search_rec
+     - lmt_search_rec
+     - hit records, summary record and the search's run state
+   * - search_dup
+     - lmt_search_dup
+     - duplicate table of the first eight hits and its comparators
    * - llr_buffer_dl
      - lmt_llr_buffer, DEPTH = 1024, IHP_MACRO = 1
      - lmt_dl LLR buffer, 16 two-port 512 x 8 macros
@@ -91,11 +106,11 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
      - lmt_path_mgr
      - path manager
 
-The partial sums and the PM unit are each over three times the build size with their submodules (142,798 and 132,364 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. lmt_psum keeps only the commit enable of each slot (16 cells) and is otherwise wiring between its submodules, since its pointers and G-step select are in lmt_psum_ptr and its message half users and slot log in lmt_psum_log. The logic that lmt_pm_unit holds outside its submodules (94,974 cells, 50,092 of them single buffers from technology mapping) is contained only in the pm_unit build itself, because a build is synthesized from its top down and cannot leave the submodules out. The psum and pm_unit builds stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, but they are not routed. The leaf reduction is one module of 43,320 cells, a little above the build size, and cannot be split without an RTL change.
+The partial sums and the PM unit are each over three times the build size with their submodules (142,798 and 132,364 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. lmt_psum keeps only the commit enable of each slot (16 cells) and is otherwise wiring between its submodules, since its pointers and G-step select are in lmt_psum_ptr and its message half users and slot log in lmt_psum_log. The logic that lmt_pm_unit holds outside its submodules (94,974 cells, 50,092 of them single buffers from technology mapping) is contained only in the pm_unit build itself, because a build is synthesized from its top down and cannot leave the submodules out. The psum and pm_unit builds stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, but they are not routed. The blind-search controller came to 46,786 cells as one module, so it is now wiring between five submodules, each with a build of its own. With them it is 50,252 cells, none of them its own. The leaf reduction is one module of 43,320 cells, a little above the build size, and cannot be split without an RTL change.
 
 The path LLR memory (lmt_llr_mem with lmt_ch_mem) has no build yet, so the list does not yet cover the block. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
 
-The PE array and the leaf evaluation have no clock port. The constraints then create clk as a virtual clock, which still times their port-to-port paths against the 3.125 ns that a unit build leaves such a path. In the core both sit inside a register-to-register path of the full cycle (the PE array from the path LLR memory's read to its write and to the leaf reduction's registers, the leaf evaluation from registers of the leaf reduction and the PM unit to registers of the PM unit), so this budget is far stricter than the one they have in the top.
+The PE array, the leaf evaluation and the search candidate checks have no clock port. The constraints then create clk as a virtual clock, which still times their port-to-port paths against the 3.125 ns that a unit build leaves such a path. In the core both sit inside a register-to-register path of the full cycle (the PE array from the path LLR memory's read to its write and to the leaf reduction's registers, the leaf evaluation from registers of the leaf reduction and the PM unit to registers of the PM unit), so this budget is far stricter than the one they have in the top. The search candidate checks likewise feed the registers of lmt_search_order within one cycle in lmt_dl, from the job queue and the ingest's loaded count.
 
 Floorplan and power
 -------------------
@@ -114,7 +129,7 @@ Gate-level checks
 
 Both checks run outside CI, in Icarus, on the PDK's cell models without timing (``-gno-specify``) and with our own models of the SRAM macros (dv/macro_models).
 
-``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the PE array, the leaf evaluation, the partial sums of one slot and the message rows.
+``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the PE array, the leaf evaluation, the partial sums of one slot, the message rows and the search candidate checks.
 
 ``make gl-top`` runs one top-level test, ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64), through cocotb on a netlist of the whole lmt_dl. By default it takes the netlist that ``make synth-lmt_dl`` writes, and ``GL_TOP_NETLIST`` names another one.
 
@@ -242,8 +257,23 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
      - 19,526
      - not routed
    * - search_ctrl
-     - 46,786
-     - above the 40,000-cell build size
+     - 50,252
+     - split, see the builds; 46,786 as one module before the split
+   * - search_cand
+     - 23,171
+     - not routed, no clock
+   * - search_order
+     - 10,556
+     - not routed
+   * - search_issue
+     - 4,396
+     - not routed
+   * - search_rec
+     - 1,878
+     - not routed
+   * - search_dup
+     - 7,118
+     - not routed, 10,448 in the search_ctrl run
    * - csr_dl
      - 61,496
      - above the 40,000-cell build size; the result queue (128 x 32 bits, exactly the wrapper's 4,096-bit threshold, so flip-flops) is 40 % of its area

@@ -64,7 +64,7 @@ def busy_conditions(dut):
     return [
         ("job queue", lambda: int(dut.csr_fe_jobq_valid.value) != 0),
         ("ingest", lambda: int(dut.ing_csr_pkt_active.value) == 1),
-        ("search controller", lambda: int(dut.u_search_ctrl.run_q.value) == 1),
+        ("search controller", lambda: int(dut.u_search_ctrl.u_rec.run_q.value) == 1),
         ("code construction", lambda: int(core.u_code_ctor.state_q.value) != 0),
         ("rate recovery", lambda: int(core.rr_ch_wr_en.value) != 0),
         ("tree sequencer", lambda: int(core.u_tree_seq.run_state_q.value) != 0),

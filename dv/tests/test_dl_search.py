@@ -261,8 +261,8 @@ class DecoderActivity:
         control = self.dut.u_search_ctrl
         while True:
             await RisingEdge(self.dut.clk)
-            waiting = (int(control.disp_cnt_q.value) != int(control.res_cnt_q.value)
-                       or int(control.job_valid_q.value) == 1)
+            waiting = (int(control.u_issue.disp_cnt_q.value) != int(control.u_rec.res_cnt_q.value)
+                       or int(control.u_issue.job_valid_q.value) == 1)
             idle = waiting and int(core.u_tree_seq.run_state_q.value) == RUN_IDLE
             self.samples.append((idle, int(core.u_tree_seq.sched_wait_cycles_q.value)))
 

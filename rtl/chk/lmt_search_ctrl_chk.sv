@@ -142,5 +142,13 @@ endmodule
 
 bind lmt_search_ctrl lmt_search_ctrl_chk u_chk (
   .core_fe_res_id(core_fe_res_hdr.id),
+  .run_q(u_rec.run_q),
+  .beat_q(u_rec.beat_q),
+  .disp_cnt_q(u_issue.disp_cnt_q),
+  .llr_cnt_q(u_issue.llr_cnt_q),
+  .res_cnt_q(u_rec.res_cnt_q),
+  .hit_cnt_q(u_rec.hit_cnt_q),
+  .dup_cnt_q(u_rec.dup_cnt_q),
+  .dup_used_q(u_dup.dup_used_q),
   .*
 );

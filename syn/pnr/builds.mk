@@ -22,11 +22,44 @@ csr_dl_FLIST = rtl/lmt_dl.f
 csr_dl_PARAMS = IHP_MACRO 1
 csr_dl_LAYOUT = PNR_UTILIZATION=40
 
+# The search controller is above the build size, so each of its five
+# submodules has a build, and lmt_search_ctrl itself is only wiring.
 PNR_BUILDS += search_ctrl
 search_ctrl_TOP = lmt_search_ctrl
 search_ctrl_FLIST = rtl/lmt_dl.f
 search_ctrl_PARAMS =
 search_ctrl_LAYOUT = PNR_UTILIZATION=40
+
+# no clock, every path runs from an input port to an output port
+PNR_BUILDS += search_cand
+search_cand_TOP = lmt_search_cand
+search_cand_FLIST = rtl/lmt_dl.f
+search_cand_PARAMS =
+search_cand_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += search_order
+search_order_TOP = lmt_search_order
+search_order_FLIST = rtl/lmt_dl.f
+search_order_PARAMS =
+search_order_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += search_issue
+search_issue_TOP = lmt_search_issue
+search_issue_FLIST = rtl/lmt_dl.f
+search_issue_PARAMS =
+search_issue_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += search_rec
+search_rec_TOP = lmt_search_rec
+search_rec_FLIST = rtl/lmt_dl.f
+search_rec_PARAMS =
+search_rec_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += search_dup
+search_dup_TOP = lmt_search_dup
+search_dup_FLIST = rtl/lmt_dl.f
+search_dup_PARAMS =
+search_dup_LAYOUT = PNR_UTILIZATION=40
 
 # 16 two-port 512 x 8 macros, 8 banks of 1,024 LLRs
 PNR_BUILDS += llr_buffer_dl
@@ -180,5 +213,6 @@ result_writer_PARAMS = N_MAX 1024
 result_writer_LAYOUT = PNR_UTILIZATION=40
 
 # These units have no reset, so the reset check has nothing to look at. The
-# PE array and the leaf evaluation have no clock either.
-GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows
+# PE array, the leaf evaluation and the search candidate checks have no clock
+# either.
+GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows search_cand

@@ -474,6 +474,8 @@ def test_dl_frontend():
     sources = [ROOT / "rtl" / name for name in (
         "lmt_pkg.sv", "lmt_ram_1p.sv", "lmt_ram_2p.sv", "lmt_reset_sync.sv", "lmt_fifo.sv",
         "lmt_dl_pkg.sv", "lmt_llr_buffer.sv", "lmt_csr_dl.sv", "lmt_llr_ingest.sv",
+        "lmt_search_cand.sv", "lmt_search_order.sv", "lmt_search_issue.sv", "lmt_search_rec.sv",
+        "lmt_search_dup.sv",
         "lmt_search_ctrl.sv", "lmt_dl.sv",
         "chk/lmt_csr_dl_chk.sv", "chk/lmt_llr_ingest_chk.sv", "chk/lmt_search_ctrl_chk.sv",
         "chk/lmt_dl_chk.sv")]

@@ -182,7 +182,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/crc_result/test_crc_result.py::test_crc_result``
      - line gone, leaves the table (line gone from rtl/lmt_result_writer.sv)
    * - M17
-     - rtl/lmt_search_order.sv:163
+     - rtl/lmt_search_order.sv:141
      - dl_frontend
      - datapath
      - hold
@@ -191,7 +191,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
      - waived: group_q is a pipeline register loaded from group_min on every clock after reset, and it reaches a decision only through pick_q at dispatch_go, which waits for stale_q (loaded with PICK_LATENCY = 2 when a search starts) to count down, so its reset value is overwritten before any use; no eqy proof was run
    * - M18
-     - rtl/lmt_search_order.sv:186
+     - rtl/lmt_search_order.sv:164
      - dl_frontend
      - control
      - swap-ternary
@@ -200,7 +200,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
      - killed (test failed)
    * - M19
-     - rtl/lmt_search_order.sv:207
+     - rtl/lmt_search_order.sv:185
      - dl_frontend
      - control
      - invert-condition

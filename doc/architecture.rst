@@ -63,8 +63,10 @@ Units
      - Eight two-port banks. LLR p of a job sits in bank p mod 8, or in the
        triangle layout of the coded-bit interleaver (ul, ilv = 1)
    * - Blind search (dl)
-     - ``lmt_search_ctrl``
-     - Validation, candidate order, hit and summary records
+     - ``lmt_search_ctrl``, ``lmt_search_order``, ``lmt_search_issue``,
+       ``lmt_search_rec``, ``lmt_search_dup``
+     - Validation and candidate order, job tokens, hit and summary records,
+       duplicate check
    * - Code construction
      - ``lmt_code_ctor``, ``lmt_code_params``, ``lmt_info_walk``,
        ``lmt_info_scan``, ``lmt_crc_cols``
@@ -82,7 +84,8 @@ Units
      - 64 min-sum PEs, channel memory, banked path-LLR memory with
        copy-on-write pointers
    * - Partial sums
-     - ``lmt_psum``, ``lmt_psum_slot``, ``lmt_msg_rows``
+     - ``lmt_psum``, ``lmt_psum_slot``, ``lmt_psum_ptr``, ``lmt_psum_log``,
+       ``lmt_msg_rows``
      - Partial sums per slot, message rows and slot log for the traceback
    * - Leaf reductions
      - ``lmt_leaf_reduce``, ``lmt_leaf_eval``
@@ -735,7 +738,10 @@ Every slot keeps its partial sums in its own ``lmt_psum_slot``, so synthesis
 maps eight slot-sized blocks of one module. A slot's row holds N_MAX - 1 bits.
 Stage t takes bits 2^t - 1 to 2^(t+1) - 2 and holds the 2^t partial sums of the
 last finished left child at stage t. Which slot's row holds a stage for a path
-is given by a 3-bit pointer per slot and stage in ``lmt_psum``.
+is given by a 3-bit pointer per slot and stage in ``lmt_psum_ptr``.
+``lmt_psum`` itself only connects the slots, the pointers, ``lmt_psum_log``
+(message half users, message row write alignment and the slot log) and
+``lmt_msg_rows``.
 
 On a commit, each valid slot takes its parent's pointers. Inside the slot, the
 parent path's stages below the top one are read through those pointers from all
@@ -823,8 +829,10 @@ figures in ``synth_stat.txt`` before any buffering, macros included.
 
 Of the 2.757 mm² of ``lmt_psum``, each ``lmt_psum_slot`` takes 0.170 mm²
 (1.358 mm² for the eight), the message rows 0.843 mm², the slot log's four
-macros 0.353 mm² and the pointers with the G-step select 0.204 mm². The 16
-macros alone cover 0.808 mm² of the message rows. The register form at
+macros 0.353 mm² and the pointers with the G-step select 0.204 mm². These
+figures are from before the pointers and the slot log moved into
+``lmt_psum_ptr`` and ``lmt_psum_log``. The 16 macros alone cover 0.808 mm² of
+the message rows. The register form at
 N_MAX = 1,024 was not synthesized, since it holds twice the bits of the
 512 case, which is already larger than the macros.
 

@@ -24,11 +24,44 @@ csr_dl_FLIST = rtl/lmt_dl.f
 csr_dl_PARAMS = IHP_MACRO 1
 csr_dl_LAYOUT = PNR_UTILIZATION=40
 
+# The search controller is above the build size, so each of its five
+# submodules has a build, and lmt_search_ctrl itself is only wiring.
 PNR_BUILDS += search_ctrl
 search_ctrl_TOP = lmt_search_ctrl
 search_ctrl_FLIST = rtl/lmt_dl.f
 search_ctrl_PARAMS =
 search_ctrl_LAYOUT = PNR_UTILIZATION=40
+
+# no clock, every path runs from an input port to an output port
+PNR_BUILDS += search_cand
+search_cand_TOP = lmt_search_cand
+search_cand_FLIST = rtl/lmt_dl.f
+search_cand_PARAMS =
+search_cand_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += search_order
+search_order_TOP = lmt_search_order
+search_order_FLIST = rtl/lmt_dl.f
+search_order_PARAMS =
+search_order_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += search_issue
+search_issue_TOP = lmt_search_issue
+search_issue_FLIST = rtl/lmt_dl.f
+search_issue_PARAMS =
+search_issue_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += search_rec
+search_rec_TOP = lmt_search_rec
+search_rec_FLIST = rtl/lmt_dl.f
+search_rec_PARAMS =
+search_rec_LAYOUT = PNR_UTILIZATION=40
+
+PNR_BUILDS += search_dup
+search_dup_TOP = lmt_search_dup
+search_dup_FLIST = rtl/lmt_dl.f
+search_dup_PARAMS =
+search_dup_LAYOUT = PNR_UTILIZATION=40
 
 # 16 two-port 512 x 8 macros, 8 banks of 1,024 LLRs
 PNR_BUILDS += llr_buffer_dl
@@ -107,8 +140,9 @@ leaf_reduce_LAYOUT = PNR_UTILIZATION=40
 leaf_reduce_BUDGET_FROM = lmt_ul
 
 # The partial sums with their submodules are over three times the build
-# size, so lmt_psum_slot (eight instances of one build) and lmt_msg_rows
-# also have builds of their own.
+# size, so lmt_psum_slot (eight instances of one build), lmt_psum_ptr,
+# lmt_psum_log and lmt_msg_rows also have builds of their own, and lmt_psum
+# itself holds little more than the wiring between them.
 PNR_BUILDS += psum
 psum_TOP = lmt_psum
 psum_FLIST = rtl/lmt_core.f
@@ -122,6 +156,19 @@ psum_slot_FLIST = rtl/lmt_core.f
 psum_slot_PARAMS = N_MAX 1024
 psum_slot_LAYOUT = PNR_UTILIZATION=40
 psum_slot_BUDGET_FROM = lmt_ul
+
+PNR_BUILDS += psum_ptr
+psum_ptr_TOP = lmt_psum_ptr
+psum_ptr_FLIST = rtl/lmt_core.f
+psum_ptr_PARAMS = N_MAX 1024
+psum_ptr_LAYOUT = PNR_UTILIZATION=40
+
+# four one-port macros, 512 x 64 and 512 x 8 for each half of the slot log
+PNR_BUILDS += psum_log
+psum_log_TOP = lmt_psum_log
+psum_log_FLIST = rtl/lmt_core.f
+psum_log_PARAMS = N_MAX 1024 IHP_MACRO 1
+psum_log_LAYOUT = PNR_CORE_SIDE=1000 PNR_MAX_BUFFER_PERCENT=100
 
 # 16 one-port 64 x 64 macros. Its input ports reach the macro pins through
 # little logic, as in the LLR buffer, so hold repair gets the larger cap. The
@@ -204,5 +251,6 @@ result_writer_LAYOUT = PNR_UTILIZATION=40
 result_writer_BUDGET_FROM = lmt_ul
 
 # These units have no reset, so the reset check has nothing to look at. The
-# PE array and the leaf evaluation have no clock either.
-GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows
+# PE array, the leaf evaluation and the search candidate checks have no clock
+# either.
+GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows search_cand

@@ -38,30 +38,35 @@ search_cand_TOP = lmt_search_cand
 search_cand_FLIST = rtl/lmt_dl.f
 search_cand_PARAMS =
 search_cand_LAYOUT = PNR_UTILIZATION=40
+search_cand_BUDGET_FROM = search_ctrl
 
 PNR_BUILDS += search_order
 search_order_TOP = lmt_search_order
 search_order_FLIST = rtl/lmt_dl.f
 search_order_PARAMS =
 search_order_LAYOUT = PNR_UTILIZATION=40
+search_order_BUDGET_FROM = search_ctrl
 
 PNR_BUILDS += search_issue
 search_issue_TOP = lmt_search_issue
 search_issue_FLIST = rtl/lmt_dl.f
 search_issue_PARAMS =
 search_issue_LAYOUT = PNR_UTILIZATION=40
+search_issue_BUDGET_FROM = search_ctrl
 
 PNR_BUILDS += search_rec
 search_rec_TOP = lmt_search_rec
 search_rec_FLIST = rtl/lmt_dl.f
 search_rec_PARAMS =
 search_rec_LAYOUT = PNR_UTILIZATION=40
+search_rec_BUDGET_FROM = search_ctrl
 
 PNR_BUILDS += search_dup
 search_dup_TOP = lmt_search_dup
 search_dup_FLIST = rtl/lmt_dl.f
 search_dup_PARAMS =
 search_dup_LAYOUT = PNR_UTILIZATION=40
+search_dup_BUDGET_FROM = search_ctrl
 
 # 16 two-port 512 x 8 macros, 8 banks of 1,024 LLRs
 PNR_BUILDS += llr_buffer_dl
@@ -162,6 +167,7 @@ psum_ptr_TOP = lmt_psum_ptr
 psum_ptr_FLIST = rtl/lmt_core.f
 psum_ptr_PARAMS = N_MAX 1024
 psum_ptr_LAYOUT = PNR_UTILIZATION=40
+psum_ptr_BUDGET_FROM = psum
 
 # four one-port macros, 512 x 64 and 512 x 8 for each half of the slot log
 PNR_BUILDS += psum_log
@@ -169,6 +175,7 @@ psum_log_TOP = lmt_psum_log
 psum_log_FLIST = rtl/lmt_core.f
 psum_log_PARAMS = N_MAX 1024 IHP_MACRO 1
 psum_log_LAYOUT = PNR_CORE_SIDE=1000 PNR_MAX_BUFFER_PERCENT=100
+psum_log_BUDGET_FROM = psum
 
 # 16 one-port 64 x 64 macros. Its input ports reach the macro pins through
 # little logic, as in the LLR buffer, so hold repair gets the larger cap. The

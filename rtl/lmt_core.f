@@ -29,5 +29,8 @@ rtl/lmt_path_mgr.sv
 rtl/lmt_pm_unit.sv
 rtl/lmt_crc_min_tree.sv
 rtl/lmt_crc_unit.sv
+rtl/lmt_rw_trace.sv
+rtl/lmt_rw_compact.sv
+rtl/lmt_rw_payload.sv
 rtl/lmt_result_writer.sv
 rtl/lmt_core.sv

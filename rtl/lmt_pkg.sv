@@ -200,6 +200,14 @@ package lmt_pkg;
     logic [L_MAX-1:0][SLOT_W-1:0] parent;
   } lmt_slot_log_t;
 
+  // compacted frozen-map word in the result writer, ranks base up to top - 1
+  typedef struct packed {
+    logic last;
+    logic [63:0] bits;
+    logic [K_W-1:0] base;
+    logic [K_W-1:0] top;
+  } lmt_rw_ranks_t;
+
   // result header, constant over the beats of one record
   typedef struct packed {
     logic [JOB_ID_W-1:0] id;

@@ -311,7 +311,7 @@ bind lmt_core lmt_core_cov u_core_cov (
   .seq_run_state(u_tree_seq.run_state_q),
   .pm_running(u_pm_unit.running_q),
   .rw_state(u_result_writer.state_q),
-  .rw_cmp_fire(u_result_writer.cmp_fire),
-  .rw_frz_pop(u_result_writer.frz_pop)
+  .rw_cmp_fire(u_result_writer.u_compact.cmp_fire),
+  .rw_frz_pop(u_result_writer.u_compact.frz_pop)
 );
 

@@ -73,13 +73,16 @@ module lmt_result_writer
   logic msg_half_q;
   logic final_take;
   logic final_zero;
+  logic final_trace;
   logic [K_W-1:0] final_a_len;
   logic [K_W-1:0] rank_limit;
   logic unused_inputs;
 
   // between the parts
   logic [N_MAX-1:0] trace_row;
-  logic [POS_W:0] trace_frontier;
+  logic copy_valid;
+  logic copy_last;
+  logic [POS_W-1:0] copy_first_bit;
   logic trace_done;
   logic ranks_valid;
   lmt_rw_ranks_t ranks;
@@ -96,6 +99,7 @@ module lmt_result_writer
   assign rw_crc_final_ready = (state_q == RW_IDLE);
   assign final_take = crc_rw_final_valid && rw_crc_final_ready;
   assign final_zero = (crc_rw_final.status == RES_EARLY_TERM);
+  assign final_trace = !final_zero && (psum_rw_log_count != '0);
   assign final_a_len = crc_rw_prep.code.a_len;
 
   always_ff @(posedge clk) begin
@@ -180,7 +184,7 @@ module lmt_result_writer
     .clk                (clk),
     .rst_n              (rst_n),
     .final_take         (final_take),
-    .final_zero         (final_zero),
+    .final_trace        (final_trace),
     .final_winner       (crc_rw_final.winner),
     .rw_psum_log_rd_en  (rw_psum_log_rd_en),
     .rw_psum_log_addr   (rw_psum_log_addr),
@@ -192,7 +196,9 @@ module lmt_result_writer
     .psum_rw_blk_bits   (psum_rw_blk_bits),
     .rw_psum_msg_release(rw_psum_msg_release),
     .trace_row          (trace_row),
-    .trace_frontier     (trace_frontier),
+    .copy_valid         (copy_valid),
+    .copy_last          (copy_last),
+    .copy_first_bit     (copy_first_bit),
     .trace_done         (trace_done)
   );
 
@@ -206,11 +212,14 @@ module lmt_result_writer
     .rst_n              (rst_n),
     .final_take         (final_take),
     .final_zero         (final_zero),
+    .final_trace        (final_trace),
     .final_n_log2       (crc_rw_prep.code.n_log2),
     .final_k            (crc_rw_prep.job.k),
     .rank_limit         (rank_limit),
     .trace_row          (trace_row),
-    .trace_frontier     (trace_frontier),
+    .copy_valid         (copy_valid),
+    .copy_last          (copy_last),
+    .copy_first_bit     (copy_first_bit),
     .rw_ctor_frz_rd_en  (rw_ctor_frz_rd_en),
     .rw_ctor_frz_addr   (rw_ctor_frz_addr),
     .ctor_rw_frz_data   (ctor_rw_frz_data),

@@ -1,9 +1,10 @@
 // Result writer compaction
 //
-// We read the job's frozen map from the top word of the code down and, each time the
-// traceback has passed more of a word's information bits, move those bits of the winner
-// row to the bottom of the word in position order. Each piece leaves with the ranks it
-// fills, counting down from K, for the rank buffer of lmt_rw_payload.
+// We follow the traceback's frontier, read the job's frozen map from the top word of the
+// code down and, each time the traceback has passed more of a word's information bits,
+// move those bits of the winner row to the bottom of the word in position order. Each
+// piece leaves with the ranks it fills, counting down from K, for the rank buffer of
+// lmt_rw_payload.
 module lmt_rw_compact
   import lmt_pkg::*;
 #(
@@ -16,13 +17,16 @@ module lmt_rw_compact
   // job start
   input logic               final_take,
   input logic               final_zero,
+  input logic               final_trace,
   input logic [N_LOG_W-1:0] final_n_log2,
   input logic [    K_W-1:0] final_k,
   input logic [    K_W-1:0] rank_limit,
 
-  // winner row from the traceback
+  // winner row and the traceback's copy into it
   input logic [N_MAX-1:0] trace_row,
-  input logic [END_W-1:0] trace_frontier,
+  input logic             copy_valid,
+  input logic             copy_last,
+  input logic [POS_W-1:0] copy_first_bit,
 
   // frozen map of the job
   output logic               rw_ctor_frz_rd_en,
@@ -52,6 +56,7 @@ module lmt_rw_compact
 
   logic [POS_W-1:0] final_last_pos;
   logic [WORD_LOG-1:0] last_bit_q;
+  logic [END_W-1:0] frontier_q;
 
   // frozen-map reads
   logic frz_active_q;
@@ -119,6 +124,22 @@ module lmt_rw_compact
   always_ff @(posedge clk) begin
     if (final_take) begin
       last_bit_q <= final_last_pos[WORD_LOG-1:0];
+    end
+  end
+
+  // Every position at or above the frontier holds the winner's bit. The frontier
+  // follows the traceback's copy stage and is kept here, beside its only reader, so
+  // the path from it to the frozen-map read enable stays inside this module.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frontier_q <= '0;
+    end else if (final_take) begin
+      frontier_q <= final_trace ? END_W'(N_MAX) : '0;
+    end else if (copy_valid) begin
+      frontier_q <= END_W'(copy_first_bit);
+      if (copy_last) begin
+        frontier_q <= '0;
+      end
     end
   end
 
@@ -191,11 +212,11 @@ module lmt_rw_compact
   always_comb begin
     logic [END_W-WORD_LOG-1:0] frontier_word;
     logic [WORD_BITS-1:0] passed;
-    frontier_word = trace_frontier[END_W-1:WORD_LOG];
+    frontier_word = frontier_q[END_W-1:WORD_LOG];
     if (frontier_word < (END_W - WORD_LOG)'(frz_head.word)) begin
       cmp_from = '0;
     end else if (frontier_word == (END_W - WORD_LOG)'(frz_head.word)) begin
-      cmp_from = (WORD_LOG + 1)'(trace_frontier[WORD_LOG-1:0]);
+      cmp_from = (WORD_LOG + 1)'(frontier_q[WORD_LOG-1:0]);
     end else begin
       cmp_from = (WORD_LOG + 1)'(WORD_BITS);
     end

@@ -2,21 +2,20 @@
 //
 // We walk the slot log from its last entry down, two entries a cycle, starting at the
 // winner's slot, and copy each forking leaf's block of message bits from the slot the
-// path held after that leaf into the winner row. The frontier tells the compaction how
-// far down the row is complete.
+// path held after that leaf into the winner row. The copy stage goes out with the row,
+// so the compaction can tell how far down the row is complete.
 module lmt_rw_trace
   import lmt_pkg::*;
 #(
   parameter  int N_MAX   = 1024,
-  localparam int BLOCK_W = POS_W - $clog2(LEAF_MAX),
-  localparam int END_W   = POS_W + 1
+  localparam int BLOCK_W = POS_W - $clog2(LEAF_MAX)
 ) (
   input logic clk,
   input logic rst_n,
 
   // job start
   input logic              final_take,
-  input logic              final_zero,
+  input logic              final_trace,
   input logic [SLOT_W-1:0] final_winner,
 
   // slot log, an even and an odd entry a read
@@ -32,15 +31,18 @@ module lmt_rw_trace
   input  logic [1:0][LEAF_MAX-1:0] psum_rw_blk_bits,
   output logic                     rw_psum_msg_release,
 
-  // winner row, complete at and above the frontier
+  // winner row and the copy into it
   output logic [N_MAX-1:0] trace_row,
-  output logic [END_W-1:0] trace_frontier,
+  output logic             copy_valid,
+  output logic             copy_last,
+  output logic [POS_W-1:0] copy_first_bit,
   output logic             trace_done
 );
 
   localparam int BLOCK_LOG = $clog2(LEAF_MAX);
   localparam int BLOCKS = N_MAX / LEAF_MAX;
   localparam int PAIR_W = CNT_W - 1;
+  localparam int END_W = POS_W + 1;
 
   // one traced entry: the slot whose row holds the leaf, its first bit and the
   // end of the positions it owns
@@ -52,7 +54,6 @@ module lmt_rw_trace
   } rw_entry_t;
 
   logic [CNT_W-1:0] final_count;
-  logic final_trace;
 
   logic [PAIR_W-1:0] pair_addr_q;
   logic [PAIR_W:0] pair_left_q;
@@ -73,11 +74,9 @@ module lmt_rw_trace
   logic copy_valid_q;
   logic copy_last_q;
   logic [N_MAX-1:0] path_row_q;
-  logic [END_W-1:0] frontier_q;
   logic trace_done_q;
 
   assign final_count = psum_rw_log_count;
-  assign final_trace = !final_zero && (final_count != '0);
 
   // slot log reads, top pair first; an odd count leaves the top pair's odd entry unused
   assign pair_issue = (pair_left_q != '0);
@@ -214,25 +213,21 @@ module lmt_rw_trace
     end
   end
 
-  // every position at or above the frontier holds the winner's bit
+  assign trace_row = path_row_q;
+  assign copy_valid = copy_valid_q;
+  assign copy_last = copy_last_q;
+  assign copy_first_bit = copy_entry_q[0].first_bit;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      frontier_q   <= '0;
       trace_done_q <= 1'b1;
     end else if (final_take) begin
-      frontier_q   <= final_trace ? END_W'(N_MAX) : '0;
       trace_done_q <= !final_trace;
-    end else if (copy_valid_q) begin
-      frontier_q <= END_W'(copy_entry_q[0].first_bit);
-      if (copy_last_q) begin
-        frontier_q   <= '0;
-        trace_done_q <= 1'b1;
-      end
+    end else if (copy_valid_q && copy_last_q) begin
+      trace_done_q <= 1'b1;
     end
   end
 
-  assign trace_row = path_row_q;
-  assign trace_frontier = frontier_q;
   assign trace_done = trace_done_q;
 
   // the rows and log are released after their last read

@@ -164,7 +164,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery``
      - line gone, leaves the table (line gone from rtl/lmt_rate_recovery.sv)
    * - M15
-     - rtl/lmt_result_writer.sv:262
+     - rtl/lmt_result_writer.sv:108
      - crc_result
      - datapath
      - hold

@@ -98,7 +98,8 @@ Units
      - ``lmt_crc_unit``
      - Syndromes per slot, early termination, CRC-aided final choice, PM gap
    * - Result writer
-     - ``lmt_result_writer``
+     - ``lmt_result_writer``, ``lmt_rw_trace``, ``lmt_rw_compact``,
+       ``lmt_rw_payload``
      - Traceback, payload assembly, result record
 
 Leaf reductions
@@ -836,6 +837,13 @@ are dropped. The first beat leaves in the cycle of the last payload write. In
 the unit testbench at L = 8, the last beat of (K = 512, E = 1,060), with the 73
 forking leaves of its special-leaf schedule, leaves 51 cycles after the final
 choice is taken.
+
+The three steps are submodules of ``lmt_result_writer``, which keeps the job's
+state, header and halves. ``lmt_rw_trace`` walks the log and holds the winner
+row, ``lmt_rw_compact`` holds the frontier, the frozen-map reads and the
+compaction, and ``lmt_rw_payload`` holds the rank buffer, the scatter and the
+beat queue. The row, the copy stage and the compacted pieces cross between them
+straight from registers.
 
 Step issue
 ~~~~~~~~~~

@@ -50,7 +50,16 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
      - CRC unit
    * - result_writer
      - lmt_result_writer, N_MAX = 1024
-     - result writer
+     - result writer with lmt_rw_trace, lmt_rw_compact and lmt_rw_payload
+   * - rw_trace
+     - lmt_rw_trace, N_MAX = 1024
+     - traceback of the result writer and the winner row
+   * - rw_compact
+     - lmt_rw_compact, N_MAX = 1024
+     - frozen-map reads and compaction into rank order
+   * - rw_payload
+     - lmt_rw_payload, N_MAX = 1024
+     - rank buffer, payload and result beats
    * - rate_recovery
      - lmt_rate_recovery, N_MAX = 1024
      - rate recovery with lmt_ilv_geom
@@ -243,8 +252,17 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
      - above the 40,000-cell build size; the result queue (128 x 32 bits, exactly the wrapper's 4,096-bit threshold, so flip-flops) is 40 % of its area
 
    * - result_writer
-     - 40,247
-     - at the 40,000-cell build size
+     - 30,525
+     - not routed, with its three parts, 184 cells of its own
+   * - rw_trace
+     - 12,694
+     - not routed
+   * - rw_compact
+     - 6,527
+     - not routed
+   * - rw_payload
+     - 11,155
+     - not routed
    * - tree_seq
      - 6,462
      - with two macros, started at the end of this round and not yet finished

@@ -290,6 +290,8 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
 
 code_ctor and llr_buffer_ul have not been run.
 
+The result writer is split into lmt_rw_trace, lmt_rw_compact and lmt_rw_payload, each well under the build size. With the three parts kept as hierarchy levels it comes to 30,525 cells, against 24,613 for the unsplit module synthesized again the same way (rather than the 40,247 listed before), with the same 2,673 flip-flops. The difference is in the mapping of the logic gates. Synthesized with all three parts flattened into the parent, the split RTL gives 24,706 cells, while flattening any one part alone still gives 30,271 to 30,566.
+
 .. list-table:: Reset from X (``make gl-reset-<build>``)
    :header-rows: 1
 

@@ -117,7 +117,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - lmt_dl never makes a job wait for the downlink column table: the search controller takes the next search only after the previous summary, which follows every candidate's release of the table. So the top-level cases that change K between overlapping searches (test_dl_tables) never reach the rebuild that waits for users, and only test_crc_cols does. The cover point for it is excluded with that reason, argued from the RTL.
 - dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. The list was checked by hand against the merged data in this revision.
 - The planted bug of `make planted` (doc/verification.rst) is tied to the stimulus of its test case (the decode and fork step it swaps at), so a change to that case needs the row updated. A stale row fails rather than passing.
-- The result writer's frozen-map read enable depends combinationally on the traceback position. The frontier register that holds it sits in lmt_rw_compact beside the compaction, so the path stays inside that module (+5.3 ns slack in the unit synthesis of lmt_result_writer before the split).
+- The result writer's frozen-map read enable depends combinationally on the traceback position. The frontier register that holds it sits in lmt_rw_compact beside the compaction, so the path stays inside that module. The read enable had +5.3 ns of slack in the unit synthesis of lmt_result_writer before the split, and has +4.68 ns in that of lmt_rw_compact (`make synth-unit`), where its worst path starts at the read pointer of the frozen-map queue.
 - dv/unit/leaf keeps its own copy of the struct packing helpers that dv/tb/core_trace.py holds.
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.
 

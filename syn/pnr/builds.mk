@@ -250,32 +250,14 @@ crc_unit_PARAMS =
 crc_unit_LAYOUT = PNR_UTILIZATION=40
 crc_unit_BUDGET_FROM = lmt_ul
 
-# The result writer is split into its traceback, compaction and payload, and
-# each part has a build of its own.
+# The result writer with its traceback, compaction and payload parts is one
+# build of about 30,000 cells.
 PNR_BUILDS += result_writer
 result_writer_TOP = lmt_result_writer
 result_writer_FLIST = rtl/lmt_core.f
 result_writer_PARAMS = N_MAX 1024
 result_writer_LAYOUT = PNR_UTILIZATION=40
 result_writer_BUDGET_FROM = lmt_ul
-
-PNR_BUILDS += rw_trace
-rw_trace_TOP = lmt_rw_trace
-rw_trace_FLIST = rtl/lmt_core.f
-rw_trace_PARAMS = N_MAX 1024
-rw_trace_LAYOUT = PNR_UTILIZATION=40
-
-PNR_BUILDS += rw_compact
-rw_compact_TOP = lmt_rw_compact
-rw_compact_FLIST = rtl/lmt_core.f
-rw_compact_PARAMS = N_MAX 1024
-rw_compact_LAYOUT = PNR_UTILIZATION=40
-
-PNR_BUILDS += rw_payload
-rw_payload_TOP = lmt_rw_payload
-rw_payload_FLIST = rtl/lmt_core.f
-rw_payload_PARAMS = N_MAX 1024
-rw_payload_LAYOUT = PNR_UTILIZATION=40
 
 # These units have no reset, so the reset check has nothing to look at. The
 # PE array, the leaf evaluation and the search candidate checks have no clock

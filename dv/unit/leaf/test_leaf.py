@@ -12,7 +12,12 @@ from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Time
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(HERE))
+for folder in (ROOT / "dv" / "model", ROOT / "dv" / "tb"):
+    if str(folder) not in sys.path:
+        sys.path.insert(0, str(folder))
 
+import core_trace  # noqa: E402
+from core_trace import pack, unpack  # noqa: E402
 from leaf_rules import BIT, CLASS_NAMES, LEAF_MAX, MINS, R0, R1, REP, SPC, bits_word, leaf_step, reduce_leaf  # noqa: E402
 
 L_MAX = 8
@@ -24,8 +29,8 @@ LATENCY = 2
 SIZES = {R0: (0, 7), BIT: (0, 0), REP: (1, 5), SPC: (2, 5), R1: (1, 5)}
 R0_SIZE_LOG2_MAX = 9
 
-# packed structs of lmt_pkg, most significant field first
-LEAF = [("cls", 3), ("size_log2", 3), ("first_bit", 10), ("last", 1)]
+# lmt_leaf_t of the shared trace monitor, with the width of size_log2 taken from the build
+LEAF = list(core_trace.LEAF)
 
 
 def take_leaf_width(size_log2_width):
@@ -38,23 +43,6 @@ STEP = [("forks", 1), ("last", 1), ("kept_word", 32), ("alt_word", 32), ("kept_a
 
 def width(fields):
     return sum(size for _, size in fields)
-
-
-def pack(fields, values):
-    word = 0
-    for name, size in fields:
-        value = values.get(name, 0)
-        assert 0 <= value < (1 << size), f"{name}={value} does not fit in {size} bits"
-        word = (word << size) | value
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, size in reversed(fields):
-        values[name] = word & ((1 << size) - 1)
-        word >>= size
-    return values
 
 
 def join(values, size):

@@ -16,7 +16,9 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(HERE))
 sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
 
+from core_trace import JOB, pack, unpack  # noqa: E402
 from leaf_rules import LEAF_MAX, MINS, bits_word, reduce_leaf  # noqa: E402
 from lmt_model import channel, construct, decoder, encode, job, ratemat  # noqa: E402
 
@@ -31,27 +33,7 @@ LLR_CH_W = 6
 TIMEOUT = 200_000
 CRC_CODES = {6: 0, 11: 1, 24: 2}
 
-JOB = [
-    ("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("e", 14), ("llr_base", 13),
-    ("crc", 2), ("crc_ilv", 1), ("rnti", 16), ("list_log2", 2), ("early_stop", 1),
-    ("pm_gap_min", 10), ("bit_ilv", 1), ("share_llr", 1),
-]
 RED = [("hard", 32), ("sum_neg", 12), ("sum_pos", 12), ("mag", 3 * 7), ("pos", 3 * 5)]
-
-
-def pack(fields, values):
-    word = 0
-    for name, size in fields:
-        word = (word << size) | values.get(name, 0)
-    return word
-
-
-def unpack(fields, word):
-    values = {}
-    for name, size in reversed(fields):
-        values[name] = word & ((1 << size) - 1)
-        word >>= size
-    return values
 
 
 def split(word, count, size):

@@ -16,7 +16,9 @@ LINT_VERILATOR := $(addprefix lint-verilator-,$(TOPS))
 LINT_SLANG := $(addprefix lint-slang-,$(TOPS))
 ELAB := $(addprefix elab-,$(TOPS))
 SYNTH := $(addprefix synth-,$(TOPS))
-FORMAL := $(addprefix formal-,$(basename $(notdir $(wildcard formal/*.sby))))
+# the longest proof first, so that make -j runs the others beside it
+FORMAL_FIRST := path_mgr
+FORMAL := $(addprefix formal-,$(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(basename $(notdir $(wildcard formal/*.sby)))))
 
 include syn/pnr/builds.mk
 PNR := $(addprefix pnr-,$(PNR_BUILDS))
@@ -54,7 +56,7 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler mutants planted clean
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler mutants planted clean
 .PHONY: synth synth-unit formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
 .PHONY: pnr pnr-report $(PNR) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET)
 
@@ -284,8 +286,17 @@ coverage:
 	rm -rf $(BUILD)/coverage
 	@status=0; \
 	LMT_COVERAGE=1 $(MAKE) --no-print-directory test-top || status=$$?; \
-	$(PYTHON) dv/tb/coverage_report.py --min 90 --junit $(BUILD)/pytest/test-top.xml $(BUILD)/coverage || status=$$?; \
+	$(MAKE) --no-print-directory coverage-report || status=$$?; \
 	exit $$status
+
+# coverage-report reports the data already in build/coverage. CI runs the
+# whole suite once with LMT_COVERAGE=1 and reports with
+# COVERAGE_JUNIT=build/pytest/test.xml, so the top-level cases are not run a
+# second time. Every top-level case of the report must have left its data.
+COVERAGE_JUNIT ?= $(BUILD)/pytest/test-top.xml
+
+coverage-report:
+	$(PYTHON) dv/tb/coverage_report.py --min 90 --junit $(COVERAGE_JUNIT) $(BUILD)/coverage
 
 # mutants
 # Each row of doc/mutants.rst runs against its own copy of the tree under

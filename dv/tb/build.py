@@ -19,7 +19,8 @@ TIMESCALE = ("1ns", "1ps")
 # unit testbenches keep going past warnings, which lint reports for the shipped tops
 UNIT_ARGS = BUILD_ARGS + ["-Wno-fatal"]
 # LMT_COVERAGE=1 builds the tops with line coverage into their own folders, and
-# every top-level case writes build/coverage/<module>.<case>.dat (make coverage)
+# every top-level case writes build/coverage/<module>.<case>.dat (make coverage).
+# Unit benches are never built with coverage, so they write no data.
 COVERAGE = bool(int(os.environ.get("LMT_COVERAGE", "0")))
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_DIR = ROOT / "build" / "coverage"
@@ -113,6 +114,7 @@ def build(top, name, parameters=None, extra_args=(), waves=None):
             waves=waves,
             log_file=directory / "build.log",
         )
+    runner.lmt_coverage = COVERAGE
     return runner
 
 
@@ -195,7 +197,7 @@ def run(runner, top, name, module, testcase, seed=1, extra_env=None):
     results.parent.mkdir(parents=True, exist_ok=True)
     (build_dir(name) / "logs").mkdir(parents=True, exist_ok=True)
     plusargs = ["+verilator+rand+reset+2", f"+verilator+seed+{init_seed(testcase)}"]
-    if COVERAGE:
+    if getattr(runner, "lmt_coverage", False):
         COVERAGE_DIR.mkdir(parents=True, exist_ok=True)
         coverage_file = COVERAGE_DIR / f"{module}.{testcase}.dat"
         coverage_file.unlink(missing_ok=True)

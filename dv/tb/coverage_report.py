@@ -21,10 +21,13 @@ POINT_KINDS = ("block", "if", "else", "elsif", "case", "cond_then", "cond_else")
 
 
 def expected_cases(junit):
-    """Data file names of every case that ran, from the pytest report."""
+    """Data file names of every top-level case that ran, from the pytest report.
+
+    The report may be of the whole suite, whose unit cases build no top and leave no data.
+    """
     names = []
     for case in ElementTree.parse(junit).getroot().iter("testcase"):
-        if case.find("skipped") is not None:
+        if case.find("skipped") is not None or not case.get("classname", "").startswith("dv.tests."):
             continue
         module = case.get("classname").rsplit(".", 1)[-1]
         name = case.get("name")

@@ -80,8 +80,8 @@ build, and the result says that too. The run of a row stops at its first failing
      - stuck-at-0
      - ``aw_held_q <= 1'b1;``
      - ``aw_held_q <= 1'b0;``
-     - ``dv/tests/test_dl_control.py::test_dl_control[register_map]``
-     - killed (test failed); test corrected from test_dl_frontend to test_dl_control[register_map], a correction of the test choice, not a row change
+     - ``dv/tests/test_dl_control.py::test_dl_control[write_orders]``
+     - killed (test failed); test corrected from test_dl_frontend to test_dl_control[register_map], a correction of the test choice, not a row change, then to test_dl_control[write_orders], which bounds the response of each write and so kills it without the 400,000-cycle watchdog
    * - M06
      - rtl/lmt_csr_dl.sv:326
      - dl_frontend

@@ -4,13 +4,13 @@ import numpy as np
 import pytest
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import RisingEdge, with_timeout
 from lmt_model.search import Config, Features
 
 import build
 from core_trace import print_report
 from axil import ADDRESS_FIRST, DATA_FIRST, OKAY, SLVERR, TOGETHER
-from dl_env import MISSING_SUMMARY_CYCLES, TIMEOUT_UNIT, DlEnv
+from dl_env import CLOCK_PS, MISSING_SUMMARY_CYCLES, TIMEOUT_UNIT, DlEnv
 from dl_stimulus import Transmission, aggregation_spans, make_search
 from regs import REGS
 
@@ -41,6 +41,10 @@ RESET_VALUES = {
 CFG_FIELDS = REGS.LMT_DL_CFG_LIST_LOG2_MASK | REGS.LMT_DL_CFG_EARLY_STOP | REGS.LMT_DL_CFG_GAP_MASK
 SD_ID_FIELDS = REGS.LMT_DL_SD_ID_TAG_MASK | (0xFFFF << REGS.LMT_DL_SD_ID_RNTI_SHIFT)
 SD_CAND_FIELDS = REGS.LMT_DL_SD_CAND_E_MASK | REGS.LMT_DL_SD_CAND_OFF_MASK
+
+# A write with the address or the data three cycles ahead is answered in about ten cycles, so a write that
+# takes 24 has lost its address or data, which would otherwise show only at the 400,000-cycle watchdog.
+WRITE_CYCLES = 24
 
 
 def hits(*indices, rnti=RNTI, snr_db=HIGH_SNR):
@@ -124,6 +128,21 @@ async def register_map(dut):
     assert await env.write(REGS.LMT_IRQ_STATUS, REGS.LMT_DL_IRQ_ERROR) == OKAY
     await env.cycles(2)
     assert int(dut.irq.value) == 0, "irq still high after IRQ_STATUS was cleared"
+    env.check()
+
+
+@cocotb.test()
+async def write_orders(dut):
+    """Address and data together or either one ahead by one to four cycles, each answered within WRITE_CYCLES."""
+    env = DlEnv(dut, seed=31)
+    await env.start(reader=False)
+    for order in (TOGETHER, ADDRESS_FIRST, DATA_FIRST):
+        for delay in range(4):
+            value = (0x1111 * (delay + 1)) << 16 | (0x5A + delay)
+            response = await with_timeout(env.write(REGS.LMT_DL_SD_ID, value, order=order, delay=delay),
+                                          WRITE_CYCLES * CLOCK_PS, "ps")
+            assert response == OKAY, f"write {order}, delay {delay}: response {response}"
+            await expect_read(env, REGS.LMT_DL_SD_ID, value, SD_ID_FIELDS, f"SD_ID written {order}, delay {delay}")
     env.check()
 
 
@@ -617,6 +636,7 @@ async def random_traffic(dut):
 
 CASES = [
     "register_map",
+    "write_orders",
     "read_and_write_same_cycle",
     "access_in_first_cycle_after_reset",
     "command_strobes",

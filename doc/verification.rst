@@ -324,7 +324,7 @@ P01 counts decodes and fork steps of this case's stimulus, so it must be updated
 Coverage
 --------
 
-``make coverage`` runs the top-level tests (dv/tests) against coverage builds of both tops and merges what every case collected. With ``LMT_COVERAGE=1``, dv/tb/build.py adds ``--coverage-line --coverage-user`` to the top builds, which then live in their own build/sim_<top>_<hash> folders, and each case writes build/coverage/<module>.<case>.dat. dv/tb/coverage_report.py merges the files with verilator_coverage into build/coverage/merged.dat, writes annotated sources to build/coverage/annotated, prints one row per file of rtl/ and checks the cover points. It fails when a case of the pytest report left no data file, when nothing under rtl/ was collected, when the total line or branch figure is below 90 %, or when a cover point is missed or unaccounted for (below). build/coverage/missed.txt lists every line and branch point that was never hit, and build/coverage/cover_points.txt the count of every cover point.
+``make coverage`` runs the top-level tests (dv/tests) against coverage builds of both tops and merges what every case collected. With ``LMT_COVERAGE=1``, dv/tb/build.py adds ``--coverage-line --coverage-user`` to the top builds, which then live in their own build/sim_<top>_<hash> folders, and each case writes build/coverage/<module>.<case>.dat. dv/tb/coverage_report.py merges the files with verilator_coverage into build/coverage/merged.dat, writes annotated sources to build/coverage/annotated, prints one row per file of rtl/ and checks the cover points. It fails when a top-level case of the pytest report left no data file (unit benches are never built for coverage, so their cases in a report of the whole suite are not counted), when nothing under rtl/ was collected, when the total line or branch figure is below 90 %, or when a cover point is missed or unaccounted for (below). build/coverage/missed.txt lists every line and branch point that was never hit, and build/coverage/cover_points.txt the count of every cover point.
 
 The two figures count Verilator's points, summed over every instance of a file in both tops:
 
@@ -434,4 +434,4 @@ Invariants
 Running
 -------
 
-``make test`` runs the model, unit and top-level tests in one pytest run, and ``make formal`` the proofs. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements, ``make coverage`` the top-level tests again on coverage builds of both tops, which CI runs after the proofs. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.
+``make test`` runs the model, unit and top-level tests in one pytest run, and ``make formal`` the proofs. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements, ``make coverage`` the top-level tests again on coverage builds of both tops, and ``make coverage-report`` only the report of the data already in build/coverage. CI runs ``make test`` with ``LMT_COVERAGE=1``, so that its top-level cases run once, on the coverage builds, and after the proofs reports their data with ``make coverage-report COVERAGE_JUNIT=build/pytest/test.xml``. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.

@@ -198,9 +198,17 @@ def main():
         print(f"run.py: baseline of {len(tests)} tests in {time.monotonic() - start:.0f} s")
         sys.exit(1 if failed else 0)
 
-    # top-level tests build a whole top, so they start first to shorten the tail
-    order = sorted(selected, key=lambda row: (not row["test"].startswith("dv/tests/"),
-                                              not row["test"].startswith("dv/unit/core/")))
+    # Top-level tests build a whole top, so they start first to shorten the tail. Only the first row of
+    # each test file starts in that first round, because a later row of the same file then finds most of
+    # its objects in ccache. CI builds the tops only for coverage, which leaves no plain top in the cache.
+    ranked = sorted(selected, key=lambda row: (not row["test"].startswith("dv/tests/"),
+                                               not row["test"].startswith("dv/unit/core/")))
+    firsts, rest, files = [], [], set()
+    for row in ranked:
+        test_file = row["test"].split("::")[0]
+        (rest if test_file in files else firsts).append(row)
+        files.add(test_file)
+    order = firsts + rest
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         finished = {row["id"]: result for row, result in zip(order, pool.map(lambda row: run_row(row, args.timeout), order))}
     results = [finished[row["id"]] for row in selected]

@@ -402,14 +402,14 @@ Results
    :header-rows: 1
    :widths: 40 30 30
 
-   * - make coverage, 96 top-level cases, 73 points excluded
+   * - make coverage, 97 top-level cases, 73 points excluded
      - Lines
      - Branches
    * - Less the exclusions
      - 849 of 850 (99.9 %)
      - 1,561 of 1,562 (99.9 %)
 
-All 118 cover points that are not excluded were hit. The run took 892 s with ``make coverage JOBS=4``, 886 s of it tests, with the coverage builds already made, on eight cores shared with other runs (load average about 19). An earlier run with 88 cases, before the channel memory, partial sums and survivor selection were rebuilt, counted 796 of 836 line points and 1,510 of 1,569 branch points before the exclusions. The cases of test_dl_cover and test_ul_cover are the only ones that reach bit leaves at L = 2, 4 and 8, N = 1,024 punctured at E = 1,023, a reset while the result writer is busy, and both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
+All 118 cover points that are not excluded were hit. The run took 3,586 s with ``make coverage JOBS=2`` under ``taskset`` on two cores, coverage builds included, on eight cores shared with other runs (load average falling from 37 to 15). The 96 cases before test_dl_control[write_orders] gave the same figures in 892 s with ``make coverage JOBS=4``, with the builds already made, at a load average of about 19. An earlier run with 88 cases, before the channel memory, partial sums and survivor selection were rebuilt, counted 796 of 836 line points and 1,510 of 1,569 branch points before the exclusions. The cases of test_dl_cover and test_ul_cover are the only ones that reach bit leaves at L = 2, 4 and 8, N = 1,024 punctured at E = 1,023, a reset while the result writer is busy, and both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
 
 Every file is at 100 % after the exclusions except lmt_sched_build, where one line point and its branch point are left: the schedule build stopped because its own job ended by early termination. test_dl_cover[early_stop_during_schedule_build] aims at it with 48 searches of one noise candidate started on an idle core and 16 searches of eight candidates over one shared span, and none of their early terminations came before the end of the job's build. The builder writes a leaf a cycle and starts with the job's rate recovery, so the decoder seldom catches up with it. Whether a job can end before its build has not been settled, so the point is neither tested nor excluded.
 

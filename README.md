@@ -110,7 +110,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - The trace monitor does not follow one job: ring index 0 of test_ul_control[status_priority_and_exokay] (K = 120, E = 1,600, ilv = 1), whose LLR reads end in SLVERR. Its fetch stopped at the first error, so as the first job after reset it decoded buffer entries that were never written, which the specification leaves undefined. The monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, which .ci/run pins.
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode. The schedule builder starts only after the information scan, about K/8 cycles later than it could.
 - Bit-leaf decoding at L = 1 got slower with the list PM unit (2,143 to 3,144 cycles at N = 1024), because every information bit now passes the two-cycle leaf reduction and a registered commit.
-- The sorters and the merge network are proved apart (the merge assumes ordered inputs, which the sorter proof shows), and the survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers. The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf. The proof timeouts are set for a loaded machine, and the path manager proof at L = 8 takes 2.5 to 13 minutes on two cores depending on the load.
+- The sorters and the merge network are proved apart (the merge assumes ordered inputs, which the sorter proof shows), and the survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers. The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf. The proof timeouts are set for a loaded machine, and the path manager proof at L = 8 takes 2.5 to 13 minutes on two cores depending on the load. At a load average of about 40 on eight cores, llr_ptr reached its 600 s timeout in a serial `make formal` and passed after 570 s in `make -j2 formal`, so a CI machine that busy can fail the formal stage on time alone.
 - One line point and its branch point of rtl/ have neither a hit nor an exclusion: the schedule build stopped because its own job ended by early termination (lmt_sched_build). test_dl_cover[early_stop_during_schedule_build] aims at it without reaching it, and whether it can be reached is not settled. Four exclusions of the coverage list and one excluded cover point (the column table rebuild that waits for users) are argued from the RTL, not proved. Verilator 5.052 never counts a block that ends in a function return, so those blocks are excluded rather than measured.
 - Mutants (`make mutants`): of the 37 rows of doc/mutants.rst, 29 are killed and two survive under waivers, M17 on reasoning without an equivalence proof and M36 on a Yosys SAT proof, run outside the repository and not committed, that its mutant is equivalent. M10, M14 and M16 left the table earlier, and M01, M02 and M11 left it because their lines are gone since code construction lost its column table and the RAM wrappers gained MACRO_ALWAYS. Two rows were drawn with seed 4 so that 31 rows stay in the table. M05 (the held write address) is killed by test_dl_control[write_orders], which requires every write to be answered within 24 cycles, at its first address-first write (43 s for the row on a loaded machine, against 473 s when only the 400,000-cycle watchdog caught it), and M23 (the reset value of the leaf queue read pointer) only by test_core_reset, which reads the queue registers during its reset in mid-job. M23 had been applied to the wrong copy of its repeated line since an earlier revision, because syn/mutants/run.py takes the nearest match of a row's text without a warning, and that rule is unchanged.
 - In the core alone, a job whose K differs from the job ahead waits for that job's result writer to release the downlink column table and then for the 24-cycle rebuild: test_core_perf at N_MAX = 512, whose jobs change K with every N, shows schedule waits of 13 to 41 cycles. Through lmt_dl this does not happen (see the next entry).

@@ -104,7 +104,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. Six builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: llr_ingest, llr_buffer_dl (16 SRAM macros), reset_sync, csr_ul, leaf_eval and child_sort. Misses, each after one attempt: crc_unit (−2.56 ns at the slow corner after global routing, on outputs computed combinationally from an input, which a unit build gives 3.125 ns), path_mgr (−2.71 ns after global routing, the same kind of port-to-port path, about 5.8 ns of logic, about 1,880 router violations left when it was stopped) and msg_rows (global routing overflow in the channels between its 16 stacked macros, −0.29 ns on a macro read to an output after clock tree synthesis). These three need a second attempt, and path_mgr and crc_unit may need their port budget reconsidered, because their ports sit inside a register-to-register path of the core. axi_mgr and tree_seq were still routing when this revision was cut. rate_recovery, pe_array, leaf_reduce (43,320 cells, a little over the build size), survivor_sel, psum_slot, csr_dl, search_ctrl, code_ctor, result_writer, llr_buffer_ul and the path LLR memory with the channel memory have not been routed, and the logic that lmt_pm_unit and lmt_psum hold outside their submodules (94,974 and 20,616 cells) is in no build of the size. So the routed builds do not cover the block, and there is no release version.
 - Gate-level checks: started from X in Icarus, the synthesized or routed netlists of llr_ingest, reset_sync, csr_dl, search_ctrl, csr_ul, axi_mgr, result_writer and child_sort leave reset with every control output known (`make gl-reset-<build>`; csr_ul and child_sort on their routed netlists in this revision). The netlists of csr_dl and result_writer that passed were of the revision before, and the reset check has not been run on this revision's versions of them. The result writer failed this check on five half selects and a last flag without a reset, which now have one. `make gl-top` (one L = 8 search on the synthesized lmt_dl netlist) has not been run.
 - `make synth` times the netlist after OpenROAD has buffered it for fanout only (no placement and no timing repair), so the raw slack before buffering, which the report keeps as one line, means little. Reset recovery and removal are not checked before placement, and the constraints cut every path from rst_n.
-- `bash .ci/run` on two cores: a clean clone of the previous revision (CI=true, no HOME) run under `taskset -c 0,1`, on a machine whose other six cores carried the synthesis and layout runs, took 4,451 s in all: lint 19 s, test 2,442 s for 431 tests (elaboration beside it), formal 315 s, coverage 863 s for 96 top-level cases and mutants 805 s (29 killed, M17 and M36 waived). That is inside CI's 120 minutes but far from the half hour CI aims at. Three stages have been shortened since, and the whole of `bash .ci/run` has not been timed again. The test stage now runs with `LMT_COVERAGE=1`, so the top-level cases run once, on the coverage builds, and the coverage stage only reports their data. Side by side on two cores each, at a load average that fell from 37 to 15 on eight cores, `make test-top` on the plain builds took 3,451 s (1,609 s of CPU) and `make coverage` 3,586 s (1,877 s of CPU, of which the report is about 10 s), so CI saves about the first figure and its top-level cases take about 4 % longer. The proofs run two at a time, the longest first: back to back on two cores at a load average of about 25, `make formal` took 823 s and `make -j2 formal` 479 s. M05 is now killed by a directed test, and `syn/mutants/run.py --ids M05` took 43 s instead of 473 s. Because no plain build of a top is left in ccache, the mutant runner starts only one row of each test file in its first round, so that the second downlink row reuses the first one's objects. Most of the remaining time is in the test stage. Its Verilator builds took about 1,500 s of the previous 2,442 s (summed over 29 builds that overlap with simulations), and a core simulation spends about half its time in the Verilated model. A build of the 512 core with OPT_FAST at -O1 instead of -Os took 125 instead of 146 s of CPU, and its list_random_l8 case ran in 27 to 36 s of CPU against 30 to 36 s, which has not been tried on the whole suite.
+- `bash .ci/run` on two cores: a clean clone of the previous revision (CI=true, no HOME) run under `taskset -c 0,1`, on a machine whose other six cores carried the synthesis and layout runs, took 4,451 s in all: lint 19 s, test 2,442 s for 431 tests (elaboration beside it), formal 315 s, coverage 863 s for 96 top-level cases and mutants 805 s (29 killed, M17 and M36 waived). That is inside CI's 120 minutes but far from the half hour CI aims at. Three stages have been shortened since, and the whole of `bash .ci/run` has not been timed again. The test stage now runs with `LMT_COVERAGE=1`, so the top-level cases run once, on the coverage builds, and the coverage stage only reports their data. Side by side on two cores each, at a load average that fell from 37 to 15 on eight cores, `make test-top` on the plain builds took 3,451 s (1,609 s of CPU) and `make coverage` 3,586 s (1,877 s of CPU, of which the report is about 10 s), so CI saves about the first figure and its top-level cases take about 4 % longer. The proofs run two at a time, the longest first: back to back on two cores at a load average of about 25, `make formal` took 823 s and `make -j2 formal` 479 s. M05 is now killed by a directed test, and `syn/mutants/run.py --ids M05` took 43 s instead of 473 s, with the plain downlink top already in ccache. In CI no plain build of a top is left in ccache, so M05 builds one first, and the mutant runner starts only one row of each test file in its first round, so that the second downlink row reuses its objects. Most of the remaining time is in the test stage. Its Verilator builds took about 1,500 s of the previous 2,442 s (summed over 29 builds that overlap with simulations), and a core simulation spends about half its time in the Verilated model. A build of the 512 core with OPT_FAST at -O1 instead of -Os took 125 instead of 146 s of CPU, and its list_random_l8 case ran in 27 to 36 s of CPU against 30 to 36 s, which has not been tried on the whole suite.
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192), because rows are gathered only once complete, at the rate the channel memory takes them.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles.
 - The trace monitor does not follow one job: ring index 0 of test_ul_control[status_priority_and_exokay] (K = 120, E = 1,600, ilv = 1), whose LLR reads end in SLVERR. Its fetch stopped at the first error, so as the first job after reset it decoded buffer entries that were never written, which the specification leaves undefined. The monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, which .ci/run pins.

@@ -63,7 +63,7 @@ Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly ag
 make lint test elab formal coverage
 ```
 
-`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `formal` runs the SymbiYosys proofs in formal/, and `coverage` runs the top-level tests again on coverage builds of both tops and fails below 90 % of line or branch points or when a cover point of the test plan is missed. `bash .ci/run` installs the packages it needs (pinned Python versions, and ccache with apt when it is missing), then runs these five targets and `make mutants`, with as many workers as the machine has cores. Verilator, slang, Yosys and SymbiYosys must already be on PATH.
+`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `formal` runs the SymbiYosys proofs in formal/ (`make -j2 formal` runs two at a time, the longest first), and `coverage` runs the top-level tests again on coverage builds of both tops and fails below 90 % of line or branch points or when a cover point of the test plan is missed. `bash .ci/run` installs the packages it needs (pinned Python versions, and ccache with apt when it is missing), then runs these five targets and `make mutants`, with as many workers, proofs and mutant copies at a time as the machine has cores. Its test stage runs `make test` with `LMT_COVERAGE=1`, so the top-level cases run once, on the coverage builds, and its coverage stage is `make coverage-report COVERAGE_JUNIT=build/pytest/test.xml`, which reports the data that run left and fails when a top-level case of the run left none. Verilator, slang, Yosys and SymbiYosys must already be on PATH.
 
 These run outside CI. `make perf` runs the cycle measurements and `make bler` the bit-error-rate comparison (about four minutes on six workers). `make synth` runs the OpenROAD flow's synthesis of both tops at full size on IHP SG13G2 and times the netlist at the slow corner after fanout buffering (`make -j2 synth` runs the two tops side by side, and `make synth-unit UNIT=<module>` runs the same steps on one unit). `make pnr` runs the layout builds of syn/pnr/builds.mk and `make gl-reset` and `make gl-top` the gate-level checks (doc/layout.rst). `make planted` applies each deliberate test bug of syn/planted/bugs.toml to its own copy of the tree and passes only when the named test fails on the named check (doc/verification.rst). The synthesis and layout targets need `FLOW_HOME` (the OpenROAD flow scripts) and `PDK_ROOT` (a folder holding ihp-sg13g2).
 
@@ -82,9 +82,9 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | decode cycles per codeword, bit leaves (`SPECIAL_LEAVES = 0`), N = 32 ... 1024, L = 1 / L = 8 | 156 / 255 / 462 / 828 / 1,664 / 3,144 and 193 / 310 / 559 / 996 / 2,031 / 3,860 | none |
 | lmt_dl, early drop to the next candidate's first step | 8 | a few cycles, as doc/interface.rst states |
 | fixed-point model against floating-point CA-SCL at L = 8, loss at BLER 1e-2, 10,000 frames a point, (K, E) = (64, 432, puncturing), (140, 240, shortening), (120, 1,600, repetition) (`make bler`) | +0.11 / +0.04 / +0.13 dB with special leaves, +0.06 / +0.01 / +0.08 dB with bit leaves | 0.3 dB |
-| coverage of rtl/ by the 96 top-level cases, line / branch points, 73 points excluded with reasons (`make coverage`) | 849 of 850 (99.9 %) / 1,561 of 1,562 (99.9 %) | 90 % |
+| coverage of rtl/ by the 97 top-level cases, line / branch points, 73 points excluded with reasons (`make coverage`) | 849 of 850 (99.9 %) / 1,561 of 1,562 (99.9 %) | 90 % |
 | the test plan's cover points, two excluded with their reasons (`make coverage`) | 118 of 118 hit | every point |
-| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 315 s on two cores in `bash .ci/run` | all pass |
+| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 (823 s for `make formal` run just before it, 315 s in the earlier serial `bash .ci/run` on a quieter machine) | all pass |
 | full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 962,771 cells, 43,314 flip-flops, 70 macros of 4.06 mm², 14.03 mm², against about 14 to 15 mm² that the architecture expects (20.81 mm² before the path LLRs and the result queue went into macros and the column tables were sized by K) | none |
 | the same for lmt_ul | 1,089,422 cells, 47,075 flip-flops, 78 macros of 4.68 mm², 15.79 mm², against about 16 to 18 mm² that the architecture expects (26.07 mm² before) | none |
 | largest units, lmt_dl / lmt_ul (`make synth`, area with macros; doc/architecture.rst has every unit before and after) | path LLR and channel memory 5.59 / 7.26 mm², partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.27 / 1.27 mm², code construction with the downlink column table 1.18 / 0.76 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
@@ -110,21 +110,20 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. Six builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: llr_ingest, llr_buffer_dl (16 SRAM macros), reset_sync, csr_ul, leaf_eval and child_sort. Misses, each after one attempt: crc_unit (−2.56 ns at the slow corner after global routing, on outputs computed combinationally from an input, which a unit build gives 3.125 ns), path_mgr (−2.71 ns after global routing, the same kind of port-to-port path, about 5.8 ns of logic, about 1,880 router violations left when it was stopped) and msg_rows (global routing overflow in the channels between its 16 stacked macros, −0.29 ns on a macro read to an output after clock tree synthesis). These three need a second attempt, and path_mgr and crc_unit may need their port budget reconsidered, because their ports sit inside a register-to-register path of the core. axi_mgr and tree_seq were still routing when this revision was cut. rate_recovery, pe_array, leaf_reduce (43,320 cells, a little over the build size), survivor_sel, pm_lane, pm_commit, psum_slot, csr_dl, search_ctrl, code_ctor, result_writer, llr_buffer_ul and the path LLR memory with the channel memory have not been routed, and the logic that lmt_pm_unit and lmt_psum hold outside their submodules (673 and 20,616 cells) is in no build of the size. So the routed builds do not cover the block, and there is no release version.
 - Gate-level checks: started from X in Icarus, the synthesized or routed netlists of llr_ingest, reset_sync, csr_dl, search_ctrl, csr_ul, axi_mgr, result_writer and child_sort leave reset with every control output known (`make gl-reset-<build>`; csr_ul and child_sort on their routed netlists in this revision). The netlists of csr_dl and result_writer that passed were of the revision before, and the reset check has not been run on this revision's versions of them. The result writer failed this check on five half selects and a last flag without a reset, which now have one. `make gl-top` (one L = 8 search on the synthesized lmt_dl netlist) has not been run.
 - `make synth` times the netlist after OpenROAD has buffered it for fanout only (no placement and no timing repair), so the raw slack before buffering, which the report keeps as one line, means little. Reset recovery and removal are not checked before placement, and the constraints cut every path from rst_n.
-- `bash .ci/run` on two cores: a clean clone of this revision (CI=true, no HOME) run under `taskset -c 0,1`, on a machine whose other six cores carried the synthesis and layout runs, took 4,451 s in all: lint 19 s, test 2,442 s for 431 tests (elaboration beside it), formal 315 s, coverage 863 s for 96 top-level cases and mutants 805 s (29 killed, M17 and M36 waived). That is inside CI's 120 minutes but not by a wide margin, and far from the ten minutes CI aims at, so a two-core machine needs a shorter CI (for example fewer top-level cases in the coverage stage, which runs the top-level suite a second time). The test stage took 1,403 s on two cores in an earlier revision, before the trace monitor on every job and about 60 more tests. The run was of the commit before the last documentation changes and the new layout builds in syn/pnr/builds.mk, which the Makefile includes but no CI target uses.
+- `bash .ci/run` on two cores: a clean clone of the previous revision (CI=true, no HOME) run under `taskset -c 0,1`, on a machine whose other six cores carried the synthesis and layout runs, took 4,451 s in all: lint 19 s, test 2,442 s for 431 tests (elaboration beside it), formal 315 s, coverage 863 s for 96 top-level cases and mutants 805 s (29 killed, M17 and M36 waived). That is inside CI's 120 minutes but far from the half hour CI aims at. Three stages have been shortened since, and the whole of `bash .ci/run` has not been timed again. The test stage now runs with `LMT_COVERAGE=1`, so the top-level cases run once, on the coverage builds, and the coverage stage only reports their data. Side by side on two cores each, at a load average that fell from 37 to 15 on eight cores, `make test-top` on the plain builds took 3,451 s (1,609 s of CPU) and `make coverage` 3,586 s (1,877 s of CPU, of which the report is about 10 s), so CI saves about the first figure and its top-level cases take about 4 % longer. The proofs run two at a time, the longest first: back to back on two cores at a load average of about 25, `make formal` took 823 s and `make -j2 formal` 479 s. M05 is now killed by a directed test, and `syn/mutants/run.py --ids M05` took 43 s instead of 473 s, with the plain downlink top already in ccache. In CI no plain build of a top is left in ccache, so M05 builds one first, and the mutant runner starts only one row of each test file in its first round, so that the second downlink row reuses its objects. Most of the remaining time is in the test stage. Its Verilator builds took about 1,500 s of the previous 2,442 s (summed over 29 builds that overlap with simulations), and a core simulation spends about half its time in the Verilated model. A build of the 512 core with OPT_FAST at -O1 instead of -Os took 125 instead of 146 s of CPU, and its list_random_l8 case ran in 27 to 36 s of CPU against 30 to 36 s, which has not been tried on the whole suite.
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192), because rows are gathered only once complete, at the rate the channel memory takes them.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles.
 - The trace monitor does not follow one job: ring index 0 of test_ul_control[status_priority_and_exokay] (K = 120, E = 1,600, ilv = 1), whose LLR reads end in SLVERR. Its fetch stopped at the first error, so as the first job after reset it decoded buffer entries that were never written, which the specification leaves undefined. The monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, which .ci/run pins.
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode. The schedule builder starts only after the information scan, about K/8 cycles later than it could.
 - Bit-leaf decoding at L = 1 got slower with the list PM unit (2,143 to 3,144 cycles at N = 1024), because every information bit now passes the two-cycle leaf reduction and a registered commit.
-- The sorters and the merge network are proved apart (the merge assumes ordered inputs, which the sorter proof shows), and the survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers. The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf. The proof timeouts are set for a loaded machine, and the path manager proof at L = 8 takes 2.5 to 13 minutes on two cores depending on the load.
+- The sorters and the merge network are proved apart (the merge assumes ordered inputs, which the sorter proof shows), and the survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers. The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf. The proof timeouts are set for a loaded machine, and the path manager proof at L = 8 takes 2.5 to 13 minutes on two cores depending on the load. At a load average of about 40 on eight cores, llr_ptr reached its 600 s timeout in a serial `make formal` and passed after 570 s in `make -j2 formal`, so a CI machine that busy can fail the formal stage on time alone.
 - One line point and its branch point of rtl/ have neither a hit nor an exclusion: the schedule build stopped because its own job ended by early termination (lmt_sched_build). test_dl_cover[early_stop_during_schedule_build] aims at it without reaching it, and whether it can be reached is not settled. Four exclusions of the coverage list and one excluded cover point (the column table rebuild that waits for users) are argued from the RTL, not proved. Verilator 5.052 never counts a block that ends in a function return, so those blocks are excluded rather than measured.
-- Mutants (`make mutants`): of the 37 rows of doc/mutants.rst, 29 are killed and two survive under waivers, M17 on reasoning without an equivalence proof and M36 on a Yosys SAT proof, run outside the repository and not committed, that its mutant is equivalent. M10, M14 and M16 left the table earlier, and M01, M02 and M11 left it because their lines are gone since code construction lost its column table and the RAM wrappers gained MACRO_ALWAYS. Two rows were drawn with seed 4 so that 31 rows stay in the table. M05 is killed only by the downlink environment's 400,000-cycle watchdog, which the runner records as a failed test because it does not read the test's own log, and M23 (the reset value of the leaf queue read pointer) only by test_core_reset, which reads the queue registers during its reset in mid-job. M23 had been applied to the wrong copy of its repeated line since an earlier revision, because syn/mutants/run.py takes the nearest match of a row's text without a warning, and that rule is unchanged.
+- Mutants (`make mutants`): of the 37 rows of doc/mutants.rst, 29 are killed and two survive under waivers, M17 on reasoning without an equivalence proof and M36 on a Yosys SAT proof, run outside the repository and not committed, that its mutant is equivalent. M10, M14 and M16 left the table earlier, and M01, M02 and M11 left it because their lines are gone since code construction lost its column table and the RAM wrappers gained MACRO_ALWAYS. Two rows were drawn with seed 4 so that 31 rows stay in the table. M05 (the held write address) is killed by test_dl_control[write_orders], which requires every write to be answered within 24 cycles, at its first address-first write (43 s for the row on a loaded machine, against 473 s when only the 400,000-cycle watchdog caught it), and M23 (the reset value of the leaf queue read pointer) only by test_core_reset, which reads the queue registers during its reset in mid-job. M23 had been applied to the wrong copy of its repeated line since an earlier revision, because syn/mutants/run.py takes the nearest match of a row's text without a warning, and that rule is unchanged.
 - In the core alone, a job whose K differs from the job ahead waits for that job's result writer to release the downlink column table and then for the 24-cycle rebuild: test_core_perf at N_MAX = 512, whose jobs change K with every N, shows schedule waits of 13 to 47 cycles (make perf). Through lmt_dl this does not happen (see the next entry).
 - lmt_dl never makes a job wait for the downlink column table: the search controller takes the next search only after the previous summary, which follows every candidate's release of the table. So the top-level cases that change K between overlapping searches (test_dl_tables) never reach the rebuild that waits for users, and only test_crc_cols does. The cover point for it is excluded with that reason, argued from the RTL.
 - dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. The list was checked by hand against the merged data in this revision.
 - The planted bug of `make planted` (doc/verification.rst) is tied to the stimulus of its test case (the decode and fork step it swaps at), so a change to that case needs the row updated. A stale row fails rather than passing.
 - The result writer's frozen-map read enable depends combinationally on the traceback position. The frontier register that holds it sits in lmt_rw_compact beside the compaction, so the path stays inside that module. The read enable had +5.3 ns of slack in the unit synthesis of lmt_result_writer before the split, and has +4.68 ns in that of lmt_rw_compact (`make synth-unit`), where its worst path starts at the read pointer of the frozen-map queue.
-- dv/unit/leaf keeps its own copy of the struct packing helpers that dv/tb/core_trace.py holds.
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.
 
 ## Test inputs and py3gpp

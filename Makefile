@@ -54,7 +54,7 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler mutants planted clean
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage bler soak mutants planted clean
 .PHONY: synth synth-unit formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
 .PHONY: pnr pnr-report $(PNR) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET)
 
@@ -254,7 +254,7 @@ $(FORMAL): formal-%:
 
 # tests
 test:
-	$(call run_pytest,test,dv,-m "not bler")
+	$(call run_pytest,test,dv,-m "not bler and not soak")
 
 test-model:
 	$(call run_pytest,test-model,dv/model,-m "not bler")
@@ -263,7 +263,7 @@ test-unit:
 	$(call run_pytest,test-unit,dv/unit)
 
 test-top:
-	$(call run_pytest,test-top,dv/tests)
+	$(call run_pytest,test-top,dv/tests,-m "not soak")
 
 # targets
 perf:
@@ -305,6 +305,16 @@ PLANTED_JOBS ?= 2
 
 planted:
 	$(PYTHON) syn/planted/run.py --jobs $(PLANTED_JOBS) $(if $(PLANTED_IDS),--ids $(PLANTED_IDS))
+
+# soak: long random runs of both tops on fixed seeds, outside CI. SOAK_SEARCHES
+# and SOAK_JOBS set the length of each downlink and uplink case.
+SOAK_SEARCHES ?= 300
+SOAK_JOBS ?= 600
+
+soak: export LMT_SOAK_SEARCHES = $(SOAK_SEARCHES)
+soak: export LMT_SOAK_JOBS = $(SOAK_JOBS)
+soak:
+	$(call run_pytest,soak,dv/tests,-rP -m soak)
 
 # BLER curves: six cases of 10,000 frames a point, about four minutes on six
 # workers, run outside CI.

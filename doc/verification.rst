@@ -99,7 +99,7 @@ Every result record must carry the model's status, PM gap and payload, and the c
 Top-level tests
 ---------------
 
-Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The seven modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_ul_jobs.py, test_ul_control.py and test_ul_cover.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage).
+Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The nine modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py and test_ul_stress.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak).
 
 Every top-level case runs the core trace monitor. This is the monitor of the core testbench (dv/tb/core_trace.py), placed on the core instance ``u_core`` of the top, and it compares the leaf LLRs, selections, leaf PMs and CRC state of every job the core decodes with the model's trace, with the same rules as in the core testbench. The environment hands it the model's decode of every job it expects the core to run: on lmt_dl every decoded candidate of a search in dispatch order, with early-dropped candidates checked up to their drop and candidates that reuse shared LLRs checked like any other, and on lmt_ul every decoded job, ilv = 1 included. The monitor pairs them with the job tokens the core accepts, by search tag and candidate on lmt_dl and in ring order on lmt_ul, and checks K, E and L of each token. While the core is idle and no token waits, the monitor sleeps until a token is offered.
 
@@ -229,6 +229,34 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
      - At L = 1, 2, 4 and 8: (K, E) = (25, 31), which has every leaf class, noisy and at +-31, bit leaves at +-31, N = 1,024 punctured at E = 1,023, the rate-1 root K = N = 32 and a repetition code at +-31.
    * - test_ul_cover[writeback_queue_full], [halt_flushes_rejected_jobs]
      - Rejected descriptors queued faster than slow writes drain, so the queue from fetch to writeback fills. A result write error behind which rejected jobs wait, under four memory timings and once with 1,500-cycle write responses, so that a rejected job enters the record side in the cycle the engine halts.
+   * - test_dl_stress[boundary_codes_set_1], [boundary_codes_set_2], [boundary_codes_set_3]
+     - For K = 36, 100 and 164, one candidate at each E of the boundary list: E = K, K + 1, K + 2, N - 1, N and N + 1 for every N, the puncture and shorten boundary (16K = 7E) and one either side, and the aggregation levels. The twelve (K, L) pairs are split over three cases, each with every K and every list size, with early_stop on and off, RNTIs 0x0000, 0xFFFF, 0x8000 and 0x0001, and hits, other RNTIs and noise in turn.
+   * - test_dl_stress[random_mix_with_stalls]
+     - Random searches (the generator below) submitted two at a time, so that both job queue entries are taken, a third submit refused, and the reader stopped for 2,000 to 12,000 cycles on every other pair, under register and stream gaps.
+   * - test_dl_stress[registers_during_decoding]
+     - Random searches while a second task reads every register (constant ones are checked), reads unmapped offsets, writes IRQ_ENABLE, PKT_TIMEOUT and read-only registers, and writes random CFG and staging values between submits, which must not reach a search already submitted.
+   * - test_dl_stress[resets_in_traffic]
+     - Resets at random points of random traffic, each followed by a STATUS read and an orphan packet's first beat in the first cycle after reset (DROP_COUNT 1 and ERR.ORPHAN after it), then searches that drain.
+   * - test_dl_stress[packets_while_search_decodes]
+     - While a long L = 8 search holds the LLR buffer: the packet of a header-invalid search (200 and 1,100 beats) must pass at once and its summary follow the running one, a second packet with the running search's tag is dropped as an orphan, and a search without a packet (PKT_TIMEOUT = 0) is closed after the running search's summary.
+   * - test_dl_stress[reset_with_packet_held]
+     - Reset while the next search's first beat waits for the LLR buffer, then searches of another K and list size.
+   * - test_dl_stress[largest_spans_and_full_counts]
+     - Spans ending at LLR 8,192 (E = 8,192 at offset 0, E = 8,191 at offset 1) in a packet of exactly 1,024 beats at L = 1 and 4, and 64-candidate searches that are all invalid, all past the packet's end, or all on one span (64 hits of one DCI with LLR reuse).
+   * - test_dl_stress[pop_and_submit_with_reads]
+     - RES_POP presented with a RES_WORD read and SD_SUBMIT with a STATUS read in the same cycle. A read taken in the cycle of the write must return the value before it. The test pops every record itself and scores it.
+   * - test_ul_stress[boundary_codes_set_1], [boundary_codes_set_2]
+     - For K = 18 and 25 (CRC-6, A = 12 and 19) and K = 31, 100, 371 and 1,023 (CRC-11, A = 20, 89, 360 and 1,012), one job at each E of the boundary list up to 1,100: E = K, K + 1, N - 1, N and N + 1 for every N from 32 to 1,024, the puncture and shorten boundary and one either side, and E = 1,087 and 1,088 for A of 360 or more (1,088 is segmented). The list size steps through 1, 2, 4 and 8 and ilv changes every four jobs. The second case adds E = 8,192 with ilv = 0 and 1.
+   * - test_ul_stress[random_ring_with_stalls]
+     - Random jobs (the generator below) in groups on a ring of five, the doorbell per job or per group, and new memory timing for every group: read and write latency up to 120 cycles, stalls on AR, AW and W, gaps on R and B, reordering and interleaving between IDs.
+   * - test_ul_stress[registers_during_decoding]
+     - Random jobs while a second task reads every register, writes RING_BASE and RING_SIZE while enabled and PROD_IDX of S or more (each SLVERR and ERR.REG_BUSY), rings the doorbell again at its current value, writes RESTART while running, and writes IRQ_ENABLE, IRQ_STATUS and read-only registers.
+   * - test_ul_stress[enable_toggled_in_traffic]
+     - ENABLE cleared and set again at random points of random traffic.
+   * - test_ul_stress[resets_in_traffic]
+     - Resets at random points of random traffic under random memory timing, each followed by a STATUS read and a RING_BASE write in the first cycle after reset and a new ring of random size.
+
+The random downlink search draws K with 36 and 164 often, 1 to 12 candidates with E from the boundary list above, random E up to 3,000 and now and then an invalid E, spans back to back, overlapping or repeating the previous one (shared LLRs), a random list size, early_stop, pm_gap_min (0, 1 to 24, or 200 and 1,023) and RNTI (the edge values often), and per candidate a DCI to the RNTI (clean, or noisy from -1 to 4 dB), a DCI to another RNTI, noise, or nothing, with the same DCI repeated on some candidates. One search in 20 has a short packet, so some spans end past it. The random uplink job draws CRC-6 or CRC-11 with the edges of A often (12, 19, 20, 21, 359, 360, 1,011, 1,012), E from the boundary list, random E up to 2,200 and now and then up to 8,192, ilv, a list size, AWGN LLRs from -2 to 6 dB, noise-free, random or zero bytes, or bytes past +-31, and about one job in 14 invalid or segmented.
 
 The top-level tests run with special leaves and list decoding at every list size, and none of them is an expected failure.
 
@@ -253,6 +281,11 @@ Targets
      - make bler (outside CI)
 
 ``make perf`` also reports the decode cycles per N at L = 1 and the same jobs at L = 1.
+
+Soak
+----
+
+The soak cases are marked ``soak``, which ``make test`` and ``make test-top`` leave out, and run with ``make soak`` (``JOBS=2`` for two workers). test_dl_soak[soak_seed_1001] and [soak_seed_1002] run the random downlink searches of test_dl_stress with 4, 16 or 64 candidates, one in 50 with a packet past 1,024 beats, and now and then the reader stopped for up to 20,000 cycles or a reset with the first-cycle accesses. Every 25 searches the test waits for the summaries and runs the scoreboard and the trace comparison. test_ul_soak[soak_seed_2001] and [soak_seed_2002] run random uplink jobs in groups of 1 to 11 on a ring of 8, with new memory timing for about a third of the groups, and now and then a reset (with a new ring of 2 to 16) or ENABLE cleared for a while. ``SOAK_SEARCHES`` (default 300) and ``SOAK_JOBS`` (default 600) set the length of each case, for example ``make soak JOBS=2 SOAK_SEARCHES=100 SOAK_JOBS=400``. test_dl_soak[drop_count_saturates] sends 65,540 one-beat orphan packets, after which DROP_COUNT must read 65,535 and a search must still decode. It takes about 130,000 cycles and five minutes, which is why it is a soak case.
 
 Formal proofs
 -------------
@@ -434,4 +467,4 @@ Invariants
 Running
 -------
 
-``make test`` runs the model, unit and top-level tests in one pytest run, and ``make formal`` the proofs. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements, ``make coverage`` the top-level tests again on coverage builds of both tops, which CI runs after the proofs. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.
+``make test`` runs the model, unit and top-level tests in one pytest run, except the soak cases, and ``make formal`` the proofs. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements, ``make soak`` the soak cases, ``make coverage`` the top-level tests again on coverage builds of both tops, which CI runs after the proofs. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.

@@ -1,0 +1,417 @@
+"""lmt_ul top level: random rings over the whole parameter range, memory stalls, register traffic and resets."""
+
+import os
+
+import numpy as np
+import pytest
+
+import cocotb
+from lmt_model import construct, uplink
+
+import build
+from axil import OKAY
+from axil import SLVERR as AXIL_SLVERR
+from core_trace import print_report
+from regs import REGS
+from ul_env import MemoryTiming, ScoreboardError, UlEnv, make_job, mode, mother_length
+
+TOP = "lmt_ul"
+BUILD = "tb_ul_stress"
+MODULE = __name__.rsplit(".", 1)[-1]
+
+LIST_SIZES = (1, 2, 4, 8)
+N_VALUES = (32, 64, 128, 256, 512, 1024)
+E_MAX = 8192
+
+CONSTANT_REGISTERS = {
+    "LMT_ID": REGS.LMT_ID_UL,
+    "LMT_VERSION": 0x00010000,
+    "LMT_CAPS": 0x0000018A,
+}
+
+
+# stimulus
+def boundary_lengths(k_size, a_size, e_limit=2200):
+    """E on both sides of every N, of the puncture and shorten boundary, of K and of the segmentation limit."""
+    lengths = [k_size, k_size + 1]
+    for n_size in N_VALUES:
+        lengths += [n_size - 1, n_size, n_size + 1]
+    edge = -(-16 * k_size // 7)
+    lengths += [edge - 1, edge, edge + 1]
+    if a_size >= 360:
+        lengths += [1087, 1088]
+    return sorted({length for length in lengths if k_size <= length <= e_limit})
+
+
+def pick_code(generator):
+    """(K, CRC length) with the edges of each CRC's payload range drawn often."""
+    if generator.random() < 0.25:
+        a_size = int(generator.choice([12, 19, int(generator.integers(12, 20))]))
+        return a_size + 6, 6
+    draw = generator.random()
+    if draw < 0.25:
+        a_size = int(generator.choice([20, 21, 359, 360, 1011, 1012]))
+    elif draw < 0.8:
+        a_size = int(generator.integers(20, 360))
+    else:
+        a_size = int(generator.integers(360, 1013))
+    return a_size + 11, 11
+
+
+def random_job(generator, invalid_percent=4, segmented_percent=3, e_limit=2200, long_percent=5):
+    k_size, crc_length = pick_code(generator)
+    a_size = k_size - crc_length
+    draw = generator.random() * 100
+    if draw < invalid_percent:
+        fault = int(generator.integers(5))
+        if fault == 0:
+            return make_job(generator, k_size, k_size - 1, crc_length=crc_length, kind="noise", name="E below K")
+        if fault == 1:
+            return make_job(generator, k_size, 400, crc_length=int(generator.choice([0, 5, 7, 15])), kind="noise",
+                            name="CRC length")
+        if fault == 2:
+            return make_job(generator, k_size, int(generator.choice([E_MAX + 1, 16383])), crc_length=crc_length,
+                            kind="noise", name="E past 8,192")
+        if fault == 3:
+            work = make_job(generator, k_size, max(k_size, 300), crc_length=crc_length, kind="noise",
+                            name="LLR address not 8-byte aligned")
+            work.llr_misalign = int(generator.integers(1, 8))
+            return work
+        return make_job(generator, 6 + int(generator.choice([11, 20])), 300, crc_length=6, kind="noise",
+                        name="A outside CRC-6")
+    if draw < invalid_percent + segmented_percent:
+        if generator.random() < 0.5:
+            return make_job(generator, 371 + int(generator.integers(0, 200)), int(generator.integers(1088, 4000)),
+                            kind="noise", name="segmented")
+        return make_job(generator, 1024 + 11 + int(generator.integers(0, 8)), 1100, kind="noise", name="segmented")
+    if a_size >= 360:
+        # larger E would segment
+        lengths = boundary_lengths(k_size, a_size, e_limit=1087)
+        e_size = int(generator.choice(lengths)) if generator.random() < 0.6 else int(generator.integers(k_size, 1088))
+    elif generator.random() * 100 < long_percent:
+        e_size = int(generator.choice([E_MAX, E_MAX - 1, int(generator.integers(2200, E_MAX))]))
+    elif generator.random() < 0.6:
+        e_size = int(generator.choice(boundary_lengths(k_size, a_size, e_limit)))
+    else:
+        e_size = int(generator.integers(k_size, e_limit))
+    kind = str(generator.choice(["awgn", "awgn", "awgn", "ideal", "noise", "zero"], p=[0.3, 0.3, 0.2, 0.1, 0.07, 0.03]))
+    return make_job(generator, k_size, e_size, crc_length=crc_length, ilv=bool(generator.integers(2)),
+                    list_size=int(generator.choice(LIST_SIZES)), kind=kind,
+                    ebn0_db=float(generator.uniform(-2.0, 6.0)), raw_scale=60.0 if generator.random() < 0.05 else None)
+
+
+async def submit(env, jobs, doorbell_each=False):
+    """env.submit with a misaligned LLR address for the jobs that ask for one."""
+    for work in jobs:
+        while env.pending() >= env.ring_size - 1:
+            await env.doorbell()
+            await env.poll()
+            await env.cycles(48)
+        misalign = getattr(work, "llr_misalign", 0)
+        if misalign:
+            env.place(work, llr_address=env._llr_address(work.descriptor.e_size) + misalign)
+        else:
+            env.place(work)
+        if doorbell_each:
+            await env.doorbell()
+    await env.doorbell()
+    return jobs
+
+
+def random_timing(generator):
+    """Random latencies, and stalls or gaps on every channel of the manager port."""
+    high = int(generator.choice([1, 8, 40, 120]))
+    return MemoryTiming(read_latency=(1, high), write_latency=(1, high),
+                        ar_stall=int(generator.integers(0, 70)), aw_stall=int(generator.integers(0, 70)),
+                        w_stall=int(generator.integers(0, 70)), r_gap=int(generator.integers(0, 60)),
+                        b_gap=int(generator.integers(0, 60)), reorder=True, interleave=bool(generator.integers(2)))
+
+
+def log_jobs(jobs):
+    """Call it after the jobs are placed: a job's first expectation() decides whether it keeps the model trace."""
+    touched = set()
+    statuses = {}
+    for work in jobs:
+        d = work.descriptor
+        result = work.expectation()
+        statuses[result.status] = statuses.get(result.status, 0) + 1
+        if result.decoded:
+            touched.add((mother_length(d.k_size, d.e_size), mode(d.k_size, d.e_size), d.list_size, int(d.ilv),
+                         d.crc_length))
+    cocotb.log.info(f"{len(jobs)} jobs, statuses {statuses}, {len(touched)} (N, mode, L, ilv, CRC) combinations")
+    cocotb.log.info(f"combinations: {sorted(touched)}")
+
+
+# cases
+BOUNDARY_SETS = [[(18, 6), (25, 6), (371, 11)], [(31, 11), (100, 11), (1023, 11)]]
+
+
+async def boundary_codes(dut, part):
+    """Every N at E = N - 1, N and N + 1, the puncture and shorten boundary, E = K and E at the segmentation
+    limit, for CRC-6 and CRC-11 at the edges of A, at every list size with ilv 0 and 1, K changing every job.
+    The codes are split over two cases, and the second also has the largest E."""
+    seed = 301 + part
+    env = UlEnv(dut, seed=seed, watchdog_cycles=2_000_000)
+    await env.start(ring_size=8)
+    generator = np.random.default_rng(seed)
+    jobs = []
+    index = 0
+    for k_size, crc_length in BOUNDARY_SETS[part]:
+        for e_size in boundary_lengths(k_size, k_size - crc_length, e_limit=1100):
+            list_size = LIST_SIZES[index % 4]
+            ilv = (index // 4) % 2 == 1
+            snr = float(generator.choice([1.0, 4.0, 8.0]))
+            jobs.append(make_job(generator, k_size, e_size, crc_length=crc_length, ilv=ilv, list_size=list_size,
+                                 ebn0_db=snr))
+            index += 1
+    if part == 1:
+        # the largest E with and without the interleaver
+        for ilv in (False, True):
+            jobs.append(make_job(generator, 31, E_MAX, crc_length=11, ilv=ilv, list_size=8, ebn0_db=-8.0))
+    await submit(env, jobs)
+    log_jobs(jobs)
+    await env.finish()
+
+
+@cocotb.test()
+async def boundary_codes_set_1(dut):
+    await boundary_codes(dut, 0)
+
+
+@cocotb.test()
+async def boundary_codes_set_2(dut):
+    await boundary_codes(dut, 1)
+
+
+@cocotb.test()
+async def random_ring_with_stalls(dut):
+    """Random jobs, invalid and segmented descriptors among them, on a small ring with random doorbells, with
+    the memory timing changed every few jobs and stalls on every channel."""
+    env = UlEnv(dut, seed=302, timing=MemoryTiming.random(), axil_gaps=30, watchdog_cycles=2_000_000)
+    await env.start(ring_size=5)
+    generator = np.random.default_rng(302)
+    jobs = []
+    for group in range(6):
+        env.memory.timing = random_timing(generator)
+        batch = [random_job(generator) for _ in range(int(generator.integers(1, 6)))]
+        jobs += batch
+        await submit(env, batch, doorbell_each=bool(generator.integers(2)))
+        if generator.random() < 0.5:
+            await env.wait_consumed(timeout=400_000)
+    log_jobs(jobs)
+    await env.finish()
+
+
+async def register_traffic(env, generator, stop, counts):
+    """Reads of every register, and writes that the engine must refuse or that change nothing it runs on."""
+    readable = [REGS.LMT_STATUS, REGS.LMT_ERR, REGS.LMT_IRQ_STATUS, REGS.LMT_IRQ_ENABLE, REGS.LMT_UL_CTRL,
+                REGS.LMT_UL_RING_BASE, REGS.LMT_UL_RING_SIZE, REGS.LMT_UL_PROD_IDX, REGS.LMT_UL_CONS_IDX]
+    while not stop():
+        draw = generator.random()
+        if draw < 0.4:
+            name = list(CONSTANT_REGISTERS)[int(generator.integers(len(CONSTANT_REGISTERS)))]
+            data, response = await env.read(getattr(REGS, name))
+            if (data, response) != (CONSTANT_REGISTERS[name], OKAY):
+                env._error(f"{name} read {data:#x} ({response}) during decoding")
+        elif draw < 0.6:
+            offset = readable[int(generator.integers(len(readable)))]
+            data, response = await env.read(offset)
+            if response != OKAY:
+                env._error(f"read of {offset:#05x} answered {response} during decoding")
+            if offset == REGS.LMT_UL_RING_SIZE and data & 0xFFFF != env.ring_size:
+                env._error(f"RING_SIZE read {data:#x} during decoding, ring of {env.ring_size}")
+        elif draw < 0.7:
+            # ring registers are locked while enabled
+            offset = int(generator.choice([REGS.LMT_UL_RING_BASE, REGS.LMT_UL_RING_SIZE]))
+            response = await env.write(offset, int(generator.integers(0, 1 << 32)) & ~0x1F)
+            if response != AXIL_SLVERR:
+                env._error(f"write of {offset:#05x} while enabled answered {response}")
+            counts["refused"] += 1
+        elif draw < 0.75:
+            response = await env.write(REGS.LMT_UL_PROD_IDX, env.ring_size + int(generator.integers(0, 100)))
+            if response != AXIL_SLVERR:
+                env._error(f"PROD_IDX write of S or more answered {response}")
+            counts["refused"] += 1
+        elif draw < 0.85:
+            # the doorbell again at its current value; place() writes memory before the producer index moves
+            await env.write_ok(REGS.LMT_UL_PROD_IDX, env.producer)
+            counts["doorbells"] += 1
+        elif draw < 0.9:
+            # RESTART while not halted is ignored
+            await env.write_ok(REGS.LMT_UL_CTRL, REGS.LMT_UL_CTRL_ENABLE | REGS.LMT_UL_CTRL_RESTART)
+            counts["restarts"] += 1
+        elif draw < 0.95:
+            await env.write_ok(REGS.LMT_IRQ_ENABLE, int(generator.integers(0, 4)))
+            await env.write_ok(REGS.LMT_IRQ_STATUS, REGS.LMT_UL_IRQ_DONE)
+        else:
+            for name in ("LMT_ID", "LMT_STATUS", "LMT_UL_CONS_IDX"):
+                await env.write_ok(getattr(REGS, name), 0xFFFFFFFF)
+        counts["accesses"] += 1
+        await env.cycles(int(generator.integers(1, 40)))
+
+
+@cocotb.test()
+async def registers_during_decoding(dut):
+    """Register traffic of every kind while random jobs run: refused ring writes, PROD_IDX out of range, the
+    doorbell rung again, RESTART while running, interrupt enables, and writes to read-only registers."""
+    env = UlEnv(dut, seed=303, timing=MemoryTiming.random(latency=(1, 20), stall=20, gap=20), axil_gaps=20,
+                watchdog_cycles=2_000_000)
+    await env.start(ring_size=6)
+    generator = np.random.default_rng(303)
+    done = []
+    counts = {"accesses": 0, "refused": 0, "doorbells": 0, "restarts": 0}
+    traffic = cocotb.start_soon(register_traffic(env, np.random.default_rng(3030), lambda: done, counts))
+    jobs = [random_job(generator, long_percent=0) for _ in range(24)]
+    await submit(env, jobs)
+    await env.wait_consumed(timeout=600_000)
+    done.append(True)
+    await traffic
+    log_jobs(jobs)
+    cocotb.log.info(f"register traffic: {counts}")
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, 0)
+    await env.finish()
+    errors = await env.error_bits()
+    want = REGS.LMT_UL_ERR_REG_BUSY if counts["refused"] else 0
+    if errors != want:
+        raise ScoreboardError(f"ERR {errors:#x}, expected {want:#x}")
+
+
+@cocotb.test()
+async def enable_toggled_in_traffic(dut):
+    """ENABLE cleared and set again at random points of random traffic; fetched jobs finish, and the ring
+    resumes where it stopped."""
+    env = UlEnv(dut, seed=304, timing=MemoryTiming.random(latency=(1, 30), stall=30, gap=20),
+                watchdog_cycles=2_000_000)
+    await env.start(ring_size=7)
+    generator = np.random.default_rng(304)
+    jobs = []
+    for _ in range(4):
+        batch = [random_job(generator, long_percent=0) for _ in range(int(generator.integers(2, 6)))]
+        jobs += batch
+        await submit(env, batch)
+        await env.cycles(int(generator.integers(0, 3000)))
+        await env.enable(False)
+        await env.cycles(int(generator.integers(0, 4000)))
+        await env.poll()
+        await env.enable(True)
+    log_jobs(jobs)
+    await env.finish()
+
+
+async def first_cycle_accesses(env, generator):
+    """A register read and a ring set-up presented in the first cycle after rst_n rises."""
+    read = cocotb.start_soon(env.axil.read(REGS.LMT_STATUS, delay=0))
+    write = cocotb.start_soon(env.axil.write(REGS.LMT_UL_RING_BASE, env.ring_base, delay=0))
+    data, response = await read
+    if (data, response) != (0, OKAY):
+        env._error(f"STATUS {data:#x} ({response}) in the first cycle after reset")
+    response = await write
+    if response != OKAY:
+        env._error(f"RING_BASE written in the first cycle after reset answered {response}")
+
+
+@cocotb.test()
+async def resets_in_traffic(dut):
+    """Resets at random points of random traffic under random memory timing, each followed by accesses in the
+    first cycle after reset and a new ring, and a last ring that must drain."""
+    env = UlEnv(dut, seed=305, timing=MemoryTiming.random(latency=(1, 30), stall=30, gap=20),
+                watchdog_cycles=2_000_000)
+    await env.start(ring_size=6)
+    generator = np.random.default_rng(305)
+    jobs = []
+    for _ in range(5):
+        env.memory.timing = random_timing(generator)
+        batch = [random_job(generator, long_percent=0) for _ in range(int(generator.integers(1, 5)))]
+        jobs += batch
+        await submit(env, batch)
+        await env.cycles(int(generator.integers(0, 5000)))
+        await env.reset(settle=False)
+        await first_cycle_accesses(env, generator)
+        await env.setup_ring(int(generator.integers(2, 9)))
+    batch = [random_job(generator, long_percent=0) for _ in range(6)]
+    jobs += batch
+    await submit(env, batch)
+    log_jobs(jobs)
+    await env.finish()
+
+
+# soak, outside CI
+async def soak(dut, seed, count):
+    env = UlEnv(dut, seed=seed, timing=MemoryTiming.random(), axil_gaps=int(seed % 3) * 20,
+                watchdog_cycles=400_000_000)
+    await env.start(ring_size=8)
+    generator = np.random.default_rng(seed)
+    jobs = []
+    while len(jobs) < count:
+        if generator.random() < 0.3:
+            env.memory.timing = random_timing(generator)
+        batch = [random_job(generator) for _ in range(int(generator.integers(1, 12)))]
+        jobs += batch
+        await submit(env, batch, doorbell_each=bool(generator.integers(2)))
+        draw = generator.random()
+        if draw < 0.05:
+            await env.cycles(int(generator.integers(0, 5000)))
+            await env.reset(settle=False)
+            await first_cycle_accesses(env, generator)
+            await env.setup_ring(int(generator.integers(2, 17)))
+        elif draw < 0.1:
+            await env.enable(False)
+            await env.cycles(int(generator.integers(0, 4000)))
+            await env.poll()
+            await env.enable(True)
+        elif draw < 0.4:
+            await env.wait_consumed(timeout=2_000_000)
+            env.check()
+            cocotb.log.info(f"soak: {len(jobs)} jobs placed at cycle {env.cycle}")
+    log_jobs(jobs)
+    await env.finish()
+
+
+SOAK_JOBS = int(os.environ.get("LMT_SOAK_JOBS", "600"))
+
+
+@cocotb.test()
+async def soak_seed_2001(dut):
+    await soak(dut, 2001, SOAK_JOBS)
+
+
+@cocotb.test()
+async def soak_seed_2002(dut):
+    await soak(dut, 2002, SOAK_JOBS)
+
+
+CASES = [
+    "boundary_codes_set_1",
+    "boundary_codes_set_2",
+    "random_ring_with_stalls",
+    "registers_during_decoding",
+    "enable_toggled_in_traffic",
+    "resets_in_traffic",
+]
+
+SOAK_CASES = ["soak_seed_2001", "soak_seed_2002"]
+
+# failing cases stay in the suite, each with its reason
+XFAIL = {}
+
+
+def marked(cases):
+    return [pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=XFAIL[case])) if case in XFAIL else case
+            for case in cases]
+
+
+@pytest.mark.parametrize("case", marked(CASES))
+def test_ul_stress(top_runner, case):
+    try:
+        build.run(top_runner, TOP, BUILD, MODULE, case)
+    finally:
+        print_report(BUILD, case)
+
+
+@pytest.mark.soak
+@pytest.mark.parametrize("case", marked(SOAK_CASES))
+def test_ul_soak(top_runner, case):
+    try:
+        build.run(top_runner, TOP, BUILD, MODULE, case)
+    finally:
+        print_report(BUILD, case)

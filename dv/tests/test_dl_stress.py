@@ -657,13 +657,27 @@ async def soak(dut, seed, searches):
                 watchdog_cycles=200_000_000)
     await env.start()
     generator = np.random.default_rng(seed)
+    # searches left without a packet are closed within about 8,000 cycles
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, SOAK_TIMEOUT)
     cases = []
-    for tag in range(searches):
+    tag = 0
+    lost = False
+    for number in range(searches):
         config = pick_config(generator)
-        case = random_search(generator, tag & 0xFF, config, max_candidates=int(generator.choice([4, 16, 64])),
+        # now and then the tag of the search before, so that two queued searches share it, but never the tag of
+        # a search left without its packet, which would take the packet
+        if number and (lost or generator.random() >= 0.1):
+            tag = (tag + 1) & 0xFF
+        case = random_search(generator, tag, config, max_candidates=int(generator.choice([4, 16, 64])),
                              overflow_percent=2)
         cases.append(case)
-        await submit_search(env, case)
+        lost = generator.random() < 0.03
+        if lost:
+            await env.wait_room()
+            await env.configure(config)
+            await env.submit(case, packet=False)
+        else:
+            await submit_search(env, case)
         draw = generator.random()
         if draw < 0.05:
             env.pause_reader()
@@ -676,14 +690,16 @@ async def soak(dut, seed, searches):
             await env.reset(settle=False)
             await first_cycle_accesses(env, generator, 0xEE)
             env.start_reader()
-        if tag % 25 == 24:
+            await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, SOAK_TIMEOUT)
+        if number % 25 == 24:
             await env.wait_idle(timeout=2_000_000)
             env.check()
-            cocotb.log.info(f"soak: {tag + 1} searches done at cycle {env.cycle}")
+            cocotb.log.info(f"soak: {number + 1} searches done at cycle {env.cycle}")
     log_cases(cases)
     await env.finish()
 
 
+SOAK_TIMEOUT = 0x1F
 SOAK_SEARCHES = int(os.environ.get("LMT_SOAK_SEARCHES", "300"))
 
 

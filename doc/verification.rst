@@ -245,6 +245,10 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
      - Spans ending at LLR 8,192 (E = 8,192 at offset 0, E = 8,191 at offset 1) in a packet of exactly 1,024 beats at L = 1 and 4, and 64-candidate searches that are all invalid, all past the packet's end, or all on one span (64 hits of one DCI with LLR reuse).
    * - test_dl_stress[pop_and_submit_with_reads]
      - RES_POP presented with a RES_WORD read and SD_SUBMIT with a STATUS read in the same cycle. A read taken in the cycle of the write must return the value before it. The test pops every record itself and scores it.
+   * - test_dl_stress[duplicates_in_dispatch_order]
+     - One DCI on candidates whose dispatch order differs from their index order, so DUP must name the earliest hit in dispatch order, a second search with the same K, RNTI and DCI queued behind the first, whose first hit must not be a duplicate, and twelve hits of one DCI with another among them (DUP_UNCHECKED from the ninth), at L = 1 and 8.
+   * - test_dl_stress[short_codes_alternating]
+     - Searches of 64 back-to-back candidates at K = 36 and N = 64 whose E (36 to 72, so shortening and repetition) repeats or changes in runs of one to three, at every list size with early termination, and the reader stopped on every other search, so that code tables are reused, rebuilt and held behind a full result queue.
    * - test_ul_stress[boundary_codes_set_1], [boundary_codes_set_2]
      - For K = 18 and 25 (CRC-6, A = 12 and 19) and K = 31, 100, 371 and 1,023 (CRC-11, A = 20, 89, 360 and 1,012), one job at each E of the boundary list up to 1,100: E = K, K + 1, N - 1, N and N + 1 for every N from 32 to 1,024, the puncture and shorten boundary and one either side, and E = 1,087 and 1,088 for A of 360 or more (1,088 is segmented). The list size steps through 1, 2, 4 and 8 and ilv changes every four jobs. The second case adds E = 8,192 with ilv = 0 and 1.
    * - test_ul_stress[random_ring_with_stalls]
@@ -255,6 +259,8 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
      - ENABLE cleared and set again at random points of random traffic.
    * - test_ul_stress[resets_in_traffic]
      - Resets at random points of random traffic under random memory timing, each followed by a STATUS read and a RING_BASE write in the first cycle after reset and a new ring of random size.
+   * - test_ul_stress[short_jobs_alternating_codes]
+     - 48 short jobs (N = 32 and 64, CRC-6 and CRC-11) whose code repeats or changes in runs, at random list sizes and ilv, with fast reads and write responses 20 to 90 cycles late, so that decoded jobs wait for write-back while tables are reused and rebuilt.
 
 The random downlink search draws K with 36 and 164 often, 1 to 12 candidates with E from the boundary list above, random E up to 3,000 and now and then an invalid E, spans back to back, overlapping or repeating the previous one (shared LLRs), a random list size, early_stop, pm_gap_min (0, 1 to 24, or 200 and 1,023) and RNTI (the edge values often), and per candidate a DCI to the RNTI (clean, or noisy from -1 to 4 dB), a DCI to another RNTI, noise, or nothing, with the same DCI repeated on some candidates. One search in 20 has a short packet, so some spans end past it. The random uplink job draws CRC-6 or CRC-11 with the edges of A often (12, 19, 20, 21, 359, 360, 1,011, 1,012), E from the boundary list, random E up to 2,200 and now and then up to 8,192, ilv, a list size, AWGN LLRs from -2 to 6 dB, noise-free, random or zero bytes, or bytes past +-31, and about one job in 14 invalid or segmented.
 

@@ -651,6 +651,84 @@ async def drop_count_saturates(dut):
     env.check()
 
 
+@cocotb.test()
+async def duplicates_in_dispatch_order(dut):
+    """The same DCI on candidates whose dispatch order is not their index order, in two searches queued back
+    to back with the same K and RNTI, and more than eight hits of one DCI. DUP names the earliest hit in
+    dispatch order, and the table starts empty for every search."""
+    env = DlEnv(dut, seed=210, watchdog_cycles=1_000_000)
+    await env.start()
+    generator = np.random.default_rng(210)
+    rnti = 0x5EED
+    payload = channel.random_payloads(generator, 1, 64 - 24)[0]
+    other = channel.random_payloads(generator, 1, 64 - 24)[0]
+    for list_size in (1, 8):
+        config = Config(list_size=list_size)
+        await env.configure(config)
+        # dispatch order c1, c0, c2, c3, c4
+        spans = [(216, 216), (216, 0), (108, 432), (432, 540), (108, 972)]
+        sent = [Transmission(0, rnti, None, payload.copy()), Transmission(1, rnti, None, payload.copy()),
+                Transmission(2, rnti, None, other.copy()), Transmission(3, rnti, None, payload.copy()),
+                Transmission(4, rnti, None, other.copy())]
+        first = make_search(generator, tag=1, rnti=rnti, k_size=64, spans=spans, transmissions=sent, config=config)
+        spans = [(108, 0), (216, 108)]
+        sent = [Transmission(0, rnti, None, payload.copy()), Transmission(1, rnti, None, payload.copy())]
+        second = make_search(generator, tag=2, rnti=rnti, k_size=64, spans=spans, transmissions=sent,
+                             config=config)
+        await env.search(first)
+        await env.search(second)
+        # twelve hits of one DCI in reverse index order, with another DCI among them
+        spans = [(108, 108 * (11 - index)) for index in range(12)]
+        sent = [Transmission(index, rnti, None, (other if index == 5 else payload).copy()) for index in range(12)]
+        await env.search(make_search(generator, tag=3, rnti=rnti, k_size=64, spans=spans, transmissions=sent,
+                                     config=config))
+        await env.wait_idle()
+    await env.finish()
+    flags = [(entry.case.descriptor.tag, [(words[0] >> 28) & 3 for words in entry.observed[:-1]])
+             for entry in env.done]
+    cocotb.log.info(f"DUP and DUP_UNCHECKED flags by search: {flags}")
+
+
+def alternating_codes(generator, tag, config, pattern, rnti):
+    """Back-to-back short candidates whose codes follow pattern, so tables are reused or rebuilt in turn."""
+    spans, offset, sent = [], 0, []
+    for index, e_size in enumerate(pattern):
+        spans.append((e_size, offset))
+        offset += e_size
+        draw = generator.random()
+        if draw < 0.5:
+            sent.append(Transmission(index, rnti, None))
+        elif draw < 0.8:
+            sent.append(Transmission(index, None))
+    return make_search(generator, tag=tag, rnti=rnti, k_size=36, spans=spans, transmissions=sent, config=config)
+
+
+@cocotb.test()
+async def short_codes_alternating(dut):
+    """Searches of 64 short candidates (K = 36, N = 64) whose code changes in patterns (A A B A C C B ...), with
+    early termination, at every list size, and the reader stopped now and then, so that table halves are
+    reused, rebuilt and held behind a full result queue."""
+    env = DlEnv(dut, seed=211, stream_gaps=10, watchdog_cycles=1_500_000)
+    await env.start()
+    generator = np.random.default_rng(211)
+    codes = [36, 40, 48, 63, 64, 65, 72]
+    for tag, list_size in enumerate((1, 2, 4, 8)):
+        config = Config(list_size=list_size, early_stop=tag % 3 != 2)
+        await env.configure(config)
+        pattern = []
+        while len(pattern) < 64:
+            code = int(generator.choice(codes))
+            pattern += [code] * int(generator.choice([1, 1, 2, 3]))
+        case = alternating_codes(generator, tag, config, pattern[:64], 0xA5A5)
+        entry = await env.search(case)
+        if tag % 2:
+            entry.bound_check = False
+            env.pause_reader()
+            await env.cycles(int(generator.integers(2000, 6000)))
+            env.resume_reader()
+    await env.finish()
+
+
 # soak, outside CI
 async def soak(dut, seed, searches):
     env = DlEnv(dut, seed=seed, axil_gaps=int(seed % 3) * 20, stream_gaps=int(seed % 5) * 10,
@@ -724,6 +802,8 @@ CASES = [
     "reset_with_packet_held",
     "largest_spans_and_full_counts",
     "pop_and_submit_with_reads",
+    "duplicates_in_dispatch_order",
+    "short_codes_alternating",
 ]
 
 # drop_count_saturates needs about 130,000 cycles of stream traffic, five minutes on a loaded core

@@ -335,6 +335,29 @@ async def resets_in_traffic(dut):
     await env.finish()
 
 
+@cocotb.test()
+async def short_jobs_alternating_codes(dut):
+    """Short jobs (N = 32 and 64) whose code repeats or changes in patterns, at every list size and ilv, with
+    fast reads and slow write responses, so that decoded jobs queue up for write-back while tables are reused
+    and rebuilt."""
+    timing = MemoryTiming(read_latency=(1, 3), write_latency=(20, 90), aw_stall=30, w_stall=30, b_gap=50)
+    env = UlEnv(dut, seed=306, timing=timing, watchdog_cycles=2_000_000)
+    await env.start(ring_size=16)
+    generator = np.random.default_rng(306)
+    codes = [(18, 6, 18), (18, 6, 32), (25, 6, 31), (25, 6, 40), (31, 11, 32), (31, 11, 33), (40, 11, 64),
+             (40, 11, 100)]
+    jobs = []
+    while len(jobs) < 48:
+        k_size, crc_length, e_size = codes[int(generator.integers(len(codes)))]
+        for _ in range(int(generator.choice([1, 1, 2, 3]))):
+            kind = str(generator.choice(["ideal", "awgn", "noise"], p=[0.4, 0.4, 0.2]))
+            jobs.append(make_job(generator, k_size, e_size, crc_length=crc_length, ilv=bool(generator.integers(2)),
+                                 list_size=int(generator.choice(LIST_SIZES)), kind=kind, ebn0_db=2.0))
+    await submit(env, jobs[:48])
+    log_jobs(jobs[:48])
+    await env.finish()
+
+
 # soak, outside CI
 async def soak(dut, seed, count):
     env = UlEnv(dut, seed=seed, timing=MemoryTiming.random(), axil_gaps=int(seed % 3) * 20,
@@ -387,6 +410,7 @@ CASES = [
     "registers_during_decoding",
     "enable_toggled_in_traffic",
     "resets_in_traffic",
+    "short_jobs_alternating_codes",
 ]
 
 SOAK_CASES = ["soak_seed_2001", "soak_seed_2002"]

@@ -262,7 +262,7 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
    * - test_ul_stress[short_jobs_alternating_codes]
      - 48 short jobs (N = 32 and 64, CRC-6 and CRC-11) whose code repeats or changes in runs, at random list sizes and ilv, with fast reads and write responses 20 to 90 cycles late, so that decoded jobs wait for write-back while tables are reused and rebuilt.
 
-The random downlink search draws K with 36 and 164 often, 1 to 12 candidates with E from the boundary list above, random E up to 3,000 and now and then an invalid E, spans back to back, overlapping or repeating the previous one (shared LLRs), a random list size, early_stop, pm_gap_min (0, 1 to 24, or 200 and 1,023) and RNTI (the edge values often), and per candidate a DCI to the RNTI (clean, or noisy from -1 to 4 dB), a DCI to another RNTI, noise, or nothing, with the same DCI repeated on some candidates. One search in 20 has a short packet, so some spans end past it. The random uplink job draws CRC-6 or CRC-11 with the edges of A often (12, 19, 20, 21, 359, 360, 1,011, 1,012), E from the boundary list, random E up to 2,200 and now and then up to 8,192, ilv, a list size, AWGN LLRs from -2 to 6 dB, noise-free, random or zero bytes, or bytes past +-31, and about one job in 14 invalid or segmented.
+The random downlink search draws K with 36 and 164 often, 1 to 12 candidates with E from the boundary list above, random E up to 3,000 and now and then an invalid E, spans back to back, overlapping or repeating the previous one (shared LLRs), a random list size, early_stop, pm_gap_min (0, 1 to 24, or 200 and 1,023) and RNTI (the edge values often), and per candidate a DCI to the RNTI (clean, or noisy from -1 to 4 dB), a DCI to another RNTI, noise, or nothing, with the same DCI repeated on some candidates. One search in 20 has a short packet, so some spans end past it. The random uplink job draws CRC-6 or CRC-11 with the edges of A often (12, 19, 20, 21, 359, 360, 1,011, 1,012), E from the boundary list, random E up to 2,200 and now and then up to 8,192, ilv, a list size, AWGN LLRs from -2 to 6 dB, noise-free, random or zero bytes, or bytes past +-31, and about one job in 14 invalid (E below K or past 8,192, a CRC length other than 6 or 11, A outside the CRC-6 range, or an LLR address that is not 8-byte aligned) or segmented.
 
 The top-level tests run with special leaves and list decoding at every list size, and none of them is an expected failure.
 
@@ -291,7 +291,48 @@ Targets
 Soak
 ----
 
-The soak cases are marked ``soak``, which ``make test`` and ``make test-top`` leave out, and run with ``make soak`` (``JOBS=2`` for two workers). test_dl_soak[soak_seed_1001] and [soak_seed_1002] run the random downlink searches of test_dl_stress with 4, 16 or 64 candidates, one in 50 with a packet past 1,024 beats, and now and then the reader stopped for up to 20,000 cycles or a reset with the first-cycle accesses. Every 25 searches the test waits for the summaries and runs the scoreboard and the trace comparison. test_ul_soak[soak_seed_2001] and [soak_seed_2002] run random uplink jobs in groups of 1 to 11 on a ring of 8, with new memory timing for about a third of the groups, and now and then a reset (with a new ring of 2 to 16) or ENABLE cleared for a while. ``SOAK_SEARCHES`` (default 300) and ``SOAK_JOBS`` (default 600) set the length of each case, for example ``make soak JOBS=2 SOAK_SEARCHES=100 SOAK_JOBS=400``. test_dl_soak[drop_count_saturates] sends 65,540 one-beat orphan packets, after which DROP_COUNT must read 65,535 and a search must still decode. It takes about 130,000 cycles and five minutes, which is why it is a soak case.
+The soak cases are marked ``soak``, which ``make test`` and ``make test-top`` leave out, and run with ``make soak`` (``JOBS=2`` for two workers). test_dl_soak[soak_seed_1001], [soak_seed_1002] and [soak_seed_1003] run the random downlink searches of test_dl_stress with 4, 16 or 64 candidates, one in 50 with a packet past 1,024 beats, one in 33 without its packet (PKT_TIMEOUT = 31, so it is closed by the next packet or by the timeout of 8,192 counted cycles), one in ten with the tag of the search before it, and now and then the reader stopped for up to 20,000 cycles or a reset with the first-cycle accesses. Every 25 searches the test waits for the summaries and runs the scoreboard and the trace comparison. test_ul_soak[soak_seed_2001], [soak_seed_2002] and [soak_seed_2003] run random uplink jobs in groups of 1 to 11 on a ring of 8, with new memory timing for about a third of the groups, and now and then a reset (with a new ring of 2 to 16) or ENABLE cleared for a while. ``SOAK_SEARCHES`` (default 300) and ``SOAK_JOBS`` (default 600) set the length of each case, for example ``make soak JOBS=2 SOAK_SEARCHES=100 SOAK_JOBS=400``. test_dl_soak[drop_count_saturates] sends 65,540 one-beat orphan packets, after which DROP_COUNT must read 65,535 and a search must still decode. It takes about 130,000 cycles and five minutes, which is why it is a soak case.
+
+The soak cases were run on two workers of a shared machine, each to its end, and all passed. ``make soak JOBS=2 SOAK_SEARCHES=300 SOAK_JOBS=1100`` ran soak_seed_1002, soak_seed_2001, soak_seed_2002 and drop_count_saturates. soak_seed_1001 was stopped by hand after its check at 50 searches, to free a worker, and then run alone with ``SOAK_SEARCHES=100``, and soak_seed_1003 and soak_seed_2003 were run with ``SOAK_SEARCHES=200 SOAK_JOBS=1000``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Case
+     - Stimulus and trace monitor
+     - Cycles
+     - Seconds
+   * - soak_seed_1001
+     - 100 searches, 1,292 candidates, 1,232 decodes followed (337 early-terminated)
+     - 414,822
+     - 679
+   * - soak_seed_1002
+     - 300 searches, 4,213 candidates, 3,492 decodes followed (1,134 early-terminated, 11 cut by a reset)
+     - 1,060,900
+     - 2,617
+   * - soak_seed_1003
+     - 200 searches, 2,863 candidates, 2,462 decodes followed (860 early-terminated, 3 cut by a reset)
+     - 866,279
+     - 1,303
+   * - soak_seed_2001
+     - 1,107 jobs (608 CRC pass, 413 CRC fail, 48 invalid, 38 segmented), 1,007 decodes followed (4 cut by a reset)
+     - 582,070
+     - 1,075
+   * - soak_seed_2002
+     - 1,109 jobs (558 CRC pass, 466 CRC fail, 45 invalid, 40 segmented), 1,016 decodes followed
+     - 590,610
+     - 1,594
+   * - soak_seed_2003
+     - 1,007 jobs (534 CRC pass, 402 CRC fail, 39 invalid, 32 segmented), 922 decodes followed (3 cut by a reset)
+     - 549,198
+     - 1,013
+   * - drop_count_saturates
+     - 65,540 orphan packets and one search
+     - 131,754
+     - 292
+
+Each downlink soak case reached all 44 (N, mode, L) combinations of lmt_dl, and the uplink cases 154 to 162 (N, mode, L, ilv, CRC) combinations.
 
 Formal proofs
 -------------

@@ -791,6 +791,11 @@ async def soak_seed_1002(dut):
     await soak(dut, 1002, SOAK_SEARCHES)
 
 
+@cocotb.test()
+async def soak_seed_1003(dut):
+    await soak(dut, 1003, SOAK_SEARCHES)
+
+
 CASES = [
     "boundary_codes_set_1",
     "boundary_codes_set_2",
@@ -807,7 +812,7 @@ CASES = [
 ]
 
 # drop_count_saturates needs about 130,000 cycles of stream traffic, five minutes on a loaded core
-SOAK_CASES = ["soak_seed_1001", "soak_seed_1002", "drop_count_saturates"]
+SOAK_CASES = ["soak_seed_1001", "soak_seed_1002", "soak_seed_1003", "drop_count_saturates"]
 
 # failing cases stay in the suite, each with its reason
 XFAIL = {}

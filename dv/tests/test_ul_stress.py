@@ -403,6 +403,11 @@ async def soak_seed_2002(dut):
     await soak(dut, 2002, SOAK_JOBS)
 
 
+@cocotb.test()
+async def soak_seed_2003(dut):
+    await soak(dut, 2003, SOAK_JOBS)
+
+
 CASES = [
     "boundary_codes_set_1",
     "boundary_codes_set_2",
@@ -413,7 +418,7 @@ CASES = [
     "short_jobs_alternating_codes",
 ]
 
-SOAK_CASES = ["soak_seed_2001", "soak_seed_2002"]
+SOAK_CASES = ["soak_seed_2001", "soak_seed_2002", "soak_seed_2003"]
 
 # failing cases stay in the suite, each with its reason
 XFAIL = {}

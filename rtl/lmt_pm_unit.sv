@@ -205,8 +205,14 @@ module lmt_pm_unit
     );
   end
 
-  always_ff @(posedge clk) begin
-    if (front_reduce) begin
+  // Nothing reads leaf_q before its first load, but we reset it anyway. The
+  // netlist folds the commit enable into the information count, whose logic
+  // then takes the class and size of leaf_q on reconvergent paths, so an unknown
+  // power-up value made the count unknown in gate-level simulation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_q <= '0;
+    end else if (front_reduce) begin
       leaf_q <= red_pm_leaf;
     end
   end

@@ -155,11 +155,13 @@ psum_PARAMS = N_MAX 1024 IHP_MACRO 1
 psum_LAYOUT = PNR_UTILIZATION=40
 psum_BUDGET_FROM = lmt_ul
 
+# Its 9,363 pins need about 9 mm of die edge at the pin placer's spacing,
+# so the core side is set by the pins, not by the cells.
 PNR_BUILDS += psum_slot
 psum_slot_TOP = lmt_psum_slot
 psum_slot_FLIST = rtl/lmt_core.f
 psum_slot_PARAMS = N_MAX 1024
-psum_slot_LAYOUT = PNR_UTILIZATION=40
+psum_slot_LAYOUT = PNR_CORE_SIDE=2300
 psum_slot_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += psum_ptr

@@ -6,7 +6,7 @@ Both tops are too large to route whole on a shared machine (each is well over 40
 Builds
 ------
 
-syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. The units of lmt_core take N_MAX = 1024, the uplink size and the larger of the two. A unit's ports become the build's pins, and the constraints treat them as the top's ports are treated: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. This budget is stricter than the whole top gives a path between two units, and it is hardest on a path that runs combinationally from an input port to an output port, which gets only 20 % of the cycle (3.125 ns). The constraints also cut every path from rst_n, which in a unit build is the unit's synchronized reset, so the recovery and removal of the unit's flip-flops are not timed here.
+syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. The units of lmt_core take N_MAX = 1024, the uplink size and the larger of the two, except code construction, whose tables in flip-flops take it over the build size at 1024, so it is built at lmt_dl's N_MAX = 512 with the same logic. A unit's ports become the build's pins. A unit outside the core (the register blocks, the ingest, the search controller, the AXI manager, the LLR buffers and the reset synchronizer) faces the block's ports or a register next to them, and its build treats every port as the top's ports are treated: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A unit of the core gets a port budget instead (next section). The constraints also cut every path from rst_n, which in a unit build is the unit's synchronized reset, so the recovery and removal of the unit's flip-flops are not timed here.
 
 .. list-table::
    :header-rows: 1
@@ -66,15 +66,6 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
    * - result_writer
      - lmt_result_writer, N_MAX = 1024
      - result writer with lmt_rw_trace, lmt_rw_compact and lmt_rw_payload
-   * - rw_trace
-     - lmt_rw_trace, N_MAX = 1024
-     - traceback of the result writer and the winner row
-   * - rw_compact
-     - lmt_rw_compact, N_MAX = 1024
-     - frozen-map reads and compaction into rank order
-   * - rw_payload
-     - lmt_rw_payload, N_MAX = 1024
-     - rank buffer, payload and result beats
    * - rate_recovery
      - lmt_rate_recovery, N_MAX = 1024
      - rate recovery with lmt_ilv_geom
@@ -123,9 +114,16 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
 
 The partial sums and the PM unit are each over three times the build size with their submodules (142,798 and 95,955 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. lmt_psum keeps only the commit enable of each slot (16 cells) and is otherwise wiring between its submodules, since its pointers and G-step select are in lmt_psum_ptr and its message half users and slot log in lmt_psum_log. The PM unit holds 673 cells of its own (32 flip-flops of pipeline control and job state), because its lanes and commits are in lmt_pm_lane and lmt_pm_commit. These two parents stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, and they give their submodules' port budgets, but they are not routed.
 
-The path LLR memory (lmt_llr_mem with lmt_ch_mem) has no build yet, so the list does not yet cover the block. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
+Three units have no build of the size, so the list does not yet cover the block. The path LLR memory's own logic (lmt_llr_mem outside the channel memory and the macro wrappers, about 102,000 cells less buffers at either N_MAX) is its read and write crossbars between the eight slots' banks and the 64 PE lanes. A split into crossbar slices of about 10,000 cells each was tried, but in the synthesis that keeps every module as a level of hierarchy the slices came to about 150,000 cells in all, so it was not taken. The channel memory (lmt_ch_mem) is about 219,000 cells less buffers at N_MAX = 1024 and still about 100,000 at N_MAX = 128, the smallest size at which the core elaborates, so even a reduced build needs a split of the memory itself. The downlink column table (lmt_crc_cols, 55,994 cells with its 16 RAM wrappers in flip-flops) needs its own logic moved into a submodule, so that the submodule and the two RAM wrapper shapes can be built apart. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
 
-The PE array, the leaf evaluation and the search candidate checks have no clock port. The constraints then create clk as a virtual clock, which still times their port-to-port paths against the 3.125 ns that a unit build leaves such a path. In the core both sit inside a register-to-register path of the full cycle (the PE array from the path LLR memory's read to its write and to the leaf reduction's registers, the leaf evaluation from registers of the leaf reduction and the PM unit to registers of the PM unit), so this budget is far stricter than the one they have in the top. The search candidate checks likewise feed the registers of lmt_search_order within one cycle in lmt_dl, from the job queue and the ingest's loaded count.
+The PE array, the leaf evaluation and the search candidate checks have no clock port. The constraints then create clk as a virtual clock, which times their port-to-port paths against their budgets. The PE array, for example, gets its operands from the path LLR macros at 6.7 to 6.9 ns and must deliver its outputs 2.8 ns before the edge, so it has about 6 ns, where the top's port budget gave it 3.125 ns. The search candidate checks, outside the core, have no budget yet (see Port budgets).
+
+Port budgets
+------------
+
+The ports of a core unit face other units, and a path between two of them is one register-to-register path of the top, which make synth times whole. Treated as the top's ports, they got only 3.125 ns for a path from an input port to an output port, which crc_unit, path_mgr and the clockless PE array cannot meet although their paths pass in the top. So a core unit's build takes its port delays from the top's own timing. ``make pnr-budgets-lmt_ul`` (and ``-lmt_dl``) reads the netlist that ``make synth-<top>`` wrote, with the same constraints and the same fanout buffering as make synth's timing step, and syn/pnr/budget.tcl writes one file per build into build/pnr/budgets. For every input of the unit, the input delay is the arrival time at the pin that drives it in the top (latest for the maximum, earliest for the minimum). For every output, the output delay is the cycle less the required time of its loads outside the unit, and the minimum output delay is the hold requirement of those loads. A bus gets its worst bit, so a build at a reduced size takes the same file, and a unit with several instances gets the worst of them. The builds name their source in ``<build>_BUDGET_FROM``, and syn/constraints.sdc sources the file after its own port delays. A path through a unit from an input to an output then has the time that the top leaves it, the unit's own delay in the top plus the top's slack on that path, and the wires between units, which no build routes, are not in it.
+
+The budgets of this revision come from the make synth netlists of the revision before the splits described below, whose units have the same ports and the same logic around them. Their worst slack after buffering (+3.88 ns for lmt_dl, +3.66 ns for lmt_ul) is make synth's. A submodule of a split unit (the parts of the search controller, the partial sums and the PM unit) would take its budget from its parent's build in the same way, with ``<build>_BUDGET_FROM`` naming the parent, but OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need to see a unit's pins. So those builds have no budget and have not been routed.
 
 Floorplan and power
 -------------------

@@ -55,7 +55,7 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +3.66 ns, before placement). The layout flow (`make pnr`) has routed six unit builds, which do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`, run on the revision before the unit splits of this one) comes to 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +3.66 ns, before placement). The layout flow (`make pnr`) has routed six unit builds, which do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
 
 ## Running the checks
 
@@ -105,7 +105,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 
 ## Known issues
 
-- `make synth` ran end to end on this revision, both tops side by side as `make -j2 synth SYNTH_CORES=2` on a machine shared with the test and layout runs: about 72 minutes of synthesis for lmt_dl and 80 for lmt_ul, then the buffering and timing step, with no step by hand. The previous revision was run the same way at the start of this round and gave the same lmt_dl figures as before (20.81 mm², +3.53 ns). lmt_ul comes out a little below the architecture's expectation of 16 to 18 mm², because its code construction fell from 9.22 to 0.76 mm², more than the 8.1 mm² of tables that the expectation took out, and its path LLR memory fell by 1.63 mm². The worst paths now start at the path LLR macros' read data (lmt_ul, into the register stages) and at the result queue macro (lmt_dl, register to output through the AXI4-Lite read data). Before buffering the worst slack is −73.9 ns (lmt_dl) and −117.2 ns (lmt_ul), which measures the unbuffered select nets of the wide multiplexers.
+- `make synth` has not been run on this revision. Its figures are from the revision before, which differs in hierarchy only, as far as synthesis goes: the PM unit, the partial sums, the search controller and the result writer were split into submodules with the same behaviour, and the PM unit's leaf register (18 flip-flops) gained a reset. Because synthesis keeps every module as a level of hierarchy, the splits add cells that the unit builds measured (about 6,000 in the result writer, 3,500 in the search controller and 850 in the partial sums, while the PM unit's buffers fell), so this revision's totals will differ by about 1 %. On that revision, `make synth` ran end to end, both tops side by side as `make -j2 synth SYNTH_CORES=2` on a machine shared with the test and layout runs: about 72 minutes of synthesis for lmt_dl and 80 for lmt_ul, then the buffering and timing step, with no step by hand. The previous revision was run the same way at the start of this round and gave the same lmt_dl figures as before (20.81 mm², +3.53 ns). lmt_ul comes out a little below the architecture's expectation of 16 to 18 mm², because its code construction fell from 9.22 to 0.76 mm², more than the 8.1 mm² of tables that the expectation took out, and its path LLR memory fell by 1.63 mm². The worst paths now start at the path LLR macros' read data (lmt_ul, into the register stages) and at the result queue macro (lmt_dl, register to output through the AXI4-Lite read data). Before buffering the worst slack is −73.9 ns (lmt_dl) and −117.2 ns (lmt_ul), which measures the unbuffered select nets of the wide multiplexers.
 - Area: the channel memory stays in flip-flops by design and is the largest array outside the macros (lmt_llr_mem with it is 5.59 mm² in lmt_dl and 7.26 mm² in lmt_ul, of which 1.62 mm² are the 32 path LLR macros). The downlink column table, 5,040 bits of columns and 1,344 bits of payload indices, is registers (0.75 mm² with its walk), because the CRC unit reads eight columns a cycle. The path LLR banks are on 64 x 64 macros whatever their fill, so the even banks of both tops (24 words of two 64 x 64 macros) leave 62 % of their macros empty, and lmt_dl's odd banks (16 words) 75 %.
 - Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. Six builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: llr_ingest, llr_buffer_dl (16 SRAM macros), reset_sync, csr_ul, leaf_eval and child_sort. Misses, each after one attempt: crc_unit (−2.56 ns at the slow corner after global routing, on outputs computed combinationally from an input, which a unit build gives 3.125 ns), path_mgr (−2.71 ns after global routing, the same kind of port-to-port path, about 5.8 ns of logic, about 1,880 router violations left when it was stopped) and msg_rows (global routing overflow in the channels between its 16 stacked macros, −0.29 ns on a macro read to an output after clock tree synthesis). These three need a second attempt, and path_mgr and crc_unit may need their port budget reconsidered, because their ports sit inside a register-to-register path of the core. axi_mgr and tree_seq were still routing when this revision was cut. rate_recovery, pe_array, leaf_reduce (43,320 cells, a little over the build size), survivor_sel, pm_lane, pm_commit, psum_slot, csr_dl, search_ctrl, code_ctor, result_writer, llr_buffer_ul and the path LLR memory with the channel memory have not been routed, and the logic that lmt_pm_unit and lmt_psum hold outside their submodules (673 and 20,616 cells) is in no build of the size. So the routed builds do not cover the block, and there is no release version.
 - Gate-level checks: started from X in Icarus, the synthesized or routed netlists of llr_ingest, reset_sync, csr_dl, search_ctrl, csr_ul, axi_mgr, result_writer and child_sort leave reset with every control output known (`make gl-reset-<build>`; csr_ul and child_sort on their routed netlists in this revision). The netlists of csr_dl and result_writer that passed were of the revision before, and the reset check has not been run on this revision's versions of them. The result writer failed this check on five half selects and a last flag without a reset, which now have one. `make gl-top` (the L = 8 searches of low_half_then_bit_zero_list_size_8 on the synthesized lmt_dl netlist) was run once and failed at cycle 291 on an unknown result-queue count in STATUS. The unknown value started at leaf_q of the PM unit, which had no reset and which the netlist's information count reaches on reconvergent paths (Layout, Gate-level checks). leaf_q now has a reset, and gl-top has not been run again. Unit replays of most of the rest of the core over the first 330 cycles found no other unknown value that a later unit takes in, but they stand in for a run of the whole netlist only in part.
@@ -124,6 +124,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. The list was checked by hand against the merged data in this revision.
 - The planted bug of `make planted` (doc/verification.rst) is tied to the stimulus of its test case (the decode and fork step it swaps at), so a change to that case needs the row updated. A stale row fails rather than passing.
 - The result writer's frozen-map read enable depends combinationally on the traceback position. The frontier register that holds it sits in lmt_rw_compact beside the compaction, so the path stays inside that module. The read enable had +5.3 ns of slack in the unit synthesis of lmt_result_writer before the split, and has +4.68 ns in that of lmt_rw_compact (`make synth-unit`), where its worst path starts at the read pointer of the frozen-map queue.
+- A top-level case can fail on its first clock edges for an initialization seed other than the ones it runs with: with `LMT_INIT_SEED=6`, test_dl_search[low_half_then_bit_zero_list_size_8] fails at 15.6 ns because bvalid is high while rst_n is low, and the ingest's a_no_ready_in_reset fires. rst_n is low from time 0, and Verilator applies an asynchronous reset only at an edge, so the random initial state shows until the first clock edge. The testbenches run with seeds 1 and 2, and seeds 3 to 5 and 7 to 12 passed that case. Driving rst_n high for a moment at time 0 would give the reset an edge, which has not been done.
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.
 
 ## Test inputs and py3gpp

@@ -5,9 +5,10 @@
 # uplink size and the larger of the two. <name>_LAYOUT sets the floorplan,
 # either PNR_UTILIZATION (percent) or PNR_CORE_SIDE (a square core in
 # microns, for builds that are mostly SRAM macros), and PNR_MAX_BUFFER_PERCENT
-# where timing repair needs more buffers than the flow allows. A unit of the
-# core names in <name>_BUDGET_FROM the design whose timing gives its port
-# budget (make pnr-budgets-<source>).
+# where timing repair needs more buffers than the flow allows. A unit whose
+# ports face other units (those of the core and the search controller's
+# parts) names in <name>_BUDGET_FROM the top whose timing gives its port
+# budget (make pnr-budgets-<top>).
 
 PNR_BUILDS :=
 
@@ -38,35 +39,35 @@ search_cand_TOP = lmt_search_cand
 search_cand_FLIST = rtl/lmt_dl.f
 search_cand_PARAMS =
 search_cand_LAYOUT = PNR_UTILIZATION=40
-search_cand_BUDGET_FROM = search_ctrl
+search_cand_BUDGET_FROM = lmt_dl
 
 PNR_BUILDS += search_order
 search_order_TOP = lmt_search_order
 search_order_FLIST = rtl/lmt_dl.f
 search_order_PARAMS =
 search_order_LAYOUT = PNR_UTILIZATION=40
-search_order_BUDGET_FROM = search_ctrl
+search_order_BUDGET_FROM = lmt_dl
 
 PNR_BUILDS += search_issue
 search_issue_TOP = lmt_search_issue
 search_issue_FLIST = rtl/lmt_dl.f
 search_issue_PARAMS =
 search_issue_LAYOUT = PNR_UTILIZATION=40
-search_issue_BUDGET_FROM = search_ctrl
+search_issue_BUDGET_FROM = lmt_dl
 
 PNR_BUILDS += search_rec
 search_rec_TOP = lmt_search_rec
 search_rec_FLIST = rtl/lmt_dl.f
 search_rec_PARAMS =
 search_rec_LAYOUT = PNR_UTILIZATION=40
-search_rec_BUDGET_FROM = search_ctrl
+search_rec_BUDGET_FROM = lmt_dl
 
 PNR_BUILDS += search_dup
 search_dup_TOP = lmt_search_dup
 search_dup_FLIST = rtl/lmt_dl.f
 search_dup_PARAMS =
 search_dup_LAYOUT = PNR_UTILIZATION=40
-search_dup_BUDGET_FROM = search_ctrl
+search_dup_BUDGET_FROM = lmt_dl
 
 # 16 two-port 512 x 8 macros, 8 banks of 1,024 LLRs
 PNR_BUILDS += llr_buffer_dl
@@ -169,7 +170,7 @@ psum_ptr_TOP = lmt_psum_ptr
 psum_ptr_FLIST = rtl/lmt_core.f
 psum_ptr_PARAMS = N_MAX 1024
 psum_ptr_LAYOUT = PNR_UTILIZATION=40
-psum_ptr_BUDGET_FROM = psum
+psum_ptr_BUDGET_FROM = lmt_ul
 
 # four one-port macros, 512 x 64 and 512 x 8 for each half of the slot log
 PNR_BUILDS += psum_log
@@ -177,7 +178,7 @@ psum_log_TOP = lmt_psum_log
 psum_log_FLIST = rtl/lmt_core.f
 psum_log_PARAMS = N_MAX 1024 IHP_MACRO 1
 psum_log_LAYOUT = PNR_CORE_SIDE=1000 PNR_MAX_BUFFER_PERCENT=100
-psum_log_BUDGET_FROM = psum
+psum_log_BUDGET_FROM = lmt_ul
 
 # 16 one-port 64 x 64 macros. Its input ports reach the macro pins through
 # little logic, as in the LLR buffer, so hold repair gets the larger cap. The
@@ -207,7 +208,7 @@ pm_lane_TOP = lmt_pm_lane
 pm_lane_FLIST = rtl/lmt_core.f
 pm_lane_PARAMS =
 pm_lane_LAYOUT = PNR_UTILIZATION=40
-pm_lane_BUDGET_FROM = pm_unit
+pm_lane_BUDGET_FROM = lmt_ul
 
 # with the decision queue
 PNR_BUILDS += pm_commit
@@ -215,7 +216,7 @@ pm_commit_TOP = lmt_pm_commit
 pm_commit_FLIST = rtl/lmt_core.f
 pm_commit_PARAMS =
 pm_commit_LAYOUT = PNR_UTILIZATION=40
-pm_commit_BUDGET_FROM = pm_unit
+pm_commit_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += leaf_eval
 leaf_eval_TOP = lmt_leaf_eval

@@ -10,6 +10,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 TOPS := lmt_dl lmt_ul
+# parameters of both tops in make synth and in the build cover of make pnr-cover
+TOP_PARAMS := IHP_MACRO 1
 BUILD := build
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(TOPS))
@@ -59,7 +61,7 @@ endef
 
 .PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler soak mutants planted clean
 .PHONY: synth synth-unit formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
-.PHONY: pnr pnr-report $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
+.PHONY: pnr pnr-report pnr-cover $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
 
 all: lint test elab
 
@@ -164,7 +166,7 @@ endef
 synth: $(SYNTH)
 
 $(SYNTH): synth-%:
-	$(call run_synth,synth-$*,$*,$(BUILD)/synth/$*,rtl/$*.f,IHP_MACRO 1)
+	$(call run_synth,synth-$*,$*,$(BUILD)/synth/$*,rtl/$*.f,$(TOP_PARAMS))
 
 synth-unit:
 	@if [ -z "$(UNIT)" ]; then echo "make synth-unit: FAILED, UNIT names no module"; exit 1; fi
@@ -183,6 +185,22 @@ pnr: $(PNR)
 # the summary of the builds already run
 pnr-report:
 	$(PYTHON) syn/pnr/pnr_report.py $(wildcard $(addprefix $(BUILD)/pnr/,$(PNR_BUILDS)))
+
+# pnr-cover lists every module shape of both tops (a module with its
+# parameter values) with the builds that contain it. With
+# PNR_COVER_ROUTED=build/pnr it marks the builds that are routed and pass, and
+# fails when a shape with logic of its own is in none of them.
+# PNR_COVER_STAT takes the synth_stat.txt of make synth for either top, to
+# count each shape's own cells after synthesis instead of after elaboration.
+PNR_COVER_ROUTED ?=
+PNR_COVER_STAT ?=
+pnr-cover:
+	@if [ -z "$(PDK_ROOT)" ] || [ ! -d "$(PDK_ROOT)/ihp-sg13g2" ]; then \
+	  echo "make pnr-cover: FAILED, PDK_ROOT holds no ihp-sg13g2"; exit 1; fi
+	$(PYTHON) syn/pnr/build_cover.py --tops $(TOPS) --top-params '$(TOP_PARAMS)' \
+	  --sram-libs $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib \
+	  --work $(BUILD)/pnr-cover --yosys $(YOSYS) --slang $(SLANG) \
+	  $(if $(PNR_COVER_ROUTED),--routed $(PNR_COVER_ROUTED)) $(foreach stat,$(PNR_COVER_STAT),--stat $(stat))
 
 # pnr_flow build, flow target
 define pnr_flow

@@ -115,6 +115,14 @@ code_ctor_PARAMS = N_MAX 512
 code_ctor_LAYOUT = PNR_UTILIZATION=40
 code_ctor_BUDGET_FROM = lmt_dl
 
+# lmt_dl's version, with the interleaved CRC's mask
+PNR_BUILDS += code_ctor_dl
+code_ctor_dl_TOP = lmt_code_ctor
+code_ctor_dl_FLIST = rtl/lmt_core.f
+code_ctor_dl_PARAMS = N_MAX 512 CRC_ILV 1
+code_ctor_dl_LAYOUT = PNR_UTILIZATION=40
+code_ctor_dl_BUDGET_FROM = lmt_dl
+
 # with lmt_sched_build, and the leaf schedule in two two-port 1024 x 32 macros
 PNR_BUILDS += tree_seq
 tree_seq_TOP = lmt_tree_seq
@@ -253,6 +261,14 @@ crc_unit_PARAMS =
 crc_unit_LAYOUT = PNR_UTILIZATION=40
 crc_unit_BUDGET_FROM = lmt_ul
 
+# lmt_dl's version, which reads the syndrome columns from the column table
+PNR_BUILDS += crc_unit_dl
+crc_unit_dl_TOP = lmt_crc_unit
+crc_unit_dl_FLIST = rtl/lmt_core.f
+crc_unit_dl_PARAMS = CRC_ILV 1
+crc_unit_dl_LAYOUT = PNR_UTILIZATION=40
+crc_unit_dl_BUDGET_FROM = lmt_dl
+
 # The result writer with its traceback, compaction and payload parts is one
 # build of about 30,000 cells.
 PNR_BUILDS += result_writer
@@ -261,6 +277,14 @@ result_writer_FLIST = rtl/lmt_core.f
 result_writer_PARAMS = N_MAX 1024
 result_writer_LAYOUT = PNR_UTILIZATION=40
 result_writer_BUDGET_FROM = lmt_ul
+
+# lmt_dl's version, whose payload is K bits with the interleaved CRC
+PNR_BUILDS += result_writer_dl
+result_writer_dl_TOP = lmt_result_writer
+result_writer_dl_FLIST = rtl/lmt_core.f
+result_writer_dl_PARAMS = N_MAX 512 CRC_ILV 1
+result_writer_dl_LAYOUT = PNR_UTILIZATION=40
+result_writer_dl_BUDGET_FROM = lmt_dl
 
 # These units have no reset, so the reset check has nothing to look at. The
 # PE array, the leaf evaluation and the search candidate checks have no clock

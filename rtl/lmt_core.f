@@ -18,6 +18,8 @@ rtl/lmt_tree_seq.sv
 rtl/lmt_pe_array.sv
 rtl/lmt_leaf_reduce.sv
 rtl/lmt_leaf_eval.sv
+rtl/lmt_ch_pack.sv
+rtl/lmt_ch_slice.sv
 rtl/lmt_ch_mem.sv
 rtl/lmt_llr_mem.sv
 rtl/lmt_psum_slot.sv

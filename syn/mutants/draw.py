@@ -27,6 +27,7 @@ UL_FRONTEND = ("ul_frontend", "dv/unit/ul_frontend/test_ul_frontend.py::test_ul_
 CORE_LIST = ("core", "dv/unit/core/test_core.py::test_core_list[special_leaves_l8-512-special]")
 SURVIVOR_SEL = ("survivor_sel", "dv/unit/survivor_sel/test_survivor_sel.py::test_survivor_sel[random_lists]")
 LEAF = ("leaf", "dv/unit/leaf/test_leaf.py::test_leaf_reduce")
+CH_MEM = ("ch_mem", "dv/unit/ch_mem/test_ch_mem.py::test_ch_mem")
 UNITS = {
     "lmt_code_ctor.sv": CODE_CTOR,
     "lmt_code_params.sv": CODE_CTOR,
@@ -51,7 +52,9 @@ UNITS = {
     "lmt_psum_ptr.sv": CORE,
     "lmt_psum_log.sv": CORE,
     "lmt_msg_rows.sv": ("msg_rows", "dv/unit/msg_rows/test_msg_rows.py::test_msg_rows"),
-    "lmt_ch_mem.sv": ("ch_mem", "dv/unit/ch_mem/test_ch_mem.py::test_ch_mem"),
+    "lmt_ch_mem.sv": CH_MEM,
+    "lmt_ch_pack.sv": CH_MEM,
+    "lmt_ch_slice.sv": CH_MEM,
     "lmt_pm_unit.sv": CORE_LIST,
     "lmt_pm_lane.sv": CORE_LIST,
     "lmt_pm_commit.sv": CORE_LIST,

@@ -337,7 +337,8 @@ CASES = ["every_length_puncturing", "every_length_shortening", "every_length_rep
 def sources():
     rtl = RTL_ROOT / "rtl"
     return [rtl / "lmt_pkg.sv", rtl / "gen" / "lmt_tables_pkg.sv", rtl / "lmt_fifo.sv", rtl / "lmt_ilv_pkg.sv",
-            rtl / "lmt_ilv_geom.sv", rtl / "lmt_rate_recovery.sv", rtl / "lmt_ch_mem.sv",
+            rtl / "lmt_ilv_geom.sv", rtl / "lmt_rate_recovery.sv", rtl / "lmt_ch_pack.sv",
+            rtl / "lmt_ch_slice.sv", rtl / "lmt_ch_mem.sv",
             rtl / "chk" / "lmt_fifo_chk.sv", rtl / "chk" / "lmt_rate_recovery_chk.sv",
             rtl / "chk" / "lmt_ch_mem_chk.sv", HERE / "lmt_ch_mem_harness.sv"]
 

@@ -144,6 +144,22 @@ leaf_reduce_PARAMS =
 leaf_reduce_LAYOUT = PNR_UTILIZATION=40
 leaf_reduce_BUDGET_FROM = lmt_ul
 
+# The channel memory is cut into lmt_ch_pack and eight column slices of one
+# build, and lmt_ch_mem itself is only the wiring between them.
+PNR_BUILDS += ch_pack
+ch_pack_TOP = lmt_ch_pack
+ch_pack_FLIST = rtl/lmt_core.f
+ch_pack_PARAMS = N_MAX 1024
+ch_pack_LAYOUT = PNR_UTILIZATION=40
+ch_pack_BUDGET_FROM = lmt_ul
+
+PNR_BUILDS += ch_slice
+ch_slice_TOP = lmt_ch_slice
+ch_slice_FLIST = rtl/lmt_core.f
+ch_slice_PARAMS = N_MAX 1024
+ch_slice_LAYOUT = PNR_UTILIZATION=40
+ch_slice_BUDGET_FROM = lmt_ul
+
 # The partial sums with their submodules are over three times the build
 # size, so lmt_psum_slot (eight instances of one build), lmt_psum_ptr,
 # lmt_psum_log and lmt_msg_rows also have builds of their own, and lmt_psum
@@ -264,4 +280,4 @@ result_writer_BUDGET_FROM = lmt_ul
 # These units have no reset, so the reset check has nothing to look at. The
 # PE array, the leaf evaluation and the search candidate checks have no clock
 # either.
-GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows search_cand
+GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows ch_slice search_cand

@@ -80,7 +80,8 @@ Units
      - ``lmt_tree_seq``, ``lmt_sched_build``
      - Leaf schedule per job, F and G steps at run time
    * - LLR processing
-     - ``lmt_pe_array``, ``lmt_llr_mem``, ``lmt_ch_mem``
+     - ``lmt_pe_array``, ``lmt_llr_mem``, ``lmt_ch_mem``, ``lmt_ch_pack``,
+       ``lmt_ch_slice``
      - 64 min-sum PEs, channel memory, banked path-LLR memory with
        copy-on-write pointers
    * - Partial sums
@@ -485,13 +486,26 @@ behind a read. There is no forwarding path and none is needed. Rate recovery
 also brings a position back only N/8 cycles later, four at least, and the
 checker asserts that spacing, which a deeper pipeline would rely on.
 
-Synthesized alone at N_MAX = 1,024 through syn/config.mk (the flow's ``synth``
-step with ``LMT_TOP=lmt_ch_mem``, not a make target), the module came to
-3.80 mm² in 384,953 cells: 16,973 flip-flops (0.83 mm²), about 200,000 buffers
-that the flow's ABC script adds for fanout (1.51 mm²), and the four 16:1 row
-multiplexers of 512 bits with the write multiplexer in front of every
-flip-flop. The flow's logic mapping took 872 s of processor time on it (2,189 s
-of wall time on a loaded machine).
+No column of a row ever needs the data of another column, so the memory is cut
+by columns. ``lmt_ch_pack`` holds the packing stage and the registers between
+the two stages, and it decodes, once for the whole memory, the row that each
+read port of each half selects and the rows that the second stage writes.
+Eight ``lmt_ch_slice`` instances hold eight columns each, in every row of both
+halves. For example, slice 2 holds columns 16 to 23, which are positions
+64r + 16 to 64r + 23 of row r. A slice contains its part of the four row
+multiplexers, the half selection of the decoder's rows and of the combining
+read, the lane selection and saturating add of its columns, and the write
+enables of its flip-flops. The slices share one set of parameters (N_MAX), so
+one layout build stands for all eight, and ``lmt_ch_mem`` itself contains only
+the wiring.
+
+At N_MAX = 1,024, ``make synth-unit UNIT=lmt_ch_mem UNIT_PARAMS='N_MAX 1024'``
+gives 218,582 cells before OpenROAD's buffering, 16,973 of them flip-flops.
+Each slice has between 26,707 and 26,801 cells, most of them its 2,048
+flip-flops with the write multiplexer in front of each and its share of the row
+multiplexers, and ``lmt_ch_pack`` has 4,489. The worst path runs from a
+decoder row address to a decoder output row, with 0.53 ns of slack at the slow
+corner after buffering.
 
 Memories
 ~~~~~~~~

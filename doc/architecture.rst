@@ -69,7 +69,7 @@ Units
        duplicate check
    * - Code construction
      - ``lmt_code_ctor``, ``lmt_code_params``, ``lmt_info_walk``,
-       ``lmt_info_scan``, ``lmt_crc_cols``
+       ``lmt_info_scan``, ``lmt_crc_cols``, ``lmt_crc_cols_ctrl``
      - N, mode, frozen map; on the downlink one copy of the syndrome columns
        and payload indices for the current K
    * - Rate recovery
@@ -1004,6 +1004,14 @@ The K information positions in increasing order carry ``c'[0] .. c'[K-1]``. On
 the downlink, ``c'[k] = c[Π(k)]`` with the CRC interleaver Π of 38.212 section
 5.3.1.1 (I_IL = 1). On the uplink, ``c' = c``. In both cases ``c`` is the
 payload ``a[0] .. a[A-1]`` followed by the CRC bits ``p[0] .. p[L_crc-1]``.
+
+The downlink column table is ``lmt_crc_cols``. Its submodule
+``lmt_crc_cols_ctrl`` walks the interleaver ROM, runs the LFSR of the initial
+syndrome, keeps the user count and turns a read of eight ranks into one row per
+bank. ``lmt_crc_cols`` itself holds only that submodule and the sixteen RAM
+wrappers in flip-flops, eight banks of 21 columns of 30 bits and eight of 21
+payload indices of 8 bits, so that the control and each bank shape can be
+synthesized on their own.
 
 Polar transform and tree
 ~~~~~~~~~~~~~~~~~~~~~~~~

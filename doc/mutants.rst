@@ -56,7 +56,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor[512]``
      - line gone, leaves the table (line gone from rtl/lmt_code_ctor.sv)
    * - M03
-     - rtl/lmt_crc_cols.sv:190
+     - rtl/lmt_crc_cols_ctrl.sv:200
      - code_ctor
      - datapath
      - stuck-at-zero
@@ -65,7 +65,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/code_ctor/test_code_ctor.py::test_crc_cols``
      - killed (test failed); test corrected from test_code_ctor[512] to test_crc_cols, because the column table is now built only in the downlink variant and the uplink harness of test_code_ctor leaves it out
    * - M04
-     - rtl/lmt_crc_cols.sv:208
+     - rtl/lmt_crc_cols_ctrl.sv:218
      - code_ctor
      - control
      - hold

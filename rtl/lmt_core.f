@@ -9,6 +9,7 @@ rtl/lmt_reset_sync.sv
 rtl/lmt_code_params.sv
 rtl/lmt_info_walk.sv
 rtl/lmt_info_scan.sv
+rtl/lmt_crc_cols_ctrl.sv
 rtl/lmt_crc_cols.sv
 rtl/lmt_code_ctor.sv
 rtl/lmt_ilv_geom.sv

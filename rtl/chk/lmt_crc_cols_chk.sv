@@ -67,7 +67,7 @@ module lmt_crc_cols_chk
 
 endmodule
 
-bind lmt_crc_cols lmt_crc_cols_chk #(
+bind lmt_crc_cols_ctrl lmt_crc_cols_chk #(
   .USER_W(USER_W)
 ) u_lmt_crc_cols_chk (
   .clk(clk),

@@ -156,7 +156,7 @@ bind lmt_dl lmt_dl_cov u_dl_cov (
   .s_axil_rresp(s_axil_rresp),
   .ctor_cols_req_valid(u_core.ctor_cols_req_valid),
   .cols_ctor_req_ready(u_core.cols_ctor_req_ready),
-  .cols_k_match(u_core.g_cols.u_crc_cols.k_match),
-  .cols_build_start(u_core.g_cols.u_crc_cols.build_start),
-  .cols_users(u_core.g_cols.u_crc_cols.users_q)
+  .cols_k_match(u_core.g_cols.u_crc_cols.u_ctrl.k_match),
+  .cols_build_start(u_core.g_cols.u_crc_cols.u_ctrl.build_start),
+  .cols_users(u_core.g_cols.u_crc_cols.u_ctrl.users_q)
 );

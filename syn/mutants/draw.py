@@ -33,6 +33,7 @@ UNITS = {
     "lmt_info_walk.sv": CODE_CTOR,
     "lmt_info_scan.sv": CODE_CTOR,
     "lmt_crc_cols.sv": ("code_ctor", "dv/unit/code_ctor/test_code_ctor.py::test_crc_cols"),
+    "lmt_crc_cols_ctrl.sv": ("code_ctor", "dv/unit/code_ctor/test_code_ctor.py::test_crc_cols"),
     "lmt_rom.sv": CODE_CTOR,
     "lmt_rate_recovery.sv": RATE_RECOVERY,
     "lmt_fifo.sv": RATE_RECOVERY,

@@ -114,6 +114,30 @@ code_ctor_PARAMS = N_MAX 512
 code_ctor_LAYOUT = PNR_UTILIZATION=40
 code_ctor_BUDGET_FROM = lmt_dl
 
+# The downlink column table is lmt_crc_cols_ctrl and sixteen RAM wrappers in
+# flip-flops, eight of each build below (21 rows of 30-bit columns and 21 rows
+# of 8-bit payload indices). Only lmt_dl builds it, under CRC_ILV.
+PNR_BUILDS += crc_cols_ctrl
+crc_cols_ctrl_TOP = lmt_crc_cols_ctrl
+crc_cols_ctrl_FLIST = rtl/lmt_dl.f
+crc_cols_ctrl_PARAMS =
+crc_cols_ctrl_LAYOUT = PNR_UTILIZATION=40
+crc_cols_ctrl_BUDGET_FROM = lmt_dl
+
+PNR_BUILDS += crc_col_ram
+crc_col_ram_TOP = lmt_ram_1p
+crc_col_ram_FLIST = rtl/lmt_dl.f
+crc_col_ram_PARAMS = DEPTH 21 WIDTH 30
+crc_col_ram_LAYOUT = PNR_UTILIZATION=40
+crc_col_ram_BUDGET_FROM = lmt_dl
+
+PNR_BUILDS += crc_pay_ram
+crc_pay_ram_TOP = lmt_ram_1p
+crc_pay_ram_FLIST = rtl/lmt_dl.f
+crc_pay_ram_PARAMS = DEPTH 21 WIDTH 8
+crc_pay_ram_LAYOUT = PNR_UTILIZATION=40
+crc_pay_ram_BUDGET_FROM = lmt_dl
+
 # with lmt_sched_build, and the leaf schedule in two two-port 1024 x 32 macros
 PNR_BUILDS += tree_seq
 tree_seq_TOP = lmt_tree_seq
@@ -264,4 +288,5 @@ result_writer_BUDGET_FROM = lmt_ul
 # These units have no reset, so the reset check has nothing to look at. The
 # PE array, the leaf evaluation and the search candidate checks have no clock
 # either.
-GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows search_cand
+GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows search_cand \
+  crc_col_ram crc_pay_ram

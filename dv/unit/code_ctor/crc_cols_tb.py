@@ -89,7 +89,7 @@ class Bench:
             self.cycle += 1
 
     def users(self):
-        return int(self.dut.users_q.value)
+        return int(self.dut.u_ctrl.users_q.value)
 
     async def request(self, k_size, release=False, limit=2_000):
         """Holds a request until it is granted; returns the cycles it waited and the initial syndrome.

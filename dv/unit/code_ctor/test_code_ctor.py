@@ -18,6 +18,7 @@ SOURCES = [
     "rtl/lmt_code_params.sv",
     "rtl/lmt_info_walk.sv",
     "rtl/lmt_info_scan.sv",
+    "rtl/lmt_crc_cols_ctrl.sv",
     "rtl/lmt_crc_cols.sv",
     "rtl/lmt_code_ctor.sv",
     "rtl/lmt_sched_build.sv",
@@ -31,6 +32,7 @@ COLS_SOURCES = [
     "rtl/gen/lmt_tables_pkg.sv",
     "rtl/lmt_ram_1p.sv",
     "rtl/lmt_rom.sv",
+    "rtl/lmt_crc_cols_ctrl.sv",
     "rtl/lmt_crc_cols.sv",
     "rtl/chk/lmt_crc_cols_chk.sv",
 ]

@@ -92,7 +92,7 @@ Units
      - Hard decisions, sums and three smallest magnitudes of every leaf,
        children and PM amounts of each fork step
    * - Path metrics
-     - ``lmt_pm_unit``, ``lmt_pm_lane``, ``lmt_pm_commit``
+     - ``lmt_pm_unit``, ``lmt_pm_ctrl``, ``lmt_pm_lane``, ``lmt_pm_commit``
      - List state, PM update, fork steps, commits
    * - Survivor selection
      - ``lmt_child_sort``, ``lmt_survivor_sel``, ``lmt_path_mgr``
@@ -247,9 +247,12 @@ of parents without survivors count as free. The slot each path came from is
 composed over the leaf's fork steps, so the leaf commits once.
 
 Beside the sorters, the survivor selection and the path manager, the PM unit
-itself holds only the pipeline control, the job state and the choice of the
-survivor set at L = 1. The front sits in eight ``lmt_pm_lane``
-instances, one per lane. Lane i evaluates the path at list position i, or
+has three more kinds of submodule and no logic of its own in the netlist.
+``lmt_pm_ctrl`` holds the pipeline control, the job state, the count of leaves
+in flight with the sequencer hold, and the choice of the survivor set at L = 1.
+The trace registers that the testbench reads stay in ``lmt_pm_unit``, and
+synthesis removes them because no port reads them. The front sits in eight
+``lmt_pm_lane`` instances, one per lane. Lane i evaluates the path at list position i, or
 survivor i at a following step, and registers both children. It also holds the
 state of list position i: the PM and the reduction and words that the path
 there carries into the next step. Those are written by whichever lane's child

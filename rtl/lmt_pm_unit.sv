@@ -8,8 +8,9 @@
 // of the same leaf starts from the survivor set, so steps issue every three
 // cycles, and the leaf commits once after its last step. At list size 1 the
 // kept child is the only survivor and the sort and merge are skipped. The front
-// and the list positions' state sit in one lmt_pm_lane per lane, and
-// lmt_pm_commit forms the commits and queues the decisions.
+// and the list positions' state sit in one lmt_pm_lane per lane,
+// lmt_pm_commit forms the commits and queues the decisions, and lmt_pm_ctrl
+// holds the pipeline control and the job state.
 module lmt_pm_unit
   import lmt_pkg::*;
 (
@@ -56,53 +57,44 @@ module lmt_pm_unit
   output logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos
 );
 
-  localparam int FLIGHT_W = 3;
-
-  // job state
+  // job state and list state from the path manager
   logic running_q;
   logic [LIST_LOG_W-1:0] list_log2_q;
-  logic single_path;
-  logic [FLIGHT_W-1:0] flight_q;
-  logic hold_q;
-
-  assign single_path = (list_log2_q == '0);
-
-  // list state from the path manager
   logic [L_MAX-1:0] path_pos_valid;
   logic [L_MAX-1:0][SLOT_W-1:0] path_pos_slot;
   logic [LIST_LOG_W-1:0] path_log2;
   logic [L_MAX-1:0] path_slot_valid;
   logic [L_MAX-1:0][SLOT_W-1:0] path_src_slot;
 
-  // leaf boundary at execute: R0 leaves commit here, forking leaves hold
-  logic leaf_s1;
+  // fork pipeline, one fork step in flight at a time
   logic leaf_s1_r0;
-  logic leaf_s1_fork;
-
-  assign leaf_s1 = seq_dp_step_valid_s1 && seq_dp_step_leaf_s1 && seq_dp_step_last_s1
-                   && !seq_dp_abort;
-  assign leaf_s1_r0 = leaf_s1 && (seq_dp_leaf_s1.cls == LEAF_R0);
-  assign leaf_s1_fork = leaf_s1 && (seq_dp_leaf_s1.cls != LEAF_R0);
-
-  // fork pipeline stages, one fork step in flight at a time
-  logic fork_sort_q;
-  logic fork_merge_q;
-  logic fork_set_q;
-  logic fork_set;
-  logic fork_out_q;
-  logic step_q;
-  logic step_last_q;
-  logic out_step_q;
-  logic out_last_q;
+  logic front_next;
+  logic front_fork;
+  logic front_r0;
+  lmt_leaf_cls_e front_cls;
+  logic [LEAF_LOG_W-1:0] front_size_log2;
   lmt_leaf_t leaf_q;
+  logic sort_start;
+  logic fork_set;
+  logic set_first_step;
+  logic fork_out_q;
+  logic step_last_q;
+  logic fork_commit;
+  logic queue_hold;
+  logic queue_empty;
 
   // per-position state of the step in flight, held in the lanes
   lmt_leaf_red_t [L_MAX-1:0] red_q;
   logic [L_MAX-1:0][LEAF_MAX-1:0] kept_word_q;
   logic [L_MAX-1:0][LEAF_MAX-1:0] alt_word_q;
   logic [L_MAX-1:0][PM_W-1:0] pm_q;
+  logic [L_MAX-1:0][SLOT_W-1:0] lane_pos;
+  lmt_leaf_red_t [L_MAX-1:0] lane_red;
+  logic [L_MAX-1:0][LEAF_MAX-1:0] lane_kept_word;
+  logic [L_MAX-1:0][LEAF_MAX-1:0] lane_alt_word;
+  logic [L_MAX-1:0] lane_last;
 
-  // survivor set and order, from the merge or, at list size 1, the kept child
+  // survivor set and order
   lmt_child_t [L_MAX-1:0] kept_child_q;
   lmt_child_t [L_MAX-1:0] alt_child_q;
   logic sort_valid;
@@ -122,48 +114,51 @@ module lmt_pm_unit
   lmt_child_t [L_MAX-1:0] out_child;
   logic [PM_W-1:0] set_best_pm;
 
-  always_comb begin
-    set_child = merge_set_child;
-    set_rank  = merge_set_rank;
-    out_child = merge_out_child;
-    if (single_path) begin
-      set_child = '0;
-      set_child[0] = kept_child_q[0];
-      out_child = '0;
-      out_child[0].valid = 1'b1;
-      for (int i = 0; i < L_MAX; i++) begin
-        set_rank[i] = SLOT_W'(i);
-      end
-    end
-    set_best_pm = '0;
-    for (int i = 0; i < L_MAX; i++) begin
-      set_valid[i] = set_child[i].valid;
-      if (set_child[i].valid && (set_rank[i] == '0)) begin
-        set_best_pm = set_child[i].pm;
-      end
-    end
-  end
+  // pipeline control and job state
+  lmt_pm_ctrl u_ctrl (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_dp_start(seq_dp_start),
+    .seq_dp_list_log2(seq_dp_prep.job.list_log2),
+    .seq_dp_abort(seq_dp_abort),
+    .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
+    .seq_dp_step_last_s1(seq_dp_step_last_s1),
+    .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
+    .seq_dp_leaf_cls_s1(seq_dp_leaf_s1.cls),
+    .red_pm_valid(red_pm_valid),
+    .red_pm_leaf(red_pm_leaf),
+    .running_q(running_q),
+    .list_log2_q(list_log2_q),
+    .leaf_s1_r0(leaf_s1_r0),
+    .front_next(front_next),
+    .front_fork(front_fork),
+    .front_r0(front_r0),
+    .front_cls(front_cls),
+    .front_size_log2(front_size_log2),
+    .leaf_q(leaf_q),
+    .lane_last(lane_last[0]),
+    .sort_start(sort_start),
+    .kept_child(kept_child_q[0]),
+    .merge_set_child(merge_set_child),
+    .merge_set_rank(merge_set_rank),
+    .merge_out_child(merge_out_child),
+    .fork_set(fork_set),
+    .set_first_step(set_first_step),
+    .set_child(set_child),
+    .set_rank(set_rank),
+    .set_valid(set_valid),
+    .set_best_pm(set_best_pm),
+    .fork_out_q(fork_out_q),
+    .out_child(out_child),
+    .step_last_q(step_last_q),
+    .fork_commit(fork_commit),
+    .queue_hold(queue_hold),
+    .queue_empty(queue_empty),
+    .pm_seq_hold(pm_seq_hold),
+    .pm_seq_dec_idle(pm_seq_dec_idle)
+  );
 
-  // front: one step of every path, from the reductions or from the survivors
-  logic front_reduce;
-  logic front_next;
-  logic front_fork;
-  logic front_r0;
-  lmt_leaf_cls_e front_cls;
-  logic [LEAF_LOG_W-1:0] front_size_log2;
-  logic [L_MAX-1:0][SLOT_W-1:0] lane_pos;
-  lmt_leaf_red_t [L_MAX-1:0] lane_red;
-  logic [L_MAX-1:0][LEAF_MAX-1:0] lane_kept_word;
-  logic [L_MAX-1:0][LEAF_MAX-1:0] lane_alt_word;
-  logic [L_MAX-1:0] lane_last;
-
-  assign front_reduce = red_pm_valid && running_q && !seq_dp_abort;
-  assign front_next = fork_set && !step_last_q;
-  assign front_cls = front_reduce ? red_pm_leaf.cls : leaf_q.cls;
-  assign front_size_log2 = front_reduce ? red_pm_leaf.size_log2 : leaf_q.size_log2;
-  assign front_fork = front_reduce ? (red_pm_leaf.cls != LEAF_R0) : front_next;
-  assign front_r0 = front_reduce && (red_pm_leaf.cls == LEAF_R0);
-
+  // front and list positions
   for (genvar i = 0; i < L_MAX; i++) begin : g_lane
     lmt_pm_lane u_lane (
       .clk(clk),
@@ -205,23 +200,11 @@ module lmt_pm_unit
     );
   end
 
-  // Nothing reads leaf_q before its first load, but we reset it anyway. The
-  // netlist folds the commit enable into the information count, whose logic
-  // then takes the class and size of leaf_q on reconvergent paths, so an unknown
-  // power-up value made the count unknown in gate-level simulation.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      leaf_q <= '0;
-    end else if (front_reduce) begin
-      leaf_q <= red_pm_leaf;
-    end
-  end
-
   // sort and merge
   lmt_child_sort u_sort_kept (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(fork_sort_q && !single_path),
+    .in_valid(sort_start),
     .in_child(kept_child_q),
     .out_valid(sort_valid),
     .out_child(sort_kept)
@@ -230,7 +213,7 @@ module lmt_pm_unit
   lmt_child_sort u_sort_alt (
     .clk(clk),
     .rst_n(rst_n),
-    .in_valid(fork_sort_q && !single_path),
+    .in_valid(sort_start),
     .in_child(alt_child_q),
     .out_valid(unused_sort_alt_valid),
     .out_child(sort_alt)
@@ -255,7 +238,7 @@ module lmt_pm_unit
     .rst_n(rst_n),
     .seq_dp_start(seq_dp_start),
     .set_valid(fork_set),
-    .set_first_step(!step_q),
+    .set_first_step(set_first_step),
     .set_child(set_child),
     .set_rank(set_rank),
     .set_slot(set_slot),
@@ -266,47 +249,7 @@ module lmt_pm_unit
     .src_slot(path_src_slot)
   );
 
-  // pipeline control; at list size 1 the set stage is the cycle after the front
-  assign fork_set = single_path ? fork_sort_q : fork_set_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fork_sort_q <= 1'b0;
-      fork_merge_q <= 1'b0;
-      fork_set_q <= 1'b0;
-      fork_out_q <= 1'b0;
-      step_q <= 1'b0;
-      step_last_q <= 1'b0;
-      out_step_q <= 1'b0;
-      out_last_q <= 1'b0;
-    end else if (seq_dp_start || seq_dp_abort) begin
-      fork_sort_q  <= 1'b0;
-      fork_merge_q <= 1'b0;
-      fork_set_q   <= 1'b0;
-      fork_out_q   <= 1'b0;
-    end else begin
-      fork_sort_q  <= front_fork;
-      fork_merge_q <= fork_sort_q && !single_path;
-      fork_set_q   <= fork_merge_q;
-      fork_out_q   <= fork_set;
-      if (front_fork) begin
-        step_q <= front_next;
-        step_last_q <= lane_last[0];
-      end
-      if (fork_set) begin
-        out_step_q <= step_q;
-        out_last_q <= step_last_q;
-      end
-    end
-  end
-
   // commits, decisions and path state by slot
-  logic fork_commit;
-  logic queue_hold;
-  logic queue_empty;
-
-  assign fork_commit = fork_out_q && out_last_q && !seq_dp_abort;
-
   lmt_pm_commit u_commit (
     .clk(clk),
     .rst_n(rst_n),
@@ -339,46 +282,10 @@ module lmt_pm_unit
     .queue_empty(queue_empty)
   );
 
-  // job state, leaves in flight and the sequencer hold
-  logic flight_up;
-  logic flight_down;
-
-  assign flight_up   = leaf_s1;
-  assign flight_down = front_r0 || fork_commit;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-      list_log2_q <= '0;
-      flight_q <= '0;
-      hold_q <= 1'b0;
-    end else if (seq_dp_start) begin
-      running_q <= 1'b1;
-      list_log2_q <= seq_dp_prep.job.list_log2;
-      flight_q <= '0;
-      hold_q <= 1'b0;
-    end else if (seq_dp_abort) begin
-      running_q <= 1'b0;
-      flight_q <= '0;
-      hold_q <= 1'b0;
-    end else begin
-      if (flight_up != flight_down) begin
-        flight_q <= flight_up ? flight_q + 1'b1 : flight_q - 1'b1;
-      end
-      if (leaf_s1_fork) begin
-        hold_q <= 1'b1;
-      end else if (fork_commit) begin
-        hold_q <= 1'b0;
-      end
-    end
-  end
-
-  assign pm_seq_pos_valid = path_pos_valid;
-  assign pm_seq_pos_slot = path_pos_slot;
-  assign pm_seq_path_log2 = path_log2;
+  assign pm_seq_pos_valid  = path_pos_valid;
+  assign pm_seq_pos_slot   = path_pos_slot;
+  assign pm_seq_path_log2  = path_log2;
   assign pm_crc_slot_valid = path_slot_valid;
-  assign pm_seq_hold = leaf_s1_fork || hold_q || queue_hold;
-  assign pm_seq_dec_idle = queue_empty && (flight_q == '0) && !seq_dp_abort;
 
   // trace for the testbench: every selection, and every leaf's PM update
   logic sel_valid;
@@ -392,6 +299,17 @@ module lmt_pm_unit
   logic [POS_W-1:0] leaf_first_bit;
   logic [L_MAX-1:0][PM_W-1:0] leaf_pm;
   logic [L_MAX-1:0] leaf_pos_valid;
+  logic out_step_q;
+
+  // Only the trace reads the step flag of the output stage, so we keep it here
+  // rather than in lmt_pm_ctrl, where a port would keep it in the netlist.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_step_q <= 1'b0;
+    end else if (fork_set && !seq_dp_start && !seq_dp_abort) begin
+      out_step_q <= !set_first_step;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -423,7 +341,7 @@ module lmt_pm_unit
   assign leaf_pos_valid = path_pos_valid;
 
   logic unused_signals;
-  assign unused_signals = ^{seq_dp_prep, sel_valid, sel_first_bit, sel_step, sel_parent, sel_alt,
+  assign unused_signals = ^{seq_dp_prep, running_q, sel_valid, sel_first_bit, sel_step, sel_parent, sel_alt,
                             sel_pm, sel_pos_valid, leaf_valid, leaf_first_bit, leaf_pm,
                             leaf_pos_valid, merge_out_valid, unused_sort_alt_valid,
                             merge_set_valid, lane_last[L_MAX-1:1]};

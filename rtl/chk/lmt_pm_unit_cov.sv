@@ -81,8 +81,8 @@ endmodule
 bind lmt_pm_unit lmt_pm_unit_cov u_pm_unit_cov (
   .clk(clk),
   .rst_n(rst_n),
-  .fork_sort_q(fork_sort_q),
-  .single_path(single_path),
+  .fork_sort_q(u_ctrl.fork_sort_q),
+  .single_path(u_ctrl.single_path),
   .list_log2_q(list_log2_q),
   .kept_child_q(kept_child_q),
   .alt_child_q(alt_child_q)

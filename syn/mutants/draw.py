@@ -53,6 +53,7 @@ UNITS = {
     "lmt_psum_log.sv": CORE,
     "lmt_msg_rows.sv": ("msg_rows", "dv/unit/msg_rows/test_msg_rows.py::test_msg_rows"),
     "lmt_ch_mem.sv": ("ch_mem", "dv/unit/ch_mem/test_ch_mem.py::test_ch_mem"),
+    "lmt_pm_ctrl.sv": CORE_LIST,
     "lmt_pm_unit.sv": CORE_LIST,
     "lmt_pm_lane.sv": CORE_LIST,
     "lmt_pm_commit.sv": CORE_LIST,

@@ -215,16 +215,24 @@ msg_rows_LAYOUT = PNR_CORE_SIDE=2000 PNR_MAX_BUFFER_PERCENT=100 PNR_MACRO_HALO="
 msg_rows_BUDGET_FROM = lmt_ul
 
 # The PM unit with its submodules is over three times the build size, so
-# its submodules also have builds of their own. Its eight lmt_pm_lane
-# instances take no parameters and share one build, as do the two
-# lmt_child_sort instances. The lane build contains the lane's
-# lmt_leaf_eval, which also has a build of its own.
+# its submodules also have builds of their own, and lmt_pm_unit itself is
+# only wiring. Its eight lmt_pm_lane instances take no parameters and share
+# one build, as do the two lmt_child_sort instances. The lane build contains
+# the lane's lmt_leaf_eval, which also has a build of its own.
 PNR_BUILDS += pm_unit
 pm_unit_TOP = lmt_pm_unit
 pm_unit_FLIST = rtl/lmt_core.f
 pm_unit_PARAMS =
 pm_unit_LAYOUT = PNR_UTILIZATION=40
 pm_unit_BUDGET_FROM = lmt_ul
+
+# 688 cells but 635 pins, so the core is sized for the pins
+PNR_BUILDS += pm_ctrl
+pm_ctrl_TOP = lmt_pm_ctrl
+pm_ctrl_FLIST = rtl/lmt_core.f
+pm_ctrl_PARAMS =
+pm_ctrl_LAYOUT = PNR_CORE_SIDE=200
+pm_ctrl_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += pm_lane
 pm_lane_TOP = lmt_pm_lane

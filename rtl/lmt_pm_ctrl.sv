@@ -1,0 +1,212 @@
+// PM unit pipeline control and job state
+//
+// We track the job, the leaves between execute and commit and the one fork
+// step in flight through its sort, merge, set and output stages, and hold the
+// sequencer while a forking leaf is open. At list size 1 the sort and merge
+// are skipped, so the set stage follows the front at once and the survivor set
+// is the kept child of position 0. The front takes a new leaf from the
+// reductions or the next step of the current leaf from the survivors.
+module lmt_pm_ctrl
+  import lmt_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // job start and abort
+  input logic seq_dp_start,
+  input logic [LIST_LOG_W-1:0] seq_dp_list_log2,
+  input logic seq_dp_abort,
+
+  // leaf boundary at execute
+  input logic seq_dp_step_valid_s1,
+  input logic seq_dp_step_last_s1,
+  input logic seq_dp_step_leaf_s1,
+  input lmt_leaf_cls_e seq_dp_leaf_cls_s1,
+
+  // leaf reductions
+  input logic red_pm_valid,
+  input lmt_leaf_t red_pm_leaf,
+
+  // job state
+  output logic running_q,
+  output logic [LIST_LOG_W-1:0] list_log2_q,
+
+  // front of the step in flight
+  output logic leaf_s1_r0,
+  output logic front_next,
+  output logic front_fork,
+  output logic front_r0,
+  output lmt_leaf_cls_e front_cls,
+  output logic [LEAF_LOG_W-1:0] front_size_log2,
+  output lmt_leaf_t leaf_q,
+  input logic lane_last,
+
+  // sort, merge and set stages
+  output logic sort_start,
+  input lmt_child_t kept_child,
+  input lmt_child_t [L_MAX-1:0] merge_set_child,
+  input logic [L_MAX-1:0][SLOT_W-1:0] merge_set_rank,
+  input lmt_child_t [L_MAX-1:0] merge_out_child,
+  output logic fork_set,
+  output logic set_first_step,
+  output lmt_child_t [L_MAX-1:0] set_child,
+  output logic [L_MAX-1:0][SLOT_W-1:0] set_rank,
+  output logic [L_MAX-1:0] set_valid,
+  output logic [PM_W-1:0] set_best_pm,
+
+  // output stage and commit
+  output logic fork_out_q,
+  output lmt_child_t [L_MAX-1:0] out_child,
+  output logic step_last_q,
+  output logic fork_commit,
+
+  // sequencer hold and idle
+  input  logic queue_hold,
+  input  logic queue_empty,
+  output logic pm_seq_hold,
+  output logic pm_seq_dec_idle
+);
+
+  localparam int FLIGHT_W = 3;
+
+  logic single_path;
+  logic [FLIGHT_W-1:0] flight_q;
+  logic hold_q;
+
+  assign single_path = (list_log2_q == '0);
+
+  // leaf boundary at execute: R0 leaves commit here, forking leaves hold
+  logic leaf_s1;
+  logic leaf_s1_fork;
+
+  assign leaf_s1 = seq_dp_step_valid_s1 && seq_dp_step_leaf_s1 && seq_dp_step_last_s1
+                   && !seq_dp_abort;
+  assign leaf_s1_r0 = leaf_s1 && (seq_dp_leaf_cls_s1 == LEAF_R0);
+  assign leaf_s1_fork = leaf_s1 && (seq_dp_leaf_cls_s1 != LEAF_R0);
+
+  // fork pipeline stages, one fork step in flight at a time
+  logic fork_sort_q;
+  logic fork_merge_q;
+  logic fork_set_q;
+  logic step_q;
+  logic out_last_q;
+
+  // survivor set and order, from the merge or, at list size 1, the kept child
+  always_comb begin
+    set_child = merge_set_child;
+    set_rank  = merge_set_rank;
+    out_child = merge_out_child;
+    if (single_path) begin
+      set_child = '0;
+      set_child[0] = kept_child;
+      out_child = '0;
+      out_child[0].valid = 1'b1;
+      for (int i = 0; i < L_MAX; i++) begin
+        set_rank[i] = SLOT_W'(i);
+      end
+    end
+    set_best_pm = '0;
+    for (int i = 0; i < L_MAX; i++) begin
+      set_valid[i] = set_child[i].valid;
+      if (set_child[i].valid && (set_rank[i] == '0)) begin
+        set_best_pm = set_child[i].pm;
+      end
+    end
+  end
+
+  // front: a new leaf from the reductions or the next step from the survivors
+  logic front_reduce;
+
+  assign front_reduce = red_pm_valid && running_q && !seq_dp_abort;
+  assign front_next = fork_set && !step_last_q;
+  assign front_cls = front_reduce ? red_pm_leaf.cls : leaf_q.cls;
+  assign front_size_log2 = front_reduce ? red_pm_leaf.size_log2 : leaf_q.size_log2;
+  assign front_fork = front_reduce ? (red_pm_leaf.cls != LEAF_R0) : front_next;
+  assign front_r0 = front_reduce && (red_pm_leaf.cls == LEAF_R0);
+
+  // Nothing reads leaf_q before its first load, but we reset it anyway. The
+  // netlist folds the commit enable into the information count, whose logic
+  // then takes the class and size of leaf_q on reconvergent paths, so an unknown
+  // power-up value made the count unknown in gate-level simulation.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leaf_q <= '0;
+    end else if (front_reduce) begin
+      leaf_q <= red_pm_leaf;
+    end
+  end
+
+  // pipeline control; at list size 1 the set stage is the cycle after the front
+  assign sort_start = fork_sort_q && !single_path;
+  assign fork_set = single_path ? fork_sort_q : fork_set_q;
+  assign set_first_step = !step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fork_sort_q <= 1'b0;
+      fork_merge_q <= 1'b0;
+      fork_set_q <= 1'b0;
+      fork_out_q <= 1'b0;
+      step_q <= 1'b0;
+      step_last_q <= 1'b0;
+      out_last_q <= 1'b0;
+    end else if (seq_dp_start || seq_dp_abort) begin
+      fork_sort_q  <= 1'b0;
+      fork_merge_q <= 1'b0;
+      fork_set_q   <= 1'b0;
+      fork_out_q   <= 1'b0;
+    end else begin
+      fork_sort_q  <= front_fork;
+      fork_merge_q <= sort_start;
+      fork_set_q   <= fork_merge_q;
+      fork_out_q   <= fork_set;
+      if (front_fork) begin
+        step_q <= front_next;
+        step_last_q <= lane_last;
+      end
+      if (fork_set) begin
+        out_last_q <= step_last_q;
+      end
+    end
+  end
+
+  assign fork_commit = fork_out_q && out_last_q && !seq_dp_abort;
+
+  // job state, leaves in flight and the sequencer hold
+  logic flight_up;
+  logic flight_down;
+
+  assign flight_up   = leaf_s1;
+  assign flight_down = front_r0 || fork_commit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+      list_log2_q <= '0;
+      flight_q <= '0;
+      hold_q <= 1'b0;
+    end else if (seq_dp_start) begin
+      running_q <= 1'b1;
+      list_log2_q <= seq_dp_list_log2;
+      flight_q <= '0;
+      hold_q <= 1'b0;
+    end else if (seq_dp_abort) begin
+      running_q <= 1'b0;
+      flight_q <= '0;
+      hold_q <= 1'b0;
+    end else begin
+      if (flight_up != flight_down) begin
+        flight_q <= flight_up ? flight_q + 1'b1 : flight_q - 1'b1;
+      end
+      if (leaf_s1_fork) begin
+        hold_q <= 1'b1;
+      end else if (fork_commit) begin
+        hold_q <= 1'b0;
+      end
+    end
+  end
+
+  assign pm_seq_hold = leaf_s1_fork || hold_q || queue_hold;
+  assign pm_seq_dec_idle = queue_empty && (flight_q == '0) && !seq_dp_abort;
+
+endmodule

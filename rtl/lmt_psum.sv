@@ -105,7 +105,8 @@ module lmt_psum
     ) u_slot (
       .clk(clk),
       .rows(psum_row),
-      .commit_valid(pm_dp_commit_valid && pm_dp_commit.slot_valid[q]),
+      .commit_valid(pm_dp_commit_valid),
+      .commit_slot_valid(pm_dp_commit.slot_valid[q]),
       .commit_parent_ptr(parent_ptr[q][N_MAX_LOG-2:0]),
       .commit_size_log2(pm_dp_commit_size_log2),
       .commit_first_bit(pm_dp_commit.first_bit[N_MAX_LOG-1:0]),

@@ -24,6 +24,7 @@ module lmt_psum_slot
 
   // leaf commit into this slot
   input  logic                              commit_valid,
+  input  logic                              commit_slot_valid,
   input  logic [ N_MAX_LOG-2:0][SLOT_W-1:0] commit_parent_ptr,
   input  logic [LEAF_LOG_W-1:0]             commit_size_log2,
   input  logic [ N_MAX_LOG-1:0]             commit_first_bit,
@@ -107,7 +108,7 @@ module lmt_psum_slot
     end
 
     assign reach = chain || wide;
-    assign store_en[t] = commit_valid && reach && !commit_first_bit[t];
+    assign store_en[t] = commit_valid && commit_slot_valid && reach && !commit_first_bit[t];
 
     always_ff @(posedge clk) begin
       if (store_en[t]) begin

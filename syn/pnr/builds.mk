@@ -171,7 +171,7 @@ leaf_reduce_BUDGET_FROM = lmt_ul
 # The partial sums with their submodules are over three times the build
 # size, so lmt_psum_slot (eight instances of one build), lmt_psum_ptr,
 # lmt_psum_log and lmt_msg_rows also have builds of their own, and lmt_psum
-# itself holds little more than the wiring between them.
+# itself holds only the wiring between them.
 PNR_BUILDS += psum
 psum_TOP = lmt_psum
 psum_FLIST = rtl/lmt_core.f

@@ -39,4 +39,5 @@ rtl/lmt_rw_trace.sv
 rtl/lmt_rw_compact.sv
 rtl/lmt_rw_payload.sv
 rtl/lmt_result_writer.sv
+rtl/lmt_core_idle.sv
 rtl/lmt_core.sv

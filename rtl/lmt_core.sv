@@ -44,7 +44,6 @@ module lmt_core
 );
 
   localparam int CHUNK_W = POS_W - 4;
-  localparam int JOBS_W = 4;
 
   // preparation
   logic ctor_rr_prep_valid;
@@ -494,21 +493,15 @@ module lmt_core
   );
 
   // idle when every accepted job has left its last result beat
-  logic [JOBS_W-1:0] jobs_q;
-  logic job_in;
-  logic job_out;
-
-  assign job_in  = fe_core_job_valid && core_fe_job_ready;
-  assign job_out = core_fe_res_valid && fe_core_res_ready && core_fe_res_last;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      jobs_q <= '0;
-    end else if (job_in != job_out) begin
-      jobs_q <= job_in ? jobs_q + 1'b1 : jobs_q - 1'b1;
-    end
-  end
-
-  assign core_fe_idle = (jobs_q == '0);
+  lmt_core_idle u_idle (
+    .clk(clk),
+    .rst_n(rst_n),
+    .fe_core_job_valid(fe_core_job_valid),
+    .core_fe_job_ready(core_fe_job_ready),
+    .core_fe_res_valid(core_fe_res_valid),
+    .fe_core_res_ready(fe_core_res_ready),
+    .core_fe_res_last(core_fe_res_last),
+    .core_fe_idle(core_fe_idle)
+  );
 
 endmodule

@@ -43,6 +43,7 @@ UNITS = {
     "lmt_rw_trace.sv": CRC_RESULT,
     "lmt_rw_compact.sv": CRC_RESULT,
     "lmt_rw_payload.sv": CRC_RESULT,
+    "lmt_core_idle.sv": CORE,
     "lmt_core.sv": CORE,
     "lmt_tree_seq.sv": CORE,
     "lmt_pe_array.sv": CORE,

@@ -105,6 +105,15 @@ reset_sync_PARAMS =
 reset_sync_LAYOUT = PNR_CORE_SIDE=110
 
 # lmt_core units
+# lmt_core itself is wiring, apart from its job count for the idle flag,
+# which is lmt_core_idle.
+PNR_BUILDS += core_idle
+core_idle_TOP = lmt_core_idle
+core_idle_FLIST = rtl/lmt_core.f
+core_idle_PARAMS =
+core_idle_LAYOUT = PNR_CORE_SIDE=110
+core_idle_BUDGET_FROM = lmt_ul
+
 # At N_MAX = 1024 its tables in flip-flops take it over the build size, so
 # it is built at lmt_dl's size, with the same logic and smaller tables.
 PNR_BUILDS += code_ctor

@@ -69,7 +69,7 @@ Units
        duplicate check
    * - Code construction
      - ``lmt_code_ctor``, ``lmt_code_params``, ``lmt_info_walk``,
-       ``lmt_info_scan``, ``lmt_crc_cols``
+       ``lmt_info_scan``, ``lmt_crc_cols``, ``lmt_crc_cols_ctrl``
      - N, mode, frozen map; on the downlink one copy of the syndrome columns
        and payload indices for the current K
    * - Rate recovery
@@ -93,7 +93,7 @@ Units
      - Hard decisions, sums and three smallest magnitudes of every leaf,
        children and PM amounts of each fork step
    * - Path metrics
-     - ``lmt_pm_unit``, ``lmt_pm_lane``, ``lmt_pm_commit``
+     - ``lmt_pm_unit``, ``lmt_pm_ctrl``, ``lmt_pm_lane``, ``lmt_pm_commit``
      - List state, PM update, fork steps, commits
    * - Survivor selection
      - ``lmt_child_sort``, ``lmt_survivor_sel``, ``lmt_path_mgr``
@@ -248,9 +248,12 @@ of parents without survivors count as free. The slot each path came from is
 composed over the leaf's fork steps, so the leaf commits once.
 
 Beside the sorters, the survivor selection and the path manager, the PM unit
-itself holds only the pipeline control, the job state and the choice of the
-survivor set at L = 1. The front sits in eight ``lmt_pm_lane``
-instances, one per lane. Lane i evaluates the path at list position i, or
+has three more kinds of submodule and no logic of its own in the netlist.
+``lmt_pm_ctrl`` holds the pipeline control, the job state, the count of leaves
+in flight with the sequencer hold, and the choice of the survivor set at L = 1.
+The trace registers that the testbench reads stay in ``lmt_pm_unit``, and
+synthesis removes them because no port reads them. The front sits in eight
+``lmt_pm_lane`` instances, one per lane. Lane i evaluates the path at list position i, or
 survivor i at a following step, and registers both children. It also holds the
 state of list position i: the PM and the reduction and words that the path
 there carries into the next step. Those are written by whichever lane's child
@@ -1018,6 +1021,14 @@ The K information positions in increasing order carry ``c'[0] .. c'[K-1]``. On
 the downlink, ``c'[k] = c[Π(k)]`` with the CRC interleaver Π of 38.212 section
 5.3.1.1 (I_IL = 1). On the uplink, ``c' = c``. In both cases ``c`` is the
 payload ``a[0] .. a[A-1]`` followed by the CRC bits ``p[0] .. p[L_crc-1]``.
+
+The downlink column table is ``lmt_crc_cols``. Its submodule
+``lmt_crc_cols_ctrl`` walks the interleaver ROM, runs the LFSR of the initial
+syndrome, keeps the user count and turns a read of eight ranks into one row per
+bank. ``lmt_crc_cols`` itself holds only that submodule and the sixteen RAM
+wrappers in flip-flops, eight banks of 21 columns of 30 bits and eight of 21
+payload indices of 8 bits, so that the control and each bank shape can be
+synthesized on their own.
 
 Polar transform and tree
 ~~~~~~~~~~~~~~~~~~~~~~~~

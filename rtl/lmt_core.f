@@ -9,6 +9,7 @@ rtl/lmt_reset_sync.sv
 rtl/lmt_code_params.sv
 rtl/lmt_info_walk.sv
 rtl/lmt_info_scan.sv
+rtl/lmt_crc_cols_ctrl.sv
 rtl/lmt_crc_cols.sv
 rtl/lmt_code_ctor.sv
 rtl/lmt_ilv_geom.sv
@@ -32,6 +33,7 @@ rtl/lmt_survivor_sel.sv
 rtl/lmt_path_mgr.sv
 rtl/lmt_pm_lane.sv
 rtl/lmt_pm_commit.sv
+rtl/lmt_pm_ctrl.sv
 rtl/lmt_pm_unit.sv
 rtl/lmt_crc_min_tree.sv
 rtl/lmt_crc_unit.sv
@@ -39,4 +41,5 @@ rtl/lmt_rw_trace.sv
 rtl/lmt_rw_compact.sv
 rtl/lmt_rw_payload.sv
 rtl/lmt_result_writer.sv
+rtl/lmt_core_idle.sv
 rtl/lmt_core.sv

@@ -106,6 +106,15 @@ reset_sync_PARAMS =
 reset_sync_LAYOUT = PNR_CORE_SIDE=110
 
 # lmt_core units
+# lmt_core itself is wiring, apart from its job count for the idle flag,
+# which is lmt_core_idle.
+PNR_BUILDS += core_idle
+core_idle_TOP = lmt_core_idle
+core_idle_FLIST = rtl/lmt_core.f
+core_idle_PARAMS =
+core_idle_LAYOUT = PNR_CORE_SIDE=110
+core_idle_BUDGET_FROM = lmt_ul
+
 # At N_MAX = 1024 its tables in flip-flops take it over the build size, so
 # it is built at lmt_dl's size, with the same logic and smaller tables.
 PNR_BUILDS += code_ctor
@@ -122,6 +131,30 @@ code_ctor_dl_FLIST = rtl/lmt_core.f
 code_ctor_dl_PARAMS = N_MAX 512 CRC_ILV 1
 code_ctor_dl_LAYOUT = PNR_UTILIZATION=40
 code_ctor_dl_BUDGET_FROM = lmt_dl
+
+# The downlink column table is lmt_crc_cols_ctrl and sixteen RAM wrappers in
+# flip-flops, eight of each build below (21 rows of 30-bit columns and 21 rows
+# of 8-bit payload indices). Only lmt_dl builds it, under CRC_ILV.
+PNR_BUILDS += crc_cols_ctrl
+crc_cols_ctrl_TOP = lmt_crc_cols_ctrl
+crc_cols_ctrl_FLIST = rtl/lmt_dl.f
+crc_cols_ctrl_PARAMS =
+crc_cols_ctrl_LAYOUT = PNR_UTILIZATION=40
+crc_cols_ctrl_BUDGET_FROM = lmt_dl
+
+PNR_BUILDS += crc_col_ram
+crc_col_ram_TOP = lmt_ram_1p
+crc_col_ram_FLIST = rtl/lmt_dl.f
+crc_col_ram_PARAMS = DEPTH 21 WIDTH 30
+crc_col_ram_LAYOUT = PNR_UTILIZATION=40
+crc_col_ram_BUDGET_FROM = lmt_dl
+
+PNR_BUILDS += crc_pay_ram
+crc_pay_ram_TOP = lmt_ram_1p
+crc_pay_ram_FLIST = rtl/lmt_dl.f
+crc_pay_ram_PARAMS = DEPTH 21 WIDTH 8
+crc_pay_ram_LAYOUT = PNR_UTILIZATION=40
+crc_pay_ram_BUDGET_FROM = lmt_dl
 
 # with lmt_sched_build, and the leaf schedule in two two-port 1024 x 32 macros
 PNR_BUILDS += tree_seq
@@ -172,7 +205,7 @@ ch_slice_BUDGET_FROM = lmt_ul
 # The partial sums with their submodules are over three times the build
 # size, so lmt_psum_slot (eight instances of one build), lmt_psum_ptr,
 # lmt_psum_log and lmt_msg_rows also have builds of their own, and lmt_psum
-# itself holds little more than the wiring between them.
+# itself holds only the wiring between them.
 PNR_BUILDS += psum
 psum_TOP = lmt_psum
 psum_FLIST = rtl/lmt_core.f
@@ -216,16 +249,24 @@ msg_rows_LAYOUT = PNR_CORE_SIDE=2000 PNR_MAX_BUFFER_PERCENT=100 PNR_MACRO_HALO="
 msg_rows_BUDGET_FROM = lmt_ul
 
 # The PM unit with its submodules is over three times the build size, so
-# its submodules also have builds of their own. Its eight lmt_pm_lane
-# instances take no parameters and share one build, as do the two
-# lmt_child_sort instances. The lane build contains the lane's
-# lmt_leaf_eval, which also has a build of its own.
+# its submodules also have builds of their own, and lmt_pm_unit itself is
+# only wiring. Its eight lmt_pm_lane instances take no parameters and share
+# one build, as do the two lmt_child_sort instances. The lane build contains
+# the lane's lmt_leaf_eval, which also has a build of its own.
 PNR_BUILDS += pm_unit
 pm_unit_TOP = lmt_pm_unit
 pm_unit_FLIST = rtl/lmt_core.f
 pm_unit_PARAMS =
 pm_unit_LAYOUT = PNR_UTILIZATION=40
 pm_unit_BUDGET_FROM = lmt_ul
+
+# 688 cells but 635 pins, so the core is sized for the pins
+PNR_BUILDS += pm_ctrl
+pm_ctrl_TOP = lmt_pm_ctrl
+pm_ctrl_FLIST = rtl/lmt_core.f
+pm_ctrl_PARAMS =
+pm_ctrl_LAYOUT = PNR_CORE_SIDE=200
+pm_ctrl_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += pm_lane
 pm_lane_TOP = lmt_pm_lane
@@ -305,4 +346,5 @@ result_writer_dl_BUDGET_FROM = lmt_dl
 # These units have no reset, so the reset check has nothing to look at. The
 # PE array, the leaf evaluation and the search candidate checks have no clock
 # either.
-GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows ch_slice search_cand
+GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows ch_slice search_cand \
+  crc_col_ram crc_pay_ram

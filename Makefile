@@ -208,7 +208,7 @@ define pnr_flow
 	  echo "make $@: FAILED, FLOW_HOME does not point at the OpenROAD flow"; exit 1; fi
 	@if [ -z "$(PDK_ROOT)" ] || [ ! -d "$(PDK_ROOT)/ihp-sg13g2" ]; then \
 	  echo "make $@: FAILED, PDK_ROOT holds no ihp-sg13g2"; exit 1; fi
-	@if [ -n "$($(1)_BUDGET_FROM)" ] && [ ! -f $(BUILD)/pnr/budgets/$(1).sdc ]; then \
+	@if [ "$(2)" != synth ] && [ -n "$($(1)_BUDGET_FROM)" ] && [ ! -f $(BUILD)/pnr/budgets/$(1).sdc ]; then \
 	  echo "make $@: FAILED, no port budget, run make pnr-budgets-$($(1)_BUDGET_FROM) first"; exit 1; fi
 	rm -rf $(BUILD)/pnr/$(1)
 	mkdir -p $(BUILD)/pnr/$(1)
@@ -218,7 +218,7 @@ define pnr_flow
 	TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
 	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk LMT_ROOT=$(CURDIR) \
 	  LMT_TOP=$($(1)_TOP) LMT_FLIST=$($(1)_FLIST) LMT_PARAMS="$($(1)_PARAMS)" $($(1)_LAYOUT) \
-	  LMT_PORT_BUDGET=$(if $($(1)_BUDGET_FROM),$(CURDIR)/$(BUILD)/pnr/budgets/$(1).sdc) \
+	  LMT_PORT_BUDGET=$(if $($(1)_BUDGET_FROM),$(if $(filter synth,$(2)),$(wildcard $(CURDIR)/$(BUILD)/pnr/budgets/$(1).sdc),$(CURDIR)/$(BUILD)/pnr/budgets/$(1).sdc)) \
 	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$(1) NUM_CORES=$(PNR_CORES) $(2) \
 	  > $(BUILD)/pnr/$(1)/flow.log 2>&1 || status=$$?; \
 	echo $$(( $$(date +%s) - start )) > $(BUILD)/pnr/$(1)/wall_seconds; \
@@ -233,7 +233,9 @@ $(PNR): pnr-%:
 # as the source gives its make synth netlist and constraints, a build gives
 # its make pnr-synth netlist and its own budget, if it has one. One run writes the budget
 # of every build of that source into $(BUILD)/pnr/budgets.
-budget_builds = $(foreach build,$(PNR_BUILDS),$(if $(filter $(1),$($(build)_BUDGET_FROM)),$(build) $($(build)_TOP)))
+# <build>_BUDGET_PATH, a glob on the instance path, picks the instances of a
+# module that the build stands for, where the top has others of the same module.
+budget_builds = $(foreach build,$(PNR_BUILDS),$(if $(filter $(1),$($(build)_BUDGET_FROM)),$(build) $($(build)_TOP) $(or $($(build)_BUDGET_PATH),*)))
 budget_netlist = $(if $(filter $(TOPS),$(1)),$(BUILD)/synth/$(1)/results/ihp-sg13g2/$(1)/base/1_2_yosys.v,$(BUILD)/pnr/$(1)/results/ihp-sg13g2/$($(1)_TOP)/base/1_2_yosys.v)
 budget_top = $(if $(filter $(TOPS),$(1)),$(1),$($(1)_TOP))
 budget_own = $(if $($(1)_BUDGET_FROM),$(CURDIR)/$(BUILD)/pnr/budgets/$(1).sdc)
@@ -252,7 +254,8 @@ $(addprefix pnr-budgets-,$(BUDGET_SOURCES)): pnr-budgets-%:
 	  tail -n 20 $(BUILD)/pnr/budgets/$*.log; echo "make $@: FAILED, OpenROAD stopped"; exit 1; }
 	@grep "^budget:" $(BUILD)/pnr/budgets/$*.log
 
-# synthesis alone, for the gate-level checks of a build not yet routed
+# synthesis alone, for the gate-level checks of a build not yet routed; it
+# takes the port budget when there is one, and runs without it otherwise
 $(addprefix pnr-synth-,$(PNR_BUILDS)): pnr-synth-%:
 	$(call pnr_flow,$*,synth)
 

@@ -96,23 +96,27 @@ proc pin_budget {pin inst_name} {
 }
 
 
-# BUDGETS holds pairs of build name and module name. The instances and their
-# pins are taken before buffering, because repair_design adds ports to the
-# modules that a buffered net crosses. The filter of get_cells does not see
-# the module name of a hierarchical instance, so every instance is looked at.
+# BUDGETS holds triples of build name, module name and a glob that the
+# instance path must match. The instances and their pins are taken before
+# buffering, because repair_design adds ports to the modules that a buffered
+# net crosses. The filter of get_cells does not see the module name of a
+# hierarchical instance, so every instance is looked at.
 set all_cells [get_cells -hierarchical *]
-foreach {build module} $::env(BUDGETS) {
+foreach {build module path} $::env(BUDGETS) {
   set names {}
   foreach inst $all_cells {
     set ref [get_property $inst ref_name]
     if {$ref eq $module || [string match "${module}\$*" $ref]} {
       set inst_name [get_full_name $inst]
+      if {![string match $path $inst_name]} {
+        continue
+      }
       lappend names $inst_name
       set pins($inst_name) [get_pins -of_objects $inst]
     }
   }
   if {[llength $names] == 0} {
-    puts "budget: FAILED, no instance of $module in $::env(LMT_TOP)"
+    puts "budget: FAILED, no instance of $module matching $path in $::env(LMT_TOP)"
     exit 1
   }
   set instances($build) $names
@@ -126,7 +130,7 @@ report_worst_slack -max -digits 3
 
 # A module with several instances gets the tightest figure of each port over
 # all of them.
-foreach {build module} $::env(BUDGETS) {
+foreach {build module path} $::env(BUDGETS) {
   set names $instances($build)
   array unset in_max
   array unset in_min

@@ -148,6 +148,7 @@ crc_col_ram_FLIST = rtl/lmt_dl.f
 crc_col_ram_PARAMS = DEPTH 21 WIDTH 30
 crc_col_ram_LAYOUT = PNR_UTILIZATION=40
 crc_col_ram_BUDGET_FROM = lmt_dl
+crc_col_ram_BUDGET_PATH = *u_crc_cols*u_col_ram*
 
 PNR_BUILDS += crc_pay_ram
 crc_pay_ram_TOP = lmt_ram_1p
@@ -155,6 +156,7 @@ crc_pay_ram_FLIST = rtl/lmt_dl.f
 crc_pay_ram_PARAMS = DEPTH 21 WIDTH 8
 crc_pay_ram_LAYOUT = PNR_UTILIZATION=40
 crc_pay_ram_BUDGET_FROM = lmt_dl
+crc_pay_ram_BUDGET_PATH = *u_crc_cols*u_pay_ram*
 
 # with lmt_sched_build, and the leaf schedule in two two-port 1024 x 32 macros
 PNR_BUILDS += tree_seq

@@ -102,6 +102,7 @@ proc pin_budget {pin inst_name} {
 # net crosses. The filter of get_cells does not see the module name of a
 # hierarchical instance, so every instance is looked at.
 set all_cells [get_cells -hierarchical *]
+set missing {}
 foreach {build module path} $::env(BUDGETS) {
   set names {}
   foreach inst $all_cells {
@@ -115,9 +116,12 @@ foreach {build module path} $::env(BUDGETS) {
       set pins($inst_name) [get_pins -of_objects $inst]
     }
   }
+  # A build whose module the netlist lacks (a netlist older than the RTL)
+  # gets no file, and the run fails after writing the others.
   if {[llength $names] == 0} {
-    puts "budget: FAILED, no instance of $module matching $path in $::env(LMT_TOP)"
-    exit 1
+    puts "budget: FAILED, no instance of $module matching $path in $::env(LMT_TOP), no budget for $build"
+    lappend missing $build
+    continue
   }
   set instances($build) $names
 }
@@ -131,6 +135,9 @@ report_worst_slack -max -digits 3
 # A module with several instances gets the tightest figure of each port over
 # all of them.
 foreach {build module path} $::env(BUDGETS) {
+  if {$build in $missing} {
+    continue
+  }
   set names $instances($build)
   array unset in_max
   array unset in_min
@@ -201,4 +208,9 @@ foreach {build module path} $::env(BUDGETS) {
   puts $file "# ports without a timed path in $::env(LMT_TOP), left at the constraints' default: [llength $untimed]"
   close $file
   puts "budget: $build from [llength $names] instances of $module, [llength [array names seen]] ports, [llength $untimed] without a timed path"
+}
+
+if {[llength $missing] > 0} {
+  puts "budget: FAILED, no budget for [join $missing {, }]"
+  exit 1
 }

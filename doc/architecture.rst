@@ -63,10 +63,10 @@ Units
      - Eight two-port banks. LLR p of a job sits in bank p mod 8, or in the
        triangle layout of the coded-bit interleaver (ul, ilv = 1)
    * - Blind search (dl)
-     - ``lmt_search_ctrl``, ``lmt_search_order``, ``lmt_search_issue``,
-       ``lmt_search_rec``, ``lmt_search_dup``
-     - Validation and candidate order, job tokens, hit and summary records,
-       duplicate check
+     - ``lmt_search_ctrl``, ``lmt_search_cand``, ``lmt_search_order``,
+       ``lmt_search_issue``, ``lmt_search_rec``, ``lmt_search_dup``
+     - Header and candidate checks, candidate order, job tokens, hit and
+       summary records, duplicate check
    * - Code construction
      - ``lmt_code_ctor``, ``lmt_code_params``, ``lmt_info_walk``,
        ``lmt_info_scan``, ``lmt_crc_cols``
@@ -624,7 +624,7 @@ The checkers bound to both tops assert this for every LLR buffer bank.
 Area by unit
 ~~~~~~~~~~~~
 
-The tables give every unit of both tops before and after the storage revision, which put the path LLRs and the downlink result queue into SRAM macros, dropped the uplink's column table and payload-bit map, and left the downlink one column table sized by K. Both columns come from ``make synth`` runs of the whole top at full size (the flow's synthesis with IHP SG13G2 macros, before buffering): the before column from the revision before, run at the start of this work, and the after column from this revision. The timing step of the lmt_ul run of the revision before had not finished when the tables were written, so its column is read from the flow's synthesis statistics, the same file that the report's unit table reads. Area includes the macros by their Liberty area. A unit's row includes everything below it, so ``lmt_llr_mem`` holds the channel memory (2.18 mm² in lmt_dl) and ``lmt_csr_dl`` the result queue.
+The tables give every unit of both tops before and after the storage revision, which put the path LLRs and the downlink result queue into SRAM macros, dropped the uplink's column table and payload-bit map, and left the downlink one column table sized by K. Both columns come from ``make synth`` runs of the whole top at full size (the flow's synthesis with IHP SG13G2 macros, before buffering): the before column from the revision before the storage revision, and the after column from the storage revision itself. ``make synth`` has not been run since the PM unit, the partial sums, the search controller and the result writer were split into submodules. The splits change the hierarchy and not the logic, and the unit builds put the cells they add at about 1 % of either top. The PM unit's leaf register has also gained a reset since. The timing step of the lmt_ul run for the before column had not finished when the tables were written, so its column is read from the flow's synthesis statistics, the same file that the report's unit table reads. Area includes the macros by their Liberty area. A unit's row includes everything below it, so ``lmt_llr_mem`` holds the channel memory (2.18 mm² in lmt_dl) and ``lmt_csr_dl`` the result queue.
 
 .. list-table:: lmt_dl, area in mm² with macros, flip-flops and macros, before and after (``make synth``)
    :header-rows: 1

@@ -21,7 +21,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - At L = 4 the survivors have metrics 0, 1, 2 and 9, and a rate-0 leaf adds 0, 9, 0 and 0. The kept list 0, 10, 2, 9 is out of order, and the merge keeps 10 instead of 9. A missing path in the middle of the list fails the same way.
      - serious
      - The PM unit sorts both child lists with an L-input sorting network each, and invalid children order last.
-     - dv/unit/survivor_sel (every input over PMs 0 to 2 with invalid children at L = 1, 2 and 4, random inputs at L = 8) passes, and so do test_dl_search[list_size_2], [list_size_4] and [list_size_8], test_ul_jobs[list_sizes] and the core list cases, which compare every selection with the model. The checkers of the sorter and survivor selection assert that their outputs are in key order, and survivor selection's checker that its output is exactly the first L of all 16 children. make formal proves the sorter's order and permutation for any input and the exact merge at L = 4 (formal/child_sort.sby, formal/survivor_sel_l4.sby).
+     - dv/unit/survivor_sel (every input over PMs 0 to 2 with invalid children at L = 1, 2 and 4, random inputs at L = 8, 4 and 2) passes, and so do test_dl_search[list_size_2], [list_size_4] and [list_size_8], test_ul_jobs[list_sizes] and the core list cases, which compare every selection with the model. The checkers of the sorter and survivor selection assert that their outputs are in key order, and survivor selection's checker that its output is exactly the first L of all 16 children. make formal proves the sorter's order and permutation for any input and the exact merge at L = 4 (formal/child_sort.sby, formal/survivor_sel_l4.sby).
    * - Bank collisions after paths drop
      - At L = 8 a CRC check drops six paths, and the two survivors, now with four PE groups each, need banks 1 to 4 and 2 to 5 in the same cycle.
      - serious
@@ -51,7 +51,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - A 10-bit saturating add plus six compare-exchange levels is about 60 gate levels, 9 to 18 ns against a 15.6 ns clock.
      - serious
      - The PM update of a fork step moves to the stage before the sort, so the sort stage holds only the compare-exchange levels.
-     - The PM update sits in the stage before the sort in lmt_pm_unit. Synthesized alone through the flow's configuration at the slow corner, lmt_child_sort has about 10 ns of logic from its inputs to its flops, and lmt_pm_unit with both sorters, survivor selection and the path manager has +2.19 ns of register-to-register slack at 15.625 ns. make synth of both tops at full size has no failing endpoint at 15.625 ns at the slow corner (worst setup slack +3.88 ns for lmt_dl and +3.66 ns for lmt_ul), timed after fanout buffering and before placement. No layout build covers the whole PM unit yet.
+     - The PM update sits in the stage before the sort, in the eight lmt_pm_lane instances of lmt_pm_unit. Synthesized alone through the flow's configuration at the slow corner, lmt_child_sort has about 10 ns of logic from its inputs to its flops, and lmt_pm_unit with both sorters, survivor selection and the path manager has +2.19 ns of register-to-register slack at 15.625 ns. make synth of both tops at full size has no failing endpoint at 15.625 ns at the slow corner (worst setup slack +3.88 ns for lmt_dl and +3.66 ns for lmt_ul), timed after fanout buffering and before placement. That run was of the revision before the PM unit was split into its lanes and commit stage, and make synth has not been run since. No layout build covers the whole PM unit yet.
    * - Target job outside the subset
      - (K = 371, E = 1,600) has A = 360 and E ≥ 1,088, which the standard segments, and every standard CRC-6 payload has parity-check bits.
      - minor
@@ -96,7 +96,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - The memory table left out the slot log that traceback reads.
      - minor
      - Added at 2 × N_MAX entries.
-     - No test needed. The slot log is in lmt_psum, 34 bits an entry.
+     - No test needed. The slot log is in lmt_psum_log, 34 bits an entry.
    * - Dropped packet blocks the stream
      - A packet that arrives before its submit, or two packets in swapped order, is dropped, and its search waits for it for good, so every later search behind it stalls.
      - serious
@@ -171,4 +171,4 @@ The architecture was reviewed before any design work by reviewers who had only t
      - From the measured figures lmt_dl comes to about 14.1 to 14.4 mm², not 13 to 14.
      - minor
      - The expectation is about 14 to 15 mm² for lmt_dl and 16 to 18 mm² for lmt_ul.
-     - make synth of both tops on this revision, with the per-unit table before and after in doc/architecture.rst and the totals in the README.
+     - make synth of both tops on the storage revision, with the per-unit table before and after in the architecture document and the totals in the README. It has not been run since the splits of the PM unit, the partial sums, the search controller and the result writer.

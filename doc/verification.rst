@@ -33,7 +33,7 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
    * - dv/unit/code_ctor
      - N, the rate-matching mode and the frozen map through both of its read ports for every N in each mode, near the puncture and shorten boundary (E = N - 1, N, N + 1), K near N, the downlink aggregation levels, punctured codes with the frozen prefix, table reuse and a reset in mid-build. On the downlink each job's column-table request and initial syndrome are checked, and the columns it is granted against nrCRCEncode. test_crc_cols checks lmt_crc_cols alone against the model: columns, check flags, payload indices and the initial syndrome for every K from 36 to 164, same-K grants in the request cycle, a K change held back by three users while the old copy stays readable, and a grant and a release in one cycle. Two schedule builders on the same frozen map, one with special leaves and one with bit leaves, must give the model's leaf_schedule exactly, one leaf a cycle after the first, for every case of the sweep, which covers every leaf class and both root leaves at N = 32 (K = 31 and 32).
    * - dv/unit/rate_recovery
-     - Channel LLRs for puncturing, shortening and repetition up to E = 8,192 at every N, saturation of repeated LLRs, unaligned buffer bases, shared channel halves and a reset in mid-job.
+     - Channel LLRs for puncturing, shortening and repetition up to E = 8,192 at every N, saturation of repeated LLRs, unaligned buffer bases, shared channel halves and a reset in mid-job. With ilv = 1, jobs at E = 8,192, 7,801, small and random E against the 38.212 section 5.4.1.3 layout (no bank address of 1,152 or more), the combining order (six copies of which the last is -31 give 124 with the interleaver and 96 without) and a reset in mid-gather. Reads that follow the loaded count in every mode, and the cycles from the last beat to the prepared job for the uplink target codes (``tail_after_last_beat``).
    * - dv/unit/ch_mem
      - lmt_rate_recovery writing lmt_ch_mem, with the LLR buffer modeled in Python as in dv/unit/rate_recovery. Every half is read back through the decoder port in the cycle its job is handed over, all rows probed within that cycle, and again when it is released, against the model's recovered channel LLRs. The cases are every N in each mode, puncturing walks that start at an unaligned index, repetition at N = 32 up to E = 8,192, the repetition walk wrapping at N inside a group of eight, ilv = 1 jobs, random jobs with shared halves, and decoder reads of random rows of a held half in every cycle while combining writes the other half. It is built at N_MAX = 1024, and at N_MAX = 64 (one row a half) for the cases whose codes fit. The checkers of both units are bound in.
    * - dv/unit/crc_result
@@ -179,6 +179,8 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
      - K = 164 and K = 36 alternating with early_stop = 1 at L = 1 and L = 8, N = 64 to 512, every code once as a hit and once early-terminated by noise or another RNTI. At K = 164 the codes include SPC and R1 leaves of 32 bits (E = 164, 174, 180, 216, 257 and 432).
    * - test_dl_control[register_map], [command_strobes], [read_and_write_same_cycle], [irq_driven_reader]
      - Reset values, access types, strobes, SLVERR, interrupts.
+   * - test_dl_control[write_orders]
+     - Write address and data together, or either one ahead of the other by one to four cycles. Each write must be answered OKAY within 24 cycles and read back.
    * - test_dl_control[access_in_first_cycle_after_reset]
      - A register access and a stream beat in the first cycle after reset.
    * - test_dl_control[result_backpressure], [table_reuse_under_backpressure]
@@ -294,6 +296,8 @@ Targets
 
 ``make perf`` also reports the search mix at L = 1 (test_dl_search[perf_search_mix]), the downlink decode cycles of six codes (test_dl_search[perf_cycles]), the three uplink jobs at L = 1, at L = 8 and at L = 8 with ilv = 1 (test_ul_perf[perf_target_l1], [perf_target_l8] and [perf_target_ilv]), the uplink decode cycles per N at L = 1 (test_ul_perf[perf_decode_by_length]) and the core's decode cycles per codeword (test_core_perf).
 
+The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is not measured or asserted by any test.
+
 Soak
 ----
 
@@ -381,7 +385,7 @@ Two limits apply. A proof of both sorters and the merge together did not finish 
 Mutants
 -------
 
-doc/mutants.rst lists 37 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 31 to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run 29 are killed, and two survive under waivers with their reasons: M17, a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof, and M36, which a Yosys SAT proof run outside the repository found equivalent. M09 and M26, which survived while only list size 1 was built, are now killed, M26 by the special-leaf list case named in its row.
+doc/mutants.rst lists 37 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 31 to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run, of this revision with two jobs at a time (1,108 s on a shared machine), 29 are killed, each as its row says, and two survive under waivers with their reasons: M17, a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof, and M36, which a Yosys SAT proof run outside the repository found equivalent. M09 and M26, which survived while only list size 1 was built, are now killed, M26 by the special-leaf list case named in its row.
 
 The runner finds a row's line by its text. When the text is no longer at the row's line number, it takes the nearest line with the same text and says only that the line moved. The old texts of M04, M23, M24, M26 and M34 occur more than once in their files, so after an edit above them these rows must be checked by hand against the line they were drawn on.
 
@@ -490,16 +494,18 @@ Results
    :header-rows: 1
    :widths: 40 30 30
 
-   * - make coverage, 97 top-level cases, 73 points excluded
+   * - make coverage, 116 top-level cases, 71 points excluded
      - Lines
      - Branches
    * - Less the exclusions
-     - 849 of 850 (99.9 %)
-     - 1,561 of 1,562 (99.9 %)
+     - 857 of 859 (99.8 %)
+     - 1,584 of 1,586 (99.9 %)
 
-All 118 cover points that are not excluded were hit. The run took 3,586 s with ``make coverage JOBS=2`` under ``taskset`` on two cores, coverage builds included, on eight cores shared with other runs (load average falling from 37 to 15). The 96 cases before test_dl_control[write_orders] gave the same figures in 892 s with ``make coverage JOBS=4``, with the builds already made, at a load average of about 19. An earlier run with 88 cases, before the channel memory, partial sums and survivor selection were rebuilt, counted 796 of 836 line points and 1,510 of 1,569 branch points before the exclusions. The cases of test_dl_cover and test_ul_cover are the only ones that reach bit leaves at L = 2, 4 and 8, N = 1,024 punctured at E = 1,023, a reset while the result writer is busy, and both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
+All 118 cover points that are not excluded were hit. The run took 1,718 s of tests with ``make coverage JOBS=2``, coverage builds included, on eight cores shared with other runs (load average about 27 to 30). The run before it, with the 97 cases that the suite held before test_dl_stress and test_ul_stress were added and before the PM unit, the partial sums, the search controller and the result writer were split into submodules, counted 849 of 850 line points and 1,561 of 1,562 branch points with 73 points excluded. An earlier run with 88 cases, before the channel memory, partial sums and survivor selection were rebuilt, counted 796 of 836 line points and 1,510 of 1,569 branch points before the exclusions. Without the stress cases, the cases of test_dl_cover and test_ul_cover are the only ones that reach bit leaves at L = 2, 4 and 8, N = 1,024 punctured at E = 1,023, a reset while the result writer is busy, and both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts. The stress cases now reach the first three as well.
 
-Every file is at 100 % after the exclusions except lmt_sched_build, where one line point and its branch point are left: the schedule build stopped because its own job ended by early termination. test_dl_cover[early_stop_during_schedule_build] aims at it with 48 searches of one noise candidate started on an idle core and 16 searches of eight candidates over one shared span, and none of their early terminations came before the end of the job's build. The builder writes a leaf a cycle and starts with the job's rate recovery, so the decoder seldom catches up with it. Whether a job can end before its build has not been settled, so the point is neither tested nor excluded.
+Two files are below 100 % after the exclusions. In lmt_pkg one line point and one branch point are missed: the negative saturation arm of sat_llr and the body of sat_pm. Both were excluded (a block that ends in a function return, and a function without a caller), but the three lmt_pkg entries of dv/coverage_exclusions.txt still name the lines from before lmt_pkg gained the result writer's types, so two of them match no point, and the one meant for sat_pm covers the positive saturation arm of sat_llr instead. That is why 71 points are excluded rather than 73.
+
+In lmt_sched_build one line point and its branch point are left: the schedule build stopped because its own job ended by early termination. test_dl_cover[early_stop_during_schedule_build] aims at it with 48 searches of one noise candidate started on an idle core and 16 searches of eight candidates over one shared span, and none of their early terminations came before the end of the job's build. The builder writes a leaf a cycle and starts with the job's rate recovery, so the decoder seldom catches up with it. Whether a job can end before its build has not been settled, so the point is neither tested nor excluded.
 
 Invariants
 ----------

@@ -160,7 +160,6 @@ class Axi4Memory:
         self.write_log = []
         self.resets = 0
         self.reset_edges = 0
-        self.edges = 0
         self.reordered = 0
         self.interleaved = 0
         self._clear()
@@ -295,16 +294,13 @@ class Axi4Memory:
             await RisingEdge(self.clock)
             cycle = self.cycle
             in_reset = not _bit(self.reset_signal)
-            self.edges += 1
             if in_reset:
                 self.reset_edges = 0
                 if self._busy():
                     self.reset()
-                # before the first edge nothing has been reset yet, because rst_n never fell
-                if self.edges > 1:
-                    sample = {name: _bit(self.port[name]) for name in MANAGER_VALIDS}
-                    for observer in self.observers:
-                        observer.observe(sample, cycle, in_reset=True, reset_edges=0)
+                sample = {name: _bit(self.port[name]) for name in MANAGER_VALIDS}
+                for observer in self.observers:
+                    observer.observe(sample, cycle, in_reset=True, reset_edges=0)
                 continue
             self.reset_edges += 1
             sample = self._sample()

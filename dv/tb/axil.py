@@ -199,9 +199,6 @@ class AxilMonitor:
             if not _bit(self.reset):
                 self.clear()
                 self.reset_edges = 0
-                # rst_n falls with the first edge at time 0, so a netlist's outputs may still be X there
-                if get_sim_time("ns") == 0:
-                    continue
                 for name in ("awready", "wready", "arready", "bvalid", "rvalid"):
                     if _bit(self.port[name]):
                         self._fail(f"{name} high while rst_n is low")

@@ -171,9 +171,6 @@ class AxisMonitor:
             if not _bit(self.reset):
                 self.reset_edges = 0
                 self._held = None
-                # rst_n falls with the first edge at time 0, so a netlist's outputs may still be X there
-                if get_sim_time("ns") == 0:
-                    continue
                 if _bit(self.tready):
                     self._fail("tready high while rst_n is low")
                 continue

@@ -4,7 +4,6 @@ import os
 from dataclasses import dataclass, field
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import Event, First, ReadOnly, RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from lmt_model import job
@@ -14,6 +13,7 @@ from axil import OKAY, SLVERR, AxilManager, AxilMonitor
 from axis import AxisMonitor, AxisSource, Packet
 from core_trace import TopTrace
 from dl_stimulus import clean_transmissions
+from power_on import start_clock_and_reset
 from regs import REGS, get_field, put_field
 from watchdog import Watchdog
 
@@ -67,8 +67,7 @@ class DlEnv:
         self.reader_enabled.set()
         self.record_event = Event()
 
-        dut.rst_n.value = 0
-        cocotb.start_soon(Clock(self.clock, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start())
+        self.powered = start_clock_and_reset(dut, CLOCK_PS)
         self.axil = AxilManager(dut, self.clock, seed=seed, gap_percent=axil_gaps)
         self.stream = AxisSource(dut, self.clock, seed=seed + 1, gap_percent=stream_gaps,
                                  cycle_counter=lambda: self.cycle)
@@ -99,6 +98,7 @@ class DlEnv:
         await self.stop_reader()
         self.stream.abort()
         self.axil.idle()
+        await self.powered.wait()
         self.dut.rst_n.value = 0
         await self.cycles(low_cycles)
         for entry in self.searches:

@@ -5,7 +5,6 @@ from dataclasses import dataclass
 import numpy as np
 
 import cocotb
-from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from lmt_model import channel, construct, encode, uplink
@@ -14,6 +13,7 @@ from axi4_mem import (DESCRIPTOR_ID, LLR_ID, Axi4ManagerChecker, Axi4Memory, Job
                       OrderingMonitor)
 from axil import OKAY, AxilManager, AxilMonitor
 from core_trace import TopTrace
+from power_on import start_clock_and_reset
 from regs import REGS, get_field
 from watchdog import Watchdog
 
@@ -138,10 +138,7 @@ class UlEnv:
         self.next_result = RESULT_BASE
         self.next_status = STATUS_BASE
 
-        # rst_n falls just after time 0 so that the asynchronous reset sees an edge before the first clock
-        dut.rst_n.value = 1
-        cocotb.start_soon(self._power_on_reset())
-        cocotb.start_soon(Clock(self.clock, CLOCK_PS, unit="ps", period_high=CLOCK_PS // 2).start(start_high=False))
+        self.powered = start_clock_and_reset(dut, CLOCK_PS)
         self.axil = AxilManager(dut, self.clock, seed=seed, gap_percent=axil_gaps)
         self.axil_monitor = AxilMonitor(dut, self.clock, dut.rst_n)
         self.memory = Axi4Memory(dut, self.clock, dut.rst_n, CLOCK_PS, seed=seed + 7, timing=timing)
@@ -165,14 +162,11 @@ class UlEnv:
         for _ in range(count):
             await RisingEdge(self.clock)
 
-    async def _power_on_reset(self):
-        await Timer(1, unit="ps")
-        self.dut.rst_n.value = 0
-
     # reset
     async def reset(self, low_cycles=4, settle=True):
         """Resets the block and its AXI peers; jobs not yet consumed are dropped."""
         self.axil.abort()
+        await self.powered.wait()
         self.dut.rst_n.value = 0
         await self.cycles(low_cycles)
         self.ordering.forget()

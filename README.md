@@ -124,7 +124,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. The list was checked by hand against the merged data in this revision.
 - The planted bug of `make planted` (doc/verification.rst) is tied to the stimulus of its test case (the decode and fork step it swaps at), so a change to that case needs the row updated. A stale row fails rather than passing.
 - The result writer's frozen-map read enable depends combinationally on the traceback position. The frontier register that holds it sits in lmt_rw_compact beside the compaction, so the path stays inside that module. The read enable had +5.3 ns of slack in the unit synthesis of lmt_result_writer before the split, and has +4.68 ns in that of lmt_rw_compact (`make synth-unit`), where its worst path starts at the read pointer of the frozen-map queue.
-- A top-level case can fail on its first clock edges for an initialization seed other than the ones it runs with: with `LMT_INIT_SEED=6`, test_dl_search[low_half_then_bit_zero_list_size_8] fails at 15.6 ns because bvalid is high while rst_n is low, and the ingest's a_no_ready_in_reset fires. rst_n is low from time 0, and Verilator applies an asynchronous reset only at an edge, so the random initial state shows until the first clock edge. The testbenches run with seeds 1 and 2, and seeds 3 to 5 and 7 to 12 passed that case. Driving rst_n high for a moment at time 0 would give the reset an edge, which has not been done.
+- Initialization seeds: Verilator runs an asynchronous reset only at an edge, so both top-level environments drive rst_n high at time 0 and low from 1 ps, start clk low at 2 ps, and under Verilator start the stages of the reset synchronizer deasserted, which gives the synchronized reset an edge whatever the random initial state. Before this, with `LMT_INIT_SEED=6` the synchronized reset of lmt_dl started low with no edge to come, and test_dl_search[low_half_then_bit_zero_list_size_8] failed at the first clock edge (bvalid high while rst_n is low, and the ingest's a_no_ready_in_reset). Every top-level case except the soak cases was then run with seeds 3 to 8 (`LMT_INIT_SEED=n make test-top JOBS=2`). Every lmt_dl case passed under every seed, and so did every lmt_ul case under seeds 5, 6 and 7. Under seeds 3, 4 and 8 every lmt_ul case fails at time 0, in Verilator's first evaluation of the random initial state, because an assertion of a bound checker fires (lmt_csr_ul_chk line 59 with seed 3, lmt_axi_mgr_chk line 130 with seed 4 and lmt_csr_ul_chk line 58 with seed 8). It fires before the testbench has driven any input, even with rst_n and the synchronized reset both low under seeds 3 and 8, so no testbench sequence can avoid it, and it is left to the RTL. The testbenches keep seeds 1 and 2, under which it does not fire.
 - Verilator's lint-only mode does not report inferred latches. The simulation builds of the tests do, and fail on them.
 
 ## Test inputs and py3gpp

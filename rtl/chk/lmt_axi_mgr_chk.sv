@@ -124,10 +124,12 @@ module lmt_axi_mgr_chk
   // edge, after the first rising edge in reset has cleared every flop: a reset
   // net that starts low gives the flops no edge before it in a two-state
   // simulation, and a reset that falls just before a rising edge may not have
-  // cleared them yet in silicon either.
-  assert property (@(negedge clk) !rst_n |-> !m_axi_arvalid && !m_axi_awvalid);
-  assert property (@(negedge clk) !rst_n |-> !m_axi_wvalid);
-  assert property (@(negedge clk) !rst_n |-> !m_axi_rready && !m_axi_bready);
+  // cleared them yet in silicon either. A falling edge can also come first,
+  // in the first evaluation of a random initial state, so the checks wait
+  // for reset_seen.
+  assert property (@(negedge clk) !rst_n && reset_seen |-> !m_axi_arvalid && !m_axi_awvalid);
+  assert property (@(negedge clk) !rst_n && reset_seen |-> !m_axi_wvalid);
+  assert property (@(negedge clk) !rst_n && reset_seen |-> !m_axi_rready && !m_axi_bready);
 
   // valid held with a stable payload until ready
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

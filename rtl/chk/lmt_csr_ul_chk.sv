@@ -52,11 +52,11 @@ module lmt_csr_ul_chk (
     end
   end
 
-  // Nothing is accepted or answered in reset, sampled on the falling edge as
-  // in the AXI4 manager checks.
-  assert property (@(negedge clk) !rst_n |-> !s_axil_awready && !s_axil_wready);
-  assert property (@(negedge clk) !rst_n |-> !s_axil_arready);
-  assert property (@(negedge clk) !rst_n |-> !s_axil_bvalid && !s_axil_rvalid);
+  // Nothing is accepted or answered in reset, sampled on the falling edge
+  // after the first rising edge in reset, as in the AXI4 manager checks.
+  assert property (@(negedge clk) !rst_n && reset_seen |-> !s_axil_awready && !s_axil_wready);
+  assert property (@(negedge clk) !rst_n && reset_seen |-> !s_axil_arready);
+  assert property (@(negedge clk) !rst_n && reset_seen |-> !s_axil_bvalid && !s_axil_rvalid);
 
   // responses held until taken
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

@@ -48,18 +48,22 @@ search_order_PARAMS =
 search_order_LAYOUT = PNR_UTILIZATION=40
 search_order_BUDGET_FROM = lmt_dl
 
+# Its 1,905 pins need a die edge of about 1.83 mm, more than 40 % utilization
+# gives, so the core side is set by the pins.
 PNR_BUILDS += search_issue
 search_issue_TOP = lmt_search_issue
 search_issue_FLIST = rtl/lmt_dl.f
 search_issue_PARAMS =
-search_issue_LAYOUT = PNR_UTILIZATION=40
+search_issue_LAYOUT = PNR_CORE_SIDE=500
 search_issue_BUDGET_FROM = lmt_dl
 
+# Most of its inputs go straight into the record registers, early in the
+# cycle, so hold repair needs more buffers than the flow's default allows.
 PNR_BUILDS += search_rec
 search_rec_TOP = lmt_search_rec
 search_rec_FLIST = rtl/lmt_dl.f
 search_rec_PARAMS =
-search_rec_LAYOUT = PNR_UTILIZATION=40
+search_rec_LAYOUT = PNR_UTILIZATION=40 PNR_MAX_BUFFER_PERCENT=100
 search_rec_BUDGET_FROM = lmt_dl
 
 PNR_BUILDS += search_dup

@@ -19,11 +19,14 @@ llr_ingest_FLIST = rtl/lmt_dl.f
 llr_ingest_PARAMS =
 llr_ingest_LAYOUT = PNR_CORE_SIDE=200
 
+# The result queue is one two-port 256 x 32 macro. At 40 % utilization global
+# routing overflowed on Metal4 and Metal2 around it while the layers as a whole
+# were little used, so the macro gets a wider halo and the cells more room.
 PNR_BUILDS += csr_dl
 csr_dl_TOP = lmt_csr_dl
 csr_dl_FLIST = rtl/lmt_dl.f
 csr_dl_PARAMS = IHP_MACRO 1
-csr_dl_LAYOUT = PNR_UTILIZATION=40
+csr_dl_LAYOUT = PNR_UTILIZATION=30 PNR_MACRO_HALO="70 70"
 
 # The search controller is above the build size, so each of its five
 # submodules has a build, and lmt_search_ctrl itself is only wiring.

@@ -335,7 +335,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``dv/unit/leaf/test_leaf.py::test_leaf_reduce``
      - killed (test failed)
    * - M34
-     - rtl/lmt_llr_mem.sv:248
+     - rtl/lmt_llr_ctrl.sv:212
      - core
      - control
      - stuck-at-0

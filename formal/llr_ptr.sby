@@ -7,12 +7,14 @@ timeout 600
 abc pdr
 
 [script]
-read_slang lmt_pkg.sv lmt_ram_1p.sv lmt_ch_mem.sv lmt_llr_mem.sv lmt_llr_ptr_fv.sv --top lmt_llr_ptr_fv
+read_slang lmt_pkg.sv lmt_ram_1p.sv lmt_ch_mem.sv lmt_llr_ctrl.sv lmt_llr_slice.sv lmt_llr_mem.sv lmt_llr_ptr_fv.sv --top lmt_llr_ptr_fv
 prep -top lmt_llr_ptr_fv
 
 [files]
 ../rtl/lmt_pkg.sv
 ../rtl/lmt_ram_1p.sv
 ../rtl/lmt_ch_mem.sv
+../rtl/lmt_llr_ctrl.sv
+../rtl/lmt_llr_slice.sv
 ../rtl/lmt_llr_mem.sv
 lmt_llr_ptr_fv.sv

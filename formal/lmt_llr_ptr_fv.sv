@@ -298,7 +298,7 @@ module lmt_llr_ptr_fv
       for (int g = 0; g < PE_GROUPS; g++) begin
         if (grp_valid_s1[g]) begin
           assert (intact_q[grp_slot_s1[g]][step_stage_s1[2:0]]);
-          assert (u_llr_mem.copy_s1_q[g] == owner_q[grp_slot_s1[g]][step_stage_s1[2:0]]);
+          assert (u_llr_mem.u_ctrl.copy_s1_q[g] == owner_q[grp_slot_s1[g]][step_stage_s1[2:0]]);
         end
       end
     end
@@ -357,7 +357,7 @@ module lmt_llr_ptr_fv
       for (int q = 0; q < L_MAX; q++) begin
         for (int s = 1; s < N_LOG2; s++) begin
           if (intact_q[q][s]) begin
-            assert (u_llr_mem.ptr_q[q][s] == owner_q[q][s]);
+            assert (u_llr_mem.u_ctrl.ptr_q[q][s] == owner_q[q][s]);
           end
           if (needed[s] && active_slots[q]) begin
             assert (intact_q[q][s]

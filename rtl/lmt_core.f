@@ -19,6 +19,8 @@ rtl/lmt_pe_array.sv
 rtl/lmt_leaf_reduce.sv
 rtl/lmt_leaf_eval.sv
 rtl/lmt_ch_mem.sv
+rtl/lmt_llr_ctrl.sv
+rtl/lmt_llr_slice.sv
 rtl/lmt_llr_mem.sv
 rtl/lmt_psum_slot.sv
 rtl/lmt_msg_rows.sv

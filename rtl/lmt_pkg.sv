@@ -257,4 +257,12 @@ package lmt_pkg;
     return word;
   endfunction
 
+  // operand source and result target of a path LLR memory step
+  typedef enum logic [1:0] {
+    SRC_NONE = 2'd0,
+    SRC_CHANNEL = 2'd1,
+    SRC_RAM = 2'd2,
+    SRC_REG = 2'd3
+  } lmt_llr_src_e;
+
 endpackage

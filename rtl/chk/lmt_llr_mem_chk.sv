@@ -174,7 +174,7 @@ module lmt_llr_mem_chk
 
 endmodule
 
-bind lmt_llr_mem lmt_llr_mem_chk #(
+bind lmt_llr_ctrl lmt_llr_mem_chk #(
   .RAM_ADDR_W(RAM_ADDR_W),
   .N_MAX_LOG (N_MAX_LOG),
   .CHUNK_W   (CHUNK_W)

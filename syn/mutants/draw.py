@@ -46,6 +46,8 @@ UNITS = {
     "lmt_tree_seq.sv": CORE,
     "lmt_pe_array.sv": CORE,
     "lmt_llr_mem.sv": CORE,
+    "lmt_llr_ctrl.sv": CORE,
+    "lmt_llr_slice.sv": CORE,
     "lmt_psum.sv": CORE,
     "lmt_psum_slot.sv": CORE,
     "lmt_psum_ptr.sv": CORE,

@@ -144,6 +144,24 @@ leaf_reduce_PARAMS =
 leaf_reduce_LAYOUT = PNR_UTILIZATION=40
 leaf_reduce_BUDGET_FROM = lmt_ul
 
+# The path LLR memory's own logic is its control and four datapath slices,
+# each carrying two bits of every LLR (four instances of one build).
+# lmt_llr_mem itself holds the wiring between them, the 32 macros and the
+# channel memory.
+PNR_BUILDS += llr_ctrl
+llr_ctrl_TOP = lmt_llr_ctrl
+llr_ctrl_FLIST = rtl/lmt_core.f
+llr_ctrl_PARAMS = N_MAX 1024 RAM_ADDR_W 6
+llr_ctrl_LAYOUT = PNR_UTILIZATION=40
+llr_ctrl_BUDGET_FROM = lmt_ul
+
+PNR_BUILDS += llr_slice
+llr_slice_TOP = lmt_llr_slice
+llr_slice_FLIST = rtl/lmt_core.f
+llr_slice_PARAMS = BITS 2
+llr_slice_LAYOUT = PNR_UTILIZATION=40
+llr_slice_BUDGET_FROM = lmt_ul
+
 # The partial sums with their submodules are over three times the build
 # size, so lmt_psum_slot (eight instances of one build), lmt_psum_ptr,
 # lmt_psum_log and lmt_msg_rows also have builds of their own, and lmt_psum

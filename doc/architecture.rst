@@ -80,7 +80,8 @@ Units
      - ``lmt_tree_seq``, ``lmt_sched_build``
      - Leaf schedule per job, F and G steps at run time
    * - LLR processing
-     - ``lmt_pe_array``, ``lmt_llr_mem``, ``lmt_ch_mem``
+     - ``lmt_pe_array``, ``lmt_llr_mem``, ``lmt_llr_ctrl``,
+       ``lmt_llr_slice``, ``lmt_ch_mem``
      - 64 min-sum PEs, channel memory, banked path-LLR memory with
        copy-on-write pointers
    * - Partial sums
@@ -492,6 +493,35 @@ that the flow's ABC script adds for fanout (1.51 mm²), and the four 16:1 row
 multiplexers of 512 bits with the write multiplexer in front of every
 flip-flop. The flow's logic mapping took 872 s of processor time on it (2,189 s
 of wall time on a loaded machine).
+
+Path LLR memory
+~~~~~~~~~~~~~~~
+
+``lmt_llr_mem`` holds the channel memory, the 16 bank wrappers of the RAM
+stages and two kinds of submodule. ``lmt_llr_ctrl`` does all the addressing:
+the copy lookup through the copy-on-write pointers, the bank and word address
+of every group's read and write, the bank port requests, the channel rows, and
+the selects of the register stages. The data is carried by four instances of
+``lmt_llr_slice``, and each of them handles two bits of every LLR (slice i
+takes bits 2i and 2i + 1). A slice holds its bits of the register stages,
+selects the PE operands from the channel rows, the bank words or the register
+stages, and builds the bank write data. All four slices get the same selects.
+
+When several groups write one half word of a bank or one register chunk, the
+last group wins. The controller works out which group that is and hands the
+slices a one-hot pick per half word and per register chunk, so that a slice
+selects its data with an AND-OR and not with a priority chain on every bit.
+For the banks, the bound checker asserts that no two groups write the same
+half word.
+
+The checker ``lmt_llr_mem_chk`` is bound to ``lmt_llr_ctrl``, where the bank
+addresses and the pointers are. In ``make synth-unit UNIT=lmt_llr_mem
+UNIT_PARAMS='N_MAX 1024 IHP_MACRO 1'`` the controller comes to 12,827 cells and
+the four slices to 21,945 to 22,057 each, not counting buffers, 100,943 in all.
+The same logic in one module before the split came to 101,986. With buffers
+the parts come to 118,420 cells, against 213,075 for the single module,
+because the flow's ABC script buffers the wide selects of the large module
+much more heavily.
 
 Memories
 ~~~~~~~~

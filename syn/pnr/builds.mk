@@ -229,6 +229,33 @@ llr_slice_PARAMS = BITS 2
 llr_slice_LAYOUT = PNR_UTILIZATION=40
 llr_slice_BUDGET_FROM = lmt_ul
 
+# The path LLR banks, each one-port RAM of 128-bit words on two 64 x 64
+# macros. The even banks have one shape in both tops, the odd banks one in
+# each.
+PNR_BUILDS += llr_bank_even
+llr_bank_even_TOP = lmt_ram_1p
+llr_bank_even_FLIST = rtl/lmt_core.f
+llr_bank_even_PARAMS = DEPTH 24 WIDTH 128 IHP_MACRO 1 MACRO_ALWAYS 1
+llr_bank_even_LAYOUT = PNR_CORE_SIDE=600 PNR_MAX_BUFFER_PERCENT=100
+llr_bank_even_BUDGET_FROM = lmt_ul
+llr_bank_even_BUDGET_PATH = *u_llr_mem*u_even*
+
+PNR_BUILDS += llr_bank_odd_ul
+llr_bank_odd_ul_TOP = lmt_ram_1p
+llr_bank_odd_ul_FLIST = rtl/lmt_core.f
+llr_bank_odd_ul_PARAMS = DEPTH 48 WIDTH 128 IHP_MACRO 1 MACRO_ALWAYS 1
+llr_bank_odd_ul_LAYOUT = PNR_CORE_SIDE=600 PNR_MAX_BUFFER_PERCENT=100
+llr_bank_odd_ul_BUDGET_FROM = lmt_ul
+llr_bank_odd_ul_BUDGET_PATH = *u_llr_mem*u_odd*
+
+PNR_BUILDS += llr_bank_odd_dl
+llr_bank_odd_dl_TOP = lmt_ram_1p
+llr_bank_odd_dl_FLIST = rtl/lmt_core.f
+llr_bank_odd_dl_PARAMS = DEPTH 16 WIDTH 128 IHP_MACRO 1 MACRO_ALWAYS 1
+llr_bank_odd_dl_LAYOUT = PNR_CORE_SIDE=600 PNR_MAX_BUFFER_PERCENT=100
+llr_bank_odd_dl_BUDGET_FROM = lmt_dl
+llr_bank_odd_dl_BUDGET_PATH = *u_llr_mem*u_odd*
+
 # The partial sums with their submodules are over three times the build
 # size, so lmt_psum_slot (eight instances of one build), lmt_psum_ptr,
 # lmt_psum_log and lmt_msg_rows also have builds of their own, and lmt_psum
@@ -373,5 +400,5 @@ result_writer_dl_BUDGET_FROM = lmt_dl
 # These units have no reset, so the reset check has nothing to look at. The
 # PE array, the leaf evaluation and the search candidate checks have no clock
 # either.
-GL_RESET_NONE = llr_buffer_dl llr_buffer_ul pe_array leaf_eval psum_slot msg_rows ch_slice search_cand \
+GL_RESET_NONE = llr_buffer_dl llr_buffer_ul llr_bank_even llr_bank_odd_ul llr_bank_odd_dl pe_array leaf_eval psum_slot msg_rows ch_slice search_cand \
   crc_col_ram crc_pay_ram

@@ -6,11 +6,13 @@ Both tops are too large to route whole on a shared machine (each is well over 40
 Builds
 ------
 
-syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. The units of lmt_core take N_MAX = 1024, the uplink size and the larger of the two, except code construction, whose tables in flip-flops take it over the build size at 1024, so it is built at lmt_dl's N_MAX = 512 with the same logic. A unit's ports become the build's pins. A unit outside the core (the register blocks, the ingest, the search controller, the AXI manager, the LLR buffers and the reset synchronizer) faces the block's ports or a register next to them, and its build treats every port as the top's ports are treated: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A unit of the core gets a port budget instead (next section). The constraints also cut every path from rst_n, which in a unit build is the unit's synchronized reset, so the recovery and removal of the unit's flip-flops are not timed here.
+syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. A module that is instantiated several times with the same parameters has one build, which stands for every instance.
+
+A unit's ports become the build's pins. A unit that faces the block's ports or a register next to them (the register blocks, the ingest, the AXI manager, the LLR buffers and the reset synchronizer) treats every port as the top's ports are treated: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. Every other unit, that is every unit of the core and the parts of the search controller, gets a port budget from its top instead (next section). The constraints also cut every path from rst_n, which in a unit build is the unit's synchronized reset, so the recovery and removal of the unit's flip-flops are not timed here.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 22 56
+   :widths: 22 30 48
 
    * - build
      - top and parameters
@@ -20,13 +22,13 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
      - AXI4-Stream ingest of lmt_dl
    * - csr_dl
      - lmt_csr_dl, IHP_MACRO = 1
-     - lmt_dl registers, job and result queues (the result queue is 4,096 bits, so it stays in flip-flops)
+     - lmt_dl registers, job queue, and the result queue in one two-port 256 x 32 macro
    * - search_ctrl
      - lmt_search_ctrl
-     - blind-search controller with lmt_search_cand, lmt_search_order, lmt_search_issue, lmt_search_rec and lmt_search_dup
+     - blind-search controller, only wiring between its five parts (not routed)
    * - search_cand
      - lmt_search_cand
-     - header and candidate checks of the blind search (no clock, every path runs from an input port to an output port)
+     - header and candidate checks of the blind search (no clock)
    * - search_order
      - lmt_search_order
      - eligible candidates, minimum tree over span ends, dispatch, span errors and buffer release
@@ -54,76 +56,121 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
    * - reset_sync
      - lmt_reset_sync
      - reset synchronizer of both tops
+   * - core_idle
+     - lmt_core_idle
+     - the core's job count for its idle flag, the only logic of lmt_core itself
    * - code_ctor
-     - lmt_code_ctor, N_MAX = 1024
-     - code construction with its tables and ROMs
+     - lmt_code_ctor, N_MAX = 512
+     - code construction with its tables and ROMs, lmt_ul's logic
+   * - code_ctor_dl
+     - lmt_code_ctor, N_MAX = 512, CRC_ILV = 1
+     - code construction of lmt_dl
+   * - crc_cols_ctrl
+     - lmt_crc_cols_ctrl
+     - build, user count, bank addressing and read rotation of lmt_dl's column table
+   * - crc_col_ram
+     - lmt_ram_1p, DEPTH = 21, WIDTH = 30
+     - one column bank of the column table in flip-flops (eight instances)
+   * - crc_pay_ram
+     - lmt_ram_1p, DEPTH = 21, WIDTH = 8
+     - one payload index bank of the column table in flip-flops (eight instances)
    * - tree_seq
      - lmt_tree_seq, N_MAX = 1024, IHP_MACRO = 1
      - tree sequencer and schedule builder, leaf schedule in two two-port 1024 x 32 macros
-   * - crc_unit
-     - lmt_crc_unit
-     - CRC unit
-   * - result_writer
-     - lmt_result_writer, N_MAX = 1024
-     - result writer with lmt_rw_trace, lmt_rw_compact and lmt_rw_payload
    * - rate_recovery
      - lmt_rate_recovery, N_MAX = 1024
      - rate recovery with lmt_ilv_geom
    * - pe_array
      - lmt_pe_array
-     - PE array (no clock, every path runs from an input port to an output port)
+     - PE array (no clock)
    * - leaf_reduce
      - lmt_leaf_reduce
      - leaf reduction
+   * - ch_pack
+     - lmt_ch_pack, N_MAX = 1024
+     - packing and read-modify-write control of the channel memory
+   * - ch_slice
+     - lmt_ch_slice, N_MAX = 1024
+     - eight columns of every row of the channel memory (eight instances)
+   * - llr_ctrl
+     - lmt_llr_ctrl, N_MAX = 1024, RAM_ADDR_W = 6
+     - addressing, copy lookup, bank ports and pointers of the path LLR memory
+   * - llr_slice
+     - lmt_llr_slice, BITS = 2
+     - two bits of every path LLR: register stages, operand select and bank write data (four instances)
+   * - llr_bank_even
+     - lmt_ram_1p, DEPTH = 24, WIDTH = 128, two 64 x 64 macros
+     - an even path LLR bank of either top (eight instances in each)
+   * - llr_bank_odd_ul
+     - lmt_ram_1p, DEPTH = 48, WIDTH = 128, two 64 x 64 macros
+     - an odd path LLR bank of lmt_ul
+   * - llr_bank_odd_dl
+     - lmt_ram_1p, DEPTH = 16, WIDTH = 128, two 64 x 64 macros
+     - an odd path LLR bank of lmt_dl
    * - psum
      - lmt_psum, N_MAX = 1024, IHP_MACRO = 1
-     - partial sums with lmt_psum_slot, lmt_psum_ptr, lmt_psum_log and lmt_msg_rows
+     - partial sums, only wiring between its parts (not routed)
    * - psum_slot
      - lmt_psum_slot, N_MAX = 1024
-     - partial sums of one list slot (lmt_psum has eight)
+     - partial sums of one list slot with its commit enable (eight instances)
    * - psum_ptr
      - lmt_psum_ptr, N_MAX = 1024
      - copy-on-write pointers of the partial sums and the G-step select
    * - psum_log
      - lmt_psum_log, N_MAX = 1024, IHP_MACRO = 1
-     - message half users, message row write alignment and the slot log, four one-port macros (512 x 64 and 512 x 8 a half)
+     - message half users, message row write alignment and the slot log, four one-port macros
    * - msg_rows
      - lmt_msg_rows, N_MAX = 1024, IHP_MACRO = 1
      - message rows, 16 one-port 64 x 64 macros
    * - pm_unit
      - lmt_pm_unit
-     - PM unit with lmt_pm_lane, lmt_pm_commit, lmt_child_sort, lmt_survivor_sel and lmt_path_mgr
+     - PM unit, only wiring between its parts (not routed)
+   * - pm_ctrl
+     - lmt_pm_ctrl
+     - job state, fork pipeline, leaf register and sequencer hold of the PM unit
    * - pm_lane
      - lmt_pm_lane
-     - front of one lane and state of one list position, with its lmt_leaf_eval (lmt_pm_unit has eight)
+     - front of one lane and state of one list position, with its lmt_leaf_eval (eight instances)
    * - pm_commit
      - lmt_pm_commit
      - leaf commits, decision queue and path metrics by slot
    * - leaf_eval
      - lmt_leaf_eval
-     - leaf evaluation of one list position (one in each lmt_pm_lane, no clock)
+     - leaf evaluation of one list position (no clock)
    * - child_sort
      - lmt_child_sort
-     - sort of one child list (lmt_pm_unit has two)
+     - sort of one child list (two instances)
    * - survivor_sel
      - lmt_survivor_sel
      - survivor selection
    * - path_mgr
      - lmt_path_mgr
      - path manager
+   * - crc_unit
+     - lmt_crc_unit
+     - CRC unit of lmt_ul
+   * - crc_unit_dl
+     - lmt_crc_unit, CRC_ILV = 1
+     - CRC unit of lmt_dl, which reads the column table
+   * - result_writer
+     - lmt_result_writer, N_MAX = 1024
+     - result writer of lmt_ul with lmt_rw_trace, lmt_rw_compact and lmt_rw_payload
+   * - result_writer_dl
+     - lmt_result_writer, N_MAX = 512, CRC_ILV = 1
+     - result writer of lmt_dl
 
-The partial sums and the PM unit are each over three times the build size with their submodules (142,798 and 95,955 cells), so their submodules have builds of their own. A submodule that is instantiated several times with the same parameters has one build, which stands for every instance. lmt_psum keeps only the commit enable of each slot (16 cells) and is otherwise wiring between its submodules, since its pointers and G-step select are in lmt_psum_ptr and its message half users and slot log in lmt_psum_log. The PM unit holds 673 cells of its own (32 flip-flops of pipeline control and job state), because its lanes and commits are in lmt_pm_lane and lmt_pm_commit. These two parents stay in the list so that their size can be reproduced with ``make pnr-synth-<build>``, and they give their submodules' port budgets, but they are not routed.
+The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed at 218,582 cells. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 100,943 cells less buffers against 101,986 as one module. An earlier cut into eight group modules came to about 150,000, because the parity select of the bank words, shared once in the unsplit module, was repeated in every group. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. doc/architecture.rst describes each split.
 
-Three units have no build of the size, so the list does not yet cover the block. The path LLR memory's own logic (lmt_llr_mem outside the channel memory and the macro wrappers, about 102,000 cells less buffers at either N_MAX) is its read and write crossbars between the eight slots' banks and the 64 PE lanes. A split into crossbar slices of about 10,000 cells each was tried, but in the synthesis that keeps every module as a level of hierarchy the slices came to about 150,000 cells in all, so it was not taken. The channel memory (lmt_ch_mem) is about 219,000 cells less buffers at N_MAX = 1024 and still about 100,000 at N_MAX = 128, the smallest size at which the core elaborates, so even a reduced build needs a split of the memory itself. The downlink column table (lmt_crc_cols, 55,994 cells with its 16 RAM wrappers in flip-flops) needs its own logic moved into a submodule, so that the submodule and the two RAM wrapper shapes can be built apart. The N_MAX = 512 versions of the core units in lmt_dl are covered only through their N_MAX = 1024 versions, which have the same logic with wider memories and counters.
+``make pnr-cover`` checks that the list contains every module of both tops. It elaborates lmt_dl and lmt_ul with the parameters of ``make synth``, and every build, with the flow's read_slang arguments, and lists every module shape (a module with its parameter values), its instances and the builds whose hierarchy contains it. Own cells (the cells other than submodule instances, macros included) come from Yosys after proc and opt_clean, or from make synth's statistics when ``PNR_COVER_STAT`` names them. A build at another N_MAX with the same submodules below it also covers a shape, and the row names that size. With ``PNR_COVER_ROUTED=build/pnr``, only builds that have the flow's final files, pass their report and match their current definition count, and the target fails when a shape with logic of its own is in none of them.
 
-The PE array, the leaf evaluation and the search candidate checks have no clock port. The constraints then create clk as a virtual clock, which times their port-to-port paths against their budgets. The PE array, for example, gets its operands from the path LLR macros at 6.7 to 6.9 ns and must deliver its outputs 2.8 ns before the edge, so it has about 6 ns, where the top's port budget gave it 3.125 ns. The search candidate checks, outside the core, have no budget yet (see Port budgets).
+The PE array, the leaf evaluation and the search candidate checks have no clock port. The constraints then create clk as a virtual clock, which times their port-to-port paths against their budgets. The PE array, for example, gets its operands from the path LLR macros at 6.7 to 6.9 ns and must deliver its outputs 2.8 ns before the edge, so it has about 6 ns, where treating its ports as the top's would give it 3.125 ns.
 
 Port budgets
 ------------
 
-The ports of a core unit face other units, and a path between two of them is one register-to-register path of the top, which make synth times whole. Treated as the top's ports, they got only 3.125 ns for a path from an input port to an output port, which crc_unit, path_mgr and the clockless PE array cannot meet although their paths pass in the top. So a core unit's build takes its port delays from the top's own timing. ``make pnr-budgets-lmt_ul`` (and ``-lmt_dl``) reads the netlist that ``make synth-<top>`` wrote, with the same constraints and the same fanout buffering as make synth's timing step, and syn/pnr/budget.tcl writes one file per build into build/pnr/budgets. For every input of the unit, the input delay is the arrival time at the pin that drives it in the top (latest for the maximum, earliest for the minimum). For every output, the output delay is the cycle less the required time of its loads outside the unit, and the minimum output delay is the hold requirement of those loads. A bus gets its worst bit, so a build at a reduced size takes the same file, and a unit with several instances gets the worst of them. The builds name their source in ``<build>_BUDGET_FROM``, and syn/constraints.sdc sources the file after its own port delays. A path through a unit from an input to an output then has the time that the top leaves it, the unit's own delay in the top plus the top's slack on that path, and the wires between units, which no build routes, are not in it.
+The ports of a core unit face other units, and a path between two of them is one register-to-register path of the top, which make synth times whole. Treated as the top's ports, they got only 3.125 ns for a path from an input port to an output port, which crc_unit, path_mgr and the clockless PE array cannot meet although their paths pass in the top. So such a build takes its port delays from the top's own timing. ``make pnr-budgets-lmt_ul`` (and ``-lmt_dl``) reads the netlist that ``make synth-<top>`` wrote, with the same constraints and the same fanout buffering as make synth's timing step, and syn/pnr/budget.tcl writes one file per build into build/pnr/budgets. For every input of the unit, the input delay is the arrival time at the pin that drives it in the top (latest for the maximum, earliest for the minimum). For every output, the output delay is the cycle less the required time of its loads outside the unit, and the minimum output delay is the hold requirement of those loads. A bus gets its worst bit, so a build at a reduced size takes the same file, and a unit with several instances gets the worst of them. ``<build>_BUDGET_PATH`` limits the instances to those whose path matches a pattern, for a module such as lmt_ram_1p that the top also uses elsewhere. The builds name their top in ``<build>_BUDGET_FROM``, and syn/constraints.sdc sources the file after its own port delays. A path through a unit from an input to an output then has the time that the top leaves it, the unit's own delay in the top plus the top's slack on that path, and the wires between units, which no build routes, are not in it.
 
-The budgets of this revision come from the make synth netlists of the revision before the splits described below, whose units have the same ports and the same logic around them. Their worst slack after buffering (+3.88 ns for lmt_dl, +3.66 ns for lmt_ul) is make synth's. A submodule of a split unit (the parts of the search controller, the partial sums and the PM unit) would take its budget from its parent's build in the same way, with ``<build>_BUDGET_FROM`` naming the parent, but OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need to see a unit's pins. So those builds have no budget and have not been routed.
+Because make synth keeps every module as a level of hierarchy, a submodule of a split unit takes its budget from the top directly, like any other unit. An earlier attempt took those budgets from the parent's own build, and OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need. A build whose module the netlist does not contain, because the netlist is older than the RTL, gets no file, and the target fails after writing the others.
 
 Floorplan and power
 -------------------
@@ -142,7 +189,7 @@ Gate-level checks
 
 Both checks run outside CI, in Icarus, on the PDK's cell models without timing (``-gno-specify``) and with our own models of the SRAM macros (dv/macro_models).
 
-``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the PE array, the leaf evaluation, the partial sums of one slot, the message rows and the search candidate checks.
+``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the path LLR banks, the PE array, the leaf evaluation, the partial sums of one slot, the message rows, the channel memory's column slice, the column table's RAM banks and the search candidate checks.
 
 ``make gl-top`` runs one top-level test, ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64), through cocotb on a netlist of the whole lmt_dl. By default it takes the netlist that ``make synth-lmt_dl`` writes, and ``GL_TOP_NETLIST`` names another one.
 

@@ -95,6 +95,9 @@ A unit's ports become the build's pins. A unit that faces the block's ports or a
    * - llr_ctrl
      - lmt_llr_ctrl, N_MAX = 1024, RAM_ADDR_W = 6
      - addressing, copy lookup, bank ports and pointers of the path LLR memory
+   * - llr_ctrl_dl
+     - lmt_llr_ctrl, N_MAX = 512, RAM_ADDR_W = 5
+     - the same of lmt_dl
    * - llr_slice
      - lmt_llr_slice, BITS = 2
      - two bits of every path LLR: register stages, operand select and bank write data (four instances)

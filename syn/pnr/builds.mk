@@ -222,6 +222,14 @@ llr_ctrl_PARAMS = N_MAX 1024 RAM_ADDR_W 6
 llr_ctrl_LAYOUT = PNR_UTILIZATION=40
 llr_ctrl_BUDGET_FROM = lmt_ul
 
+# lmt_dl's controller, whose banks are addressed with one bit less
+PNR_BUILDS += llr_ctrl_dl
+llr_ctrl_dl_TOP = lmt_llr_ctrl
+llr_ctrl_dl_FLIST = rtl/lmt_core.f
+llr_ctrl_dl_PARAMS = N_MAX 512 RAM_ADDR_W 5
+llr_ctrl_dl_LAYOUT = PNR_UTILIZATION=40
+llr_ctrl_dl_BUDGET_FROM = lmt_dl
+
 PNR_BUILDS += llr_slice
 llr_slice_TOP = lmt_llr_slice
 llr_slice_FLIST = rtl/lmt_core.f

@@ -199,12 +199,13 @@ Both checks run outside CI, in Icarus, on the PDK's cell models without timing (
 Results
 -------
 
-The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr_report.py) and ``make gl-reset-<build>``, run on a shared machine whose load average stayed between 30 and 40 on eight cores, so the wall times are several times what an idle machine takes.
+The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr_report.py), ``make pnr-synth-<build>`` and ``make gl-reset-<build>``, run on a shared machine whose load average stayed between 15 and 45 on eight cores, so the wall times are several times what an idle machine takes. On this revision every run on the machine was stopped together once, about three hours into the round. csr_ul and crc_pay_ram were then continued from their last finished flow step, so their wall times cover only the part after it, and the others were started again where there was time.
 
-.. list-table:: Routed builds (``make pnr-<build>``)
+.. list-table:: Routed builds that pass (``make pnr-<build>``)
    :header-rows: 1
 
    * - build
+     - revision
      - cells
      - cell area (µm²)
      - core (µm²)
@@ -217,7 +218,22 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - unrouted nets
      - power grid
      - wall time
+   * - reset_sync
+     - this one
+     - 10
+     - 196
+     - 11,583
+     - 1.7 %
+     - 8.093 / 0
+     - 0.905 / 0
+     - 8.836 / 0
+     - 0.237 / 0
+     - 0
+     - 0
+     - connected
+     - 5 min
    * - llr_ingest
+     - this one
      - 1,672
      - 20,661
      - 39,249
@@ -229,8 +245,37 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - 0
      - connected
-     - 77 min
+     - 86 min
+   * - csr_ul
+     - this one
+     - 1,472
+     - 21,635
+     - 38,309
+     - 56.5 %
+     - 1.835 / 0
+     - 0.237 / 0
+     - 2.614 / 0
+     - 0.155 / 0
+     - 0
+     - 0
+     - connected
+     - 25 min after the restart
+   * - crc_pay_ram (port budget from lmt_dl)
+     - this one
+     - 1,591
+     - 21,479
+     - 42,718
+     - 50.3 %
+     - 7.728 / 0
+     - 0.289 / 0
+     - 8.720 / 0
+     - 0.191 / 0
+     - 0
+     - 0
+     - connected
+     - 23 min after the restart
    * - llr_buffer_dl (16 macros, 918,357 µm²)
+     - earlier
      - 2,996
      - 30,097
      - 1,952,300
@@ -243,33 +288,8 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 18 min
-   * - reset_sync
-     - 10
-     - 196
-     - 11,583
-     - 1.7 %
-     - 8.093 / 0
-     - 0.905 / 0
-     - 8.836 / 0
-     - 0.237 / 0
-     - 0
-     - 0
-     - connected
-     - 2 min
-   * - csr_ul
-     - 1,472
-     - 21,635
-     - 38,309
-     - 56.5 %
-     - 1.835 / 0
-     - 0.237 / 0
-     - 2.614 / 0
-     - 0.155 / 0
-     - 0
-     - 0
-     - connected
-     - 26 min
    * - leaf_eval
+     - earlier
      - 1,924
      - 16,910
      - 33,443
@@ -283,6 +303,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 26 min
    * - child_sort
+     - earlier
      - 5,350
      - 53,998
      - 105,027
@@ -296,11 +317,23 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 37 min
 
-llr_ingest, reset_sync, csr_ul, leaf_eval and child_sort pass. csr_ul was routed in a separate checkout of the previous revision, which differs from this one only by two package constants that lmt_csr_ul does not use.
+The three builds marked earlier were routed on earlier revisions, before port budgets, with the constraints' own port delays on every port, and have not been routed on this one. Their RTL is unchanged since, but leaf_eval and child_sort now take a port budget, so their figures are not those of their current definition. So four builds pass on this revision, and the routed builds are far from covering the block.
+
+Port budgets on this revision come from the make synth netlists of an intermediate revision (README, Known issues). ``make pnr-budgets-lmt_dl`` wrote the budgets of 13 builds (the five parts of the search controller, both code construction builds, both RAM banks of the column table, crc_unit_dl and result_writer_dl among them). It reports the same worst setup slack after buffering as make synth, +3.882 ns. It wrote none for crc_cols_ctrl, whose module that netlist does not have yet. The run of ``make pnr-budgets-lmt_ul`` was stopped with the others before it wrote its files, so no build with its budget from lmt_ul has been routed on this revision.
+
+First attempts on this revision that missed:
+
+- search_issue stopped in pin placement: its 1,905 pins need 1,829 µm of die edge, and 40 % utilization gave 1,606 µm. The second attempt sets a 500 µm core.
+- search_rec stopped in clock tree synthesis: hold repair reached the flow's buffer cap after 543 hold buffers (+25.6 % of the cell area), most of them on inputs that go straight into the record registers with an early arrival from the top. The second attempt raises the cap (``PNR_MAX_BUFFER_PERCENT=100``).
+- csr_dl (37,580 cells, the result queue now a two-port 256 x 32 macro) stopped in global routing with 1,821 overflows, 1,005 of them on Metal4 and 429 on Metal2, while Metal4 as a whole was 2.6 % used, so the overflow sits around the macro. The second attempt gives the macro a 70 µm halo and the cells 30 % utilization.
+
+The second attempts of search_issue and search_rec and the first attempts of search_dup, search_order and crc_col_ram were in detailed routing when this revision was cut, and the second attempt of csr_dl had not got past its floorplan. axi_mgr had reached detailed routing and llr_buffer_ul (second attempt, 2,300 µm core) the final report before the stop. Both were started again from placement and stopped for time. code_ctor_dl and search_cand were stopped in placement and clock tree synthesis and not started again.
+
+In the previous round, with port budgets from the netlists of the revision before, runs that were stopped before they finished had these worst setup slacks after global routing: path_mgr +0.53 ns (−2.71 ns with the constraints' own port delays), pe_array +0.89 ns, survivor_sel +2.68 ns and tree_seq +1.89 ns. They are not passes, since no detailed routing finished, but they show that the budgets remove the port-to-port misses described below.
+
+The builds of the earlier rounds:
 
 leaf_eval had a worst setup slack of −0.18 ns after global routing, on the path from size_log2 to the output word, and the repair after detailed routing brought it to +0.119 ns. child_sort sorts its input ports into its output register in one cycle, so its worst path runs from an input port through the six compare-exchange levels with 9.375 ns left after the input delay. It was at −0.08 ns after global routing and ends at +0.593 ns.
-
-llr_ingest's power grid line was added to the final checks after the build had run, and was produced on its final database with the same script (the slack lines came out identical).
 
 crc_unit misses setup in its first attempt. It was stopped after 1 h 51 min in detailed routing, with 4,955 violations 40 % of the way through the router's first pass, so its DRC count and final slack are not known. After global routing it has 24,117 cells at 46 % utilization, a worst setup slack of −2.56 ns (total −5.05 ns) and a worst hold slack of +0.20 ns. Both failing endpoints are output ports that the unit computes combinationally from its pm_crc_dec input port: crc_pm_dec_ready depends on the number of information bits in the decision through a population count, so the path has 5.3 ns of logic against the 3.125 ns that the constraints leave a port-to-port path. No second attempt was made, because no layout setting shortens that path. It is a property of the unit's interface, and whether it fits in the whole top depends on the PM unit's side of the handshake, which has not been timed together with it.
 
@@ -310,89 +343,101 @@ msg_rows misses in its first attempt, in global routing. The macro placer stacks
 
 llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at the macro inputs reached the flow's cap on inserted buffers with 0.49 ns still missing (8 min). Every port of the unit drives an SRAM pin directly and gets only 0.3 ns of earliest input change. The second attempt raises the cap to the tool's limit (``PNR_MAX_BUFFER_PERCENT=100``) and passes, with 613 hold buffers inserted at the clock tree stage. It is the build that checks the macro power grid: every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of the 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected.
 
-.. list-table:: Synthesized but not routed (``make pnr-synth-<build>``, Yosys cell count)
+.. list-table:: Synthesized, with the Yosys cell count of the flow's synthesis (``make pnr-synth-<build>`` or the synthesis step of ``make pnr-<build>``)
    :header-rows: 1
 
    * - build
      - cells
      - note
+   * - csr_dl
+     - 37,580
+     - this revision, with the result queue macro
    * - axi_mgr
-     - 19,526
-     - not routed
-   * - search_ctrl
-     - 50,252
-     - split, see the builds; 46,786 as one module before the split
+     - 19,585
+     - this revision
+   * - code_ctor_dl
+     - 33,729
+     - this revision
    * - search_cand
      - 23,171
-     - not routed, no clock
+     - this revision, no clock
    * - search_order
      - 10,556
-     - not routed
+     - this revision
    * - search_issue
      - 4,396
-     - not routed
+     - this revision
    * - search_rec
      - 1,878
-     - not routed
+     - this revision
    * - search_dup
      - 7,118
-     - not routed, 10,448 in the search_ctrl run
-   * - csr_dl
-     - 61,496
-     - above the 40,000-cell build size; the result queue (128 x 32 bits, exactly the wrapper's 4,096-bit threshold, so flip-flops) is 40 % of its area
-
+     - this revision
+   * - crc_col_ram
+     - 4,583
+     - this revision
+   * - crc_cols_ctrl
+     - 9,258
+     - this revision, 1,493 of them the interleaver ROM
+   * - core_idle
+     - 39
+     - this revision
+   * - pm_ctrl
+     - 688
+     - this revision
+   * - ch_pack
+     - 4,494
+     - this revision
+   * - ch_slice
+     - 26,793
+     - this revision
+   * - llr_ctrl
+     - 15,093
+     - this revision
+   * - llr_slice
+     - 26,035
+     - this revision
    * - result_writer
      - 30,525
-     - not routed, with its three parts, 184 cells of its own
-   * - rw_trace
-     - 12,694
-     - not routed
-   * - rw_compact
-     - 6,527
-     - not routed
-   * - rw_payload
-     - 11,155
-     - not routed
+     - earlier revision, with its three parts
    * - tree_seq
      - 6,462
-     - with two macros, started at the end of this round and not yet finished
+     - earlier revision, with two macros
    * - survivor_sel
      - 6,945
-     - not routed, count from the pm_unit run
+     - earlier revision, from the pm_unit run
    * - psum_slot
-     - 14,758
-     - not routed, the largest of the eight instances in the psum run
+     - 14,654
+     - this revision
    * - psum_ptr
      - 17,904
-     - not routed
+     - earlier revision
    * - psum_log
      - 3,402
-     - with four macros, not routed
+     - earlier revision, with four macros
    * - rate_recovery
      - 17,827
-     - not routed
+     - earlier revision
    * - pe_array
      - 19,913
-     - not routed
+     - earlier revision
    * - leaf_reduce
      - 43,320
-     - above the 40,000-cell build size, one module
+     - earlier revision, above the 40,000-cell build size, one module
    * - pm_lane
      - 7,944
-     - not routed, with its lmt_leaf_eval
+     - earlier revision, with its lmt_leaf_eval
    * - pm_commit
      - 13,187
-     - not routed, with the decision queue
+     - earlier revision, with the decision queue
    * - pm_unit
-     - 95,955
-     - split, see the builds, 673 cells of its own
+     - 95,690
+     - this revision, wiring between its parts
    * - psum
      - 142,798
-     - split, see the builds, with 20 macros
+     - earlier revision, wiring between its parts, with 20 macros
 
-code_ctor and llr_buffer_ul have not been run.
-
-The result writer is split into lmt_rw_trace, lmt_rw_compact and lmt_rw_payload, each well under the build size. With the three parts kept as hierarchy levels it comes to 30,525 cells, against 24,613 for the unsplit module synthesized again the same way (rather than the 40,247 listed before), with the same 2,673 flip-flops. The difference is in the mapping of the logic gates. Synthesized with all three parts flattened into the parent, the split RTL gives 24,706 cells, while flattening any one part alone still gives 30,271 to 30,566.
+The builds that are not in this table (code_ctor, crc_unit, crc_unit_dl, result_writer_dl, llr_ctrl_dl, the three path LLR bank builds, msg_rows, path_mgr and the LLR buffers) have no cell count of this revision here. leaf_reduce is a little over the build size and has not been split.
 
 .. list-table:: Reset from X (``make gl-reset-<build>``)
    :header-rows: 1
@@ -401,41 +446,81 @@ The result writer is split into lmt_rw_trace, lmt_rw_compact and lmt_rw_payload,
      - netlist
      - control outputs checked
      - unknown
-   * - llr_ingest
-     - routed
-     - 10
-     - 0
    * - reset_sync
-     - routed
+     - routed, this revision
      - 1
      - 0
-   * - csr_dl
-     - synthesized
-     - 12
-     - 0
-   * - search_ctrl
-     - synthesized
-     - 4
+   * - llr_ingest
+     - routed, this revision
+     - 10
      - 0
    * - csr_ul
-     - routed
+     - routed, this revision
      - 11
      - 0
+   * - csr_dl
+     - synthesized, this revision
+     - 12
+     - 0
    * - axi_mgr
-     - synthesized
+     - synthesized, this revision
      - 17
      - 0
+   * - search_rec
+     - synthesized, this revision
+     - 5
+     - 0
+   * - search_issue
+     - synthesized, this revision
+     - 2
+     - 0
+   * - search_dup
+     - synthesized, this revision
+     - 2
+     - 0
+   * - search_order
+     - synthesized, this revision
+     - 4
+     - 0
+   * - code_ctor_dl
+     - synthesized, this revision
+     - 4
+     - 0
+   * - core_idle
+     - synthesized, this revision
+     - 1
+     - 0
+   * - pm_ctrl
+     - synthesized, this revision
+     - 14
+     - 0
+   * - crc_cols_ctrl
+     - synthesized, this revision
+     - 4
+     - 0
+   * - llr_ctrl_dl
+     - synthesized, this revision
+     - 5
+     - 0
+   * - ch_pack
+     - synthesized, this revision
+     - 5
+     - rmw_half_q and rmw_acc_q in all 16 cycles
    * - result_writer
-     - synthesized
+     - synthesized, earlier revision
      - 13
      - 0
    * - child_sort
-     - routed
+     - routed, earlier revision
      - 1
      - 0
+
+ch_pack fails the check. rmw_half_q and rmw_acc_q are the half and the accumulate flag of the channel memory's read-modify-write stage, registers without a reset that load with the stage's payload and are qualified by rmw_valid_q, which is known. Inside the unsplit channel memory they were not ports, so the check did not look at them. They need either a reset or a rule in the check that names them as payload. The other builds with a reset have not been checked on this revision.
 
 The result writer failed its first check: five one-bit outputs stayed X through all 16 cycles, the table and message half selects that go with its read enables and releases (rw_psum_blk_half, rw_ctor_map_half, rw_ctor_tbl_release_half, rw_psum_msg_release_half) and core_fe_res_last beside core_fe_res_valid. They came from flip-flops without a reset. The half registers now have a reset, and the last flag of a result beat is held low while no beat is valid, and the check of the new netlist passes with every output known.
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X. The csr_dl, search_ctrl, axi_mgr and result_writer rows are of netlists of the revision before the storage revision, which changed csr_dl and the result writer; their new versions have not been checked.
+
+``make gl-top`` was started again on this round's lmt_dl netlist of the intermediate revision, in which leaf_q has a reset. It was stopped with the other runs after about 55 minutes of simulation, with no failure reported up to then. The test does not log its progress, so how far it got is not known, and there was no time to run it again.
 
 ``make gl-top`` was run once, on a netlist of lmt_dl synthesized before leaf_q of the PM unit had a reset. Icarus simulated about 0.5 cycles a second, and the test failed at cycle 291, when a read of STATUS returned an unknown result-queue count. We followed the unknown value back unit by unit. Each unit's ports were recorded in an RTL run of the same case and replayed on that unit's part of the netlist, starting from X. The PM unit's netlist alone turned the first decision's information count (first_info) unknown, with every input known. Synthesis had folded the commit enable of that count into its adder, and the logic that remains reaches the class and size of leaf_q on reconvergent paths. No value of leaf_q changes the count, but an unknown one makes it unknown in simulation. Replayed together with the column table and fed with the PM unit's decisions from the netlist, the CRC unit read the table at an unknown address and gave the first hit an unknown status, winner and PM gap. On the netlist of the front end, a result with an unknown PM gap made the search controller's record valid unknown, and the result queue took that into its count. With the 18 flip-flops of leaf_q given a reset in a copy of that netlist, the PM unit replayed the first 330 cycles with every output equal to the RTL's. leaf_q now has a reset in the RTL, but ``make gl-top`` has not been run again. The same replays of the other units we tried gave no unknown value in an output while it was qualified, or none that changed what the next unit did, but the channel and path LLR memories and the PE array were not replayed. The tree sequencer, leaf reduction, code construction and rate recovery were replayed with known inputs. The column table returned unknown columns only for ranks past the last information bit, and the CRC unit and column table replayed together with known decisions matched the RTL. The message rows of lmt_psum returned unknown bits only at positions that no write had reached, and the result writer, fed with the outputs of the partial sums, code construction and column table replays, gave every result beat equal to the RTL's. The case takes 2,012 cycles in RTL, about 67 minutes at that speed, and no other L = 8 case of the top-level tests that we timed in RTL is shorter.

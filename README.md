@@ -55,7 +55,7 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`, run on the revision before the unit splits of this one) comes to 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +3.66 ns, before placement). The layout flow (`make pnr`) has routed six unit builds, which do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reached 99.8 % of the line and 99.9 % of the branch points of rtl/ after the listed exclusions, on the revision before the memory and control splits, and hits every listed cover point. The full-size synthesis of both tops (`make synth`, last measured on the revision before this one's unit splits) comes to 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +3.66 ns, before placement). The layout flow (`make pnr`) lists unit builds of at most about 40,000 cells that together contain every module shape of both tops (`make pnr-cover`), but few of them have been routed on this revision, so the routed builds do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
 
 ## Running the checks
 
@@ -81,7 +81,7 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | decode cycles at N = 1024, special leaves, L = 2 / 4 | 615 / 697 | none |
 | decode cycles per codeword, bit leaves (`SPECIAL_LEAVES = 0`), N = 32 ... 1024, L = 1 / L = 8 | 156 / 255 / 462 / 828 / 1,664 / 3,144 and 193 / 310 / 559 / 996 / 2,031 / 3,860 | none |
 | fixed-point model against floating-point CA-SCL at L = 8, loss at BLER 1e-2, 10,000 frames a point, (K, E) = (64, 432, puncturing), (140, 240, shortening), (120, 1,600, repetition) (`make bler`) | +0.11 / +0.04 / +0.13 dB with special leaves, +0.06 / +0.01 / +0.08 dB with bit leaves | 0.3 dB |
-| coverage of rtl/ by the 97 top-level cases, line / branch points, 73 points excluded with reasons (`make coverage`) | 849 of 850 (99.9 %) / 1,561 of 1,562 (99.9 %) | 90 % |
+| coverage of rtl/ by the 116 top-level cases, line / branch points, 71 points excluded with reasons (`make coverage`, on the revision before the memory and control splits) | 857 of 859 (99.8 %) / 1,584 of 1,586 (99.9 %) | 90 % |
 | the test plan's cover points, two excluded with their reasons (`make coverage`) | 118 of 118 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 (823 s for `make formal` run just before it, 315 s in the earlier serial `bash .ci/run` on a quieter machine) | all pass |
 | full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 962,771 cells, 43,314 flip-flops, 70 macros of 4.06 mm², 14.03 mm², against about 14 to 15 mm² that the architecture expects (20.81 mm² before the path LLRs and the result queue went into macros and the column tables were sized by K) | none |
@@ -104,10 +104,10 @@ The payload check of each frame is the model's own (CRC and payload against the 
 
 ## Known issues
 
-- `make synth` has not been run on this revision. Its figures are from the revision before, which differs in hierarchy only, as far as synthesis goes: the PM unit, the partial sums, the search controller and the result writer were split into submodules with the same behaviour, and the PM unit's leaf register (18 flip-flops) gained a reset. Because synthesis keeps every module as a level of hierarchy, the splits add cells that the unit builds measured (about 6,000 in the result writer, 3,500 in the search controller and 850 in the partial sums, while the PM unit's buffers fell), so this revision's totals will differ by about 1 %. On that revision, `make synth` ran end to end, both tops side by side as `make -j2 synth SYNTH_CORES=2` on a machine shared with the test and layout runs: about 72 minutes of synthesis for lmt_dl and 80 for lmt_ul, then the buffering and timing step, with no step by hand. The previous revision was run the same way at the start of this round and gave the same lmt_dl figures as before (20.81 mm², +3.53 ns). lmt_ul comes out a little below the architecture's expectation of 16 to 18 mm², because its code construction fell from 9.22 to 0.76 mm², more than the 8.1 mm² of tables that the expectation took out, and its path LLR memory fell by 1.63 mm². The worst paths now start at the path LLR macros' read data (lmt_ul, into the register stages) and at the result queue macro (lmt_dl, register to output through the AXI4-Lite read data). Before buffering the worst slack is −73.9 ns (lmt_dl) and −117.2 ns (lmt_ul), which measures the unbuffered select nets of the wide multiplexers.
+- `make synth` has no figures of this revision. It was started on an intermediate revision, after the splits of the PM unit, the partial sums, the search controller and the result writer, and before those of the channel memory, the path LLR memory, the column table, the PM unit's control and the core's job count. Yosys wrote both netlists, in about 85 minutes for lmt_dl and 96 for lmt_ul with both tops side by side on a loaded machine, but the buffering and timing step was stopped before it finished, along with the layout and gate-level runs beside it, and there was no time to run it again. `make pnr-budgets-lmt_dl` on that lmt_dl netlist, which buffers it the same way, reports a worst setup slack of +3.882 ns, the same as make synth on the revision before. Every split moves logic into submodules with the same behaviour. The synthesis keeps every module as a level of hierarchy, so a split can add cells. In unit synthesis (`make synth-unit`) the channel memory came to 218,582 cells against about 219,000 before, and the path LLR memory's own logic to 100,943 cells less buffers against 101,986, while the PM unit's total varied by about 3,000 cells between two runs of the same RTL, so this revision's totals should be within a few percent of the figures above. On that revision, `make synth` ran end to end, both tops side by side as `make -j2 synth SYNTH_CORES=2` on a machine shared with the test and layout runs: about 72 minutes of synthesis for lmt_dl and 80 for lmt_ul, then the buffering and timing step, with no step by hand. The previous revision was run the same way at the start of this round and gave the same lmt_dl figures as before (20.81 mm², +3.53 ns). lmt_ul comes out a little below the architecture's expectation of 16 to 18 mm², because its code construction fell from 9.22 to 0.76 mm², more than the 8.1 mm² of tables that the expectation took out, and its path LLR memory fell by 1.63 mm². The worst paths now start at the path LLR macros' read data (lmt_ul, into the register stages) and at the result queue macro (lmt_dl, register to output through the AXI4-Lite read data). Before buffering the worst slack is −73.9 ns (lmt_dl) and −117.2 ns (lmt_ul), which measures the unbuffered select nets of the wide multiplexers.
 - Area: the channel memory stays in flip-flops by design and is the largest array outside the macros (lmt_llr_mem with it is 5.59 mm² in lmt_dl and 7.26 mm² in lmt_ul, of which 1.62 mm² are the 32 path LLR macros). The downlink column table, 5,040 bits of columns and 1,344 bits of payload indices, is registers (0.75 mm² with its walk), because the CRC unit reads eight columns a cycle. The path LLR banks are on 64 x 64 macros whatever their fill, so the even banks of both tops (24 words of two 64 x 64 macros) leave 62 % of their macros empty, and lmt_dl's odd banks (16 words) 75 %.
-- Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. Six builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: llr_ingest, llr_buffer_dl (16 SRAM macros), reset_sync, csr_ul, leaf_eval and child_sort. Misses, each after one attempt: crc_unit (−2.56 ns at the slow corner after global routing, on outputs computed combinationally from an input, which a unit build gives 3.125 ns), path_mgr (−2.71 ns after global routing, the same kind of port-to-port path, about 5.8 ns of logic, about 1,880 router violations left when it was stopped) and msg_rows (global routing overflow in the channels between its 16 stacked macros, −0.29 ns on a macro read to an output after clock tree synthesis). These three need a second attempt, and path_mgr and crc_unit may need their port budget reconsidered, because their ports sit inside a register-to-register path of the core. axi_mgr and tree_seq were still routing when this revision was cut. rate_recovery, pe_array, leaf_reduce (43,320 cells, a little over the build size), survivor_sel, pm_lane, pm_commit, psum_slot, csr_dl, search_ctrl, code_ctor, result_writer, llr_buffer_ul and the path LLR memory with the channel memory have not been routed, and the logic that lmt_pm_unit and lmt_psum hold outside their submodules (673 and 20,616 cells) is in no build of the size. So the routed builds do not cover the block, and there is no release version.
-- Gate-level checks: started from X in Icarus, the synthesized or routed netlists of llr_ingest, reset_sync, csr_dl, search_ctrl, csr_ul, axi_mgr, result_writer and child_sort leave reset with every control output known (`make gl-reset-<build>`; csr_ul and child_sort on their routed netlists in this revision). The netlists of csr_dl and result_writer that passed were of the revision before, and the reset check has not been run on this revision's versions of them. The result writer failed this check on five half selects and a last flag without a reset, which now have one. `make gl-top` (the L = 8 searches of low_half_then_bit_zero_list_size_8 on the synthesized lmt_dl netlist) was run once and failed at cycle 291 on an unknown result-queue count in STATUS. The unknown value started at leaf_q of the PM unit, which had no reset and which the netlist's information count reaches on reconvergent paths (Layout, Gate-level checks). leaf_q now has a reset, and gl-top has not been run again. Unit replays of most of the rest of the core over the first 330 cycles found no other unknown value that a later unit takes in, but they stand in for a run of the whole netlist only in part.
+- Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. The units above the build size are now split, and `make pnr-cover` finds every module shape of both tops with logic of its own in at least one of the 48 builds. On this revision four builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: reset_sync, llr_ingest, csr_ul and crc_pay_ram. llr_buffer_dl, leaf_eval and child_sort passed on earlier revisions, before port budgets, and have not been routed again. Misses on this revision, each after one attempt: search_issue (pin placement, 1,905 pins), search_rec (hold repair reached the buffer cap) and csr_dl (global routing overflow around its result queue macro). Their second attempts, with a larger core, the larger buffer cap and a wider macro halo, and the first attempts of search_dup, search_order and crc_col_ram were still routing when this revision was cut. Every run on the machine was stopped once during the round, which cost the lmt_ul port budgets and the layouts of axi_mgr and llr_buffer_ul that were near their end. So no build with its port budget from lmt_ul has been routed on this revision, the routed builds do not cover the block, and there is no release version. crc_unit, path_mgr and msg_rows missed in an earlier round with the constraints' own port delays. With port budgets, path_mgr, pe_array, survivor_sel and tree_seq had positive setup slack after global routing in stopped runs of the previous round.
+- Gate-level checks: started from X in Icarus, the netlists of 14 builds of this revision leave reset with every control output known (`make gl-reset-<build>`): reset_sync, llr_ingest and csr_ul routed, and csr_dl, axi_mgr, the four clocked parts of the search controller, code_ctor_dl, core_idle, pm_ctrl, crc_cols_ctrl and llr_ctrl_dl synthesized. ch_pack fails: rmw_half_q and rmw_acc_q, the half and accumulate flag of the channel memory's read-modify-write stage, have no reset and stay unknown, while rmw_valid_q, which qualifies them, is known. They were internal to the channel memory before its split, and they need a reset or a rule that names them as payload. The other builds with a reset have not been checked on this revision. The whole tops passed this check on the make synth netlists of the revision before (9 control outputs of lmt_dl and 16 of lmt_ul, none unknown, `make gl-reset-lmt_dl` and `-lmt_ul`). `make gl-top` (the L = 8 searches of low_half_then_bit_zero_list_size_8 on the synthesized lmt_dl netlist) failed at cycle 291 on the revision before, on an unknown result-queue count that started at leaf_q of the PM unit, which now has a reset (Layout, Gate-level checks). It was started again on this round's netlist and stopped with the other runs after about 55 minutes of simulation with no failure reported, so it has not passed.
 - `make synth` times the netlist after OpenROAD has buffered it for fanout only (no placement and no timing repair), so the raw slack before buffering, which the report keeps as one line, means little. Reset recovery and removal are not checked before placement, and the constraints cut every path from rst_n.
 - `bash .ci/run` on two cores: a clean clone of the previous revision (CI=true, no HOME) run under `taskset -c 0,1`, on a machine whose other six cores carried the synthesis and layout runs, took 4,451 s in all: lint 19 s, test 2,442 s for 431 tests (elaboration beside it), formal 315 s, coverage 863 s for 96 top-level cases and mutants 805 s (29 killed, M17 and M36 waived). That is inside CI's 120 minutes but far from the half hour CI aims at. Three stages have been shortened since, and the whole of `bash .ci/run` has not been timed again. The test stage now runs with `LMT_COVERAGE=1`, so the top-level cases run once, on the coverage builds, and the coverage stage only reports their data. Side by side on two cores each, at a load average that fell from 37 to 15 on eight cores, `make test-top` on the plain builds took 3,451 s (1,609 s of CPU) and `make coverage` 3,586 s (1,877 s of CPU, of which the report is about 10 s), so CI saves about the first figure and its top-level cases take about 4 % longer. The proofs run two at a time, the longest first: back to back on two cores at a load average of about 25, `make formal` took 823 s and `make -j2 formal` 479 s. M05 is now killed by a directed test, and `syn/mutants/run.py --ids M05` took 43 s instead of 473 s, with the plain downlink top already in ccache. In CI no plain build of a top is left in ccache, so M05 builds one first, and the mutant runner starts only one row of each test file in its first round, so that the second downlink row reuses its objects. Most of the remaining time is in the test stage. Its Verilator builds took about 1,500 s of the previous 2,442 s (summed over 29 builds that overlap with simulations), and a core simulation spends about half its time in the Verilated model. A build of the 512 core with OPT_FAST at -O1 instead of -Os took 125 instead of 146 s of CPU, and its list_random_l8 case ran in 27 to 36 s of CPU against 30 to 36 s, which has not been tried on the whole suite.
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192), because rows are gathered only once complete, at the rate the channel memory takes them.
@@ -120,7 +120,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - Mutants (`make mutants`): of the 37 rows of doc/mutants.rst, 29 are killed and two survive under waivers, M17 on reasoning without an equivalence proof and M36 on a Yosys SAT proof, run outside the repository and not committed, that its mutant is equivalent. M10, M14 and M16 left the table earlier, and M01, M02 and M11 left it because their lines are gone since code construction lost its column table and the RAM wrappers gained MACRO_ALWAYS. Two rows were drawn with seed 4 so that 31 rows stay in the table. M05 (the held write address) is killed by test_dl_control[write_orders], which requires every write to be answered within 24 cycles, at its first address-first write (43 s for the row on a loaded machine, against 473 s when only the 400,000-cycle watchdog caught it), and M23 (the reset value of the leaf queue read pointer) only by test_core_reset, which reads the queue registers during its reset in mid-job. M23 had been applied to the wrong copy of its repeated line since an earlier revision, because syn/mutants/run.py takes the nearest match of a row's text without a warning, and that rule is unchanged.
 - In the core alone, a job whose K differs from the job ahead waits for that job's result writer to release the downlink column table and then for the 24-cycle rebuild: test_core_perf at N_MAX = 512, whose jobs change K with every N, shows schedule waits of 13 to 47 cycles (make perf). Through lmt_dl this does not happen (see the next entry).
 - lmt_dl never makes a job wait for the downlink column table: the search controller takes the next search only after the previous summary, which follows every candidate's release of the table. So the top-level cases that change K between overlapping searches (test_dl_tables) never reach the rebuild that waits for users, and only test_crc_cols does. The cover point for it is excluded with that reason, argued from the RTL.
-- dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. The list was checked by hand against the merged data in this revision.
+- dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. Three exclusions of lmt_pkg had gone stale when the result writer's split added eight lines to the package, and the misses of the coverage row above include those lines. They are corrected, and the coverage of this revision has not been measured again.
 - The planted bug of `make planted` (doc/verification.rst) is tied to the stimulus of its test case (the decode and fork step it swaps at), so a change to that case needs the row updated. A stale row fails rather than passing.
 - The result writer's frozen-map read enable depends combinationally on the traceback position. The frontier register that holds it sits in lmt_rw_compact beside the compaction, so the path stays inside that module. The read enable had +5.3 ns of slack in the unit synthesis of lmt_result_writer before the split, and has +4.68 ns in that of lmt_rw_compact (`make synth-unit`), where its worst path starts at the read pointer of the frozen-map queue.
 - Initialization seeds: Verilator runs an asynchronous reset only at an edge, so both top-level environments drive rst_n high at time 0 and low from 1 ps, start clk low at 2 ps, and under Verilator start the stages of the reset synchronizer deasserted, which gives the synchronized reset an edge whatever the random initial state. Before this, with `LMT_INIT_SEED=6` the synchronized reset of lmt_dl started low with no edge to come, and test_dl_search[low_half_then_bit_zero_list_size_8] failed at the first clock edge (bvalid high while rst_n is low, and the ingest's a_no_ready_in_reset). Every top-level case except the soak cases was then run with seeds 3 to 8 (`LMT_INIT_SEED=n make test-top JOBS=2`). Every lmt_dl case passed under every seed, and so did every lmt_ul case under seeds 5, 6 and 7. Under seeds 3, 4 and 8 every lmt_ul case failed at time 0, because the in-reset checks of lmt_csr_ul_chk and lmt_axi_mgr_chk, sampled on the falling clock edge, saw a falling edge in Verilator's first evaluation of the random initial state, before any rising edge in reset had cleared the flip-flops. Those checks now wait for the first rising edge in reset, like the checkers' other assertions. With that change, test_ul_jobs[firmware_example] and test_dl_search[list_size_8] pass under seeds 3, 4 and 8. The whole set of top-level cases has not been run again under those seeds.

@@ -288,6 +288,20 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 46 min after the restart
+   * - search_rec (second attempt, port budget from lmt_dl)
+     - this one
+     - 3,289
+     - 44,043
+     - 67,612
+     - 65.1 %
+     - 10.630 / 0
+     - 0.224 / 0
+     - 12.181 / 0
+     - 0.181 / 0
+     - 0
+     - 0
+     - connected
+     - 52 min
    * - llr_buffer_dl (16 macros, 918,357 µm²)
      - earlier
      - 2,996
@@ -331,7 +345,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 37 min
 
-The three builds marked earlier were routed on earlier revisions, before port budgets, with the constraints' own port delays on every port, and have not been routed on this one. Their RTL is unchanged since, but leaf_eval and child_sort now take a port budget, so their figures are not those of their current definition. So five builds pass on this revision, and the routed builds are far from covering the block.
+The three builds marked earlier were routed on earlier revisions, before port budgets, with the constraints' own port delays on every port, and have not been routed on this one. Their RTL is unchanged since, but leaf_eval and child_sort now take a port budget, so their figures are not those of their current definition. So six builds pass on this revision, and the routed builds are far from covering the block.
 
 Port budgets on this revision come from the make synth netlists of an intermediate revision (README, Known issues). ``make pnr-budgets-lmt_dl`` wrote the budgets of 13 builds (the five parts of the search controller, both code construction builds, both RAM banks of the column table, crc_unit_dl and result_writer_dl among them). It reports the same worst setup slack after buffering as make synth, +3.882 ns. It wrote none for crc_cols_ctrl, whose module that netlist does not have yet. The run of ``make pnr-budgets-lmt_ul`` was stopped with the others before it wrote its files, so no build with its budget from lmt_ul has been routed on this revision.
 
@@ -341,7 +355,7 @@ First attempts on this revision that missed:
 - search_rec stopped in clock tree synthesis: hold repair reached the flow's buffer cap after 543 hold buffers (+25.6 % of the cell area), most of them on inputs that go straight into the record registers with an early arrival from the top. The second attempt raises the cap (``PNR_MAX_BUFFER_PERCENT=100``).
 - csr_dl (37,580 cells, the result queue now a two-port 256 x 32 macro) stopped in global routing with 1,821 overflows, 1,005 of them on Metal4 and 429 on Metal2, while Metal4 as a whole was 2.6 % used, so the overflow sits around the macro. The second attempt gives the macro a 70 µm halo and the cells 30 % utilization.
 
-The second attempts of search_issue and search_rec and the first attempts of search_dup and search_order were in detailed routing when this revision was cut, and the second attempt of csr_dl had not got past its floorplan. axi_mgr had reached detailed routing and llr_buffer_ul (second attempt, 2,300 µm core) the final report before the stop. Both were started again from placement and stopped for time. code_ctor_dl and search_cand were stopped in placement and clock tree synthesis and not started again.
+search_rec passes with its second attempt (above). The second attempt of search_issue and the first attempts of search_dup and search_order were in detailed routing when this revision was cut, and the second attempt of csr_dl had not got past its floorplan. axi_mgr had reached detailed routing and llr_buffer_ul (second attempt, 2,300 µm core) the final report before the stop. Both were started again from placement and stopped for time. code_ctor_dl and search_cand were stopped in placement and clock tree synthesis and not started again.
 
 In the previous round, with port budgets from the netlists of the revision before, runs that were stopped before they finished had these worst setup slacks after global routing: path_mgr +0.53 ns (−2.71 ns with the constraints' own port delays), pe_array +0.89 ns, survivor_sel +2.68 ns and tree_seq +1.89 ns. They are not passes, since no detailed routing finished, but they show that the budgets remove the port-to-port misses described below.
 

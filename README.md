@@ -106,7 +106,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 
 - `make synth` has no figures of this revision. It was started on an intermediate revision, after the splits of the PM unit, the partial sums, the search controller and the result writer, and before those of the channel memory, the path LLR memory, the column table, the PM unit's control and the core's job count. Yosys wrote both netlists, in about 85 minutes for lmt_dl and 96 for lmt_ul with both tops side by side on a loaded machine, but the buffering and timing step was stopped before it finished, along with the layout and gate-level runs beside it, and there was no time to run it again. `make pnr-budgets-lmt_dl` on that lmt_dl netlist, which buffers it the same way, reports a worst setup slack of +3.882 ns, the same as make synth on the revision before. Every split moves logic into submodules with the same behaviour. The synthesis keeps every module as a level of hierarchy, so a split can add cells. In unit synthesis (`make synth-unit`) the channel memory came to 218,582 cells against about 219,000 before, and the path LLR memory's own logic to 100,943 cells less buffers against 101,986, while the PM unit's total varied by about 3,000 cells between two runs of the same RTL, so this revision's totals should be within a few percent of the figures above. On that revision, `make synth` ran end to end, both tops side by side as `make -j2 synth SYNTH_CORES=2` on a machine shared with the test and layout runs: about 72 minutes of synthesis for lmt_dl and 80 for lmt_ul, then the buffering and timing step, with no step by hand. The previous revision was run the same way at the start of this round and gave the same lmt_dl figures as before (20.81 mm², +3.53 ns). lmt_ul comes out a little below the architecture's expectation of 16 to 18 mm², because its code construction fell from 9.22 to 0.76 mm², more than the 8.1 mm² of tables that the expectation took out, and its path LLR memory fell by 1.63 mm². The worst paths now start at the path LLR macros' read data (lmt_ul, into the register stages) and at the result queue macro (lmt_dl, register to output through the AXI4-Lite read data). Before buffering the worst slack is −73.9 ns (lmt_dl) and −117.2 ns (lmt_ul), which measures the unbuffered select nets of the wide multiplexers.
 - Area: the channel memory stays in flip-flops by design and is the largest array outside the macros (lmt_llr_mem with it is 5.59 mm² in lmt_dl and 7.26 mm² in lmt_ul, of which 1.62 mm² are the 32 path LLR macros). The downlink column table, 5,040 bits of columns and 1,344 bits of payload indices, is registers (0.75 mm² with its walk), because the CRC unit reads eight columns a cycle. The path LLR banks are on 64 x 64 macros whatever their fill, so the even banks of both tops (24 words of two 64 x 64 macros) leave 62 % of their macros empty, and lmt_dl's odd banks (16 words) 75 %.
-- Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. The units above the build size are now split, and `make pnr-cover` finds every module shape of both tops with logic of its own in at least one of the 48 builds. On this revision five builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: reset_sync, llr_ingest, csr_ul, crc_pay_ram and crc_col_ram. llr_buffer_dl, leaf_eval and child_sort passed on earlier revisions, before port budgets, and have not been routed again. Misses on this revision, each after one attempt: search_issue (pin placement, 1,905 pins), search_rec (hold repair reached the buffer cap) and csr_dl (global routing overflow around its result queue macro). Their second attempts, with a larger core, the larger buffer cap and a wider macro halo, and the first attempts of search_dup and search_order were still routing when this revision was cut. Every run on the machine was stopped once during the round, which cost the lmt_ul port budgets and the layouts of axi_mgr and llr_buffer_ul that were near their end. So no build with its port budget from lmt_ul has been routed on this revision, the routed builds do not cover the block, and there is no release version. crc_unit, path_mgr and msg_rows missed in an earlier round with the constraints' own port delays. With port budgets, path_mgr, pe_array, survivor_sel and tree_seq had positive setup slack after global routing in stopped runs of the previous round.
+- Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. The units above the build size are now split, and `make pnr-cover` finds every module shape of both tops with logic of its own in at least one of the 48 builds. On this revision six builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: reset_sync, llr_ingest, csr_ul, crc_pay_ram, crc_col_ram and search_rec (second attempt). llr_buffer_dl, leaf_eval and child_sort passed on earlier revisions, before port budgets, and have not been routed again. search_rec missed its first attempt (hold repair reached the buffer cap) and passes with the larger cap. Misses on this revision, each after one attempt: search_issue (pin placement, 1,905 pins) and csr_dl (global routing overflow around its result queue macro). Their second attempts, with a larger core and a wider macro halo, and the first attempts of search_dup and search_order were still routing when this revision was cut. Every run on the machine was stopped once during the round, which cost the lmt_ul port budgets and the layouts of axi_mgr and llr_buffer_ul that were near their end. So no build with its port budget from lmt_ul has been routed on this revision, the routed builds do not cover the block, and there is no release version. crc_unit, path_mgr and msg_rows missed in an earlier round with the constraints' own port delays. With port budgets, path_mgr, pe_array, survivor_sel and tree_seq had positive setup slack after global routing in stopped runs of the previous round.
 - Gate-level checks: started from X in Icarus, the netlists of 14 builds of this revision leave reset with every control output known (`make gl-reset-<build>`): reset_sync, llr_ingest and csr_ul routed, and csr_dl, axi_mgr, the four clocked parts of the search controller, code_ctor_dl, core_idle, pm_ctrl, crc_cols_ctrl and llr_ctrl_dl synthesized. ch_pack fails: rmw_half_q and rmw_acc_q, the half and accumulate flag of the channel memory's read-modify-write stage, have no reset and stay unknown, while rmw_valid_q, which qualifies them, is known. They were internal to the channel memory before its split, and they need a reset or a rule that names them as payload. The other builds with a reset have not been checked on this revision. The whole tops passed this check on the make synth netlists of the revision before (9 control outputs of lmt_dl and 16 of lmt_ul, none unknown, `make gl-reset-lmt_dl` and `-lmt_ul`). `make gl-top` (the L = 8 searches of low_half_then_bit_zero_list_size_8 on the synthesized lmt_dl netlist) failed at cycle 291 on the revision before, on an unknown result-queue count that started at leaf_q of the PM unit, which now has a reset (Layout, Gate-level checks). It was started again on this round's netlist and stopped with the other runs after about 55 minutes of simulation with no failure reported, so it has not passed.
 - `make synth` times the netlist after OpenROAD has buffered it for fanout only (no placement and no timing repair), so the raw slack before buffering, which the report keeps as one line, means little. Reset recovery and removal are not checked before placement, and the constraints cut every path from rst_n.
 - `bash .ci/run` on two cores: a clean clone of the previous revision (CI=true, no HOME) run under `taskset -c 0,1`, on a machine whose other six cores carried the synthesis and layout runs, took 4,451 s in all: lint 19 s, test 2,442 s for 431 tests (elaboration beside it), formal 315 s, coverage 863 s for 96 top-level cases and mutants 805 s (29 killed, M17 and M36 waived). That is inside CI's 120 minutes but far from the half hour CI aims at. Three stages have been shortened since, and the whole of `bash .ci/run` has not been timed again. The test stage now runs with `LMT_COVERAGE=1`, so the top-level cases run once, on the coverage builds, and the coverage stage only reports their data. Side by side on two cores each, at a load average that fell from 37 to 15 on eight cores, `make test-top` on the plain builds took 3,451 s (1,609 s of CPU) and `make coverage` 3,586 s (1,877 s of CPU, of which the report is about 10 s), so CI saves about the first figure and its top-level cases take about 4 % longer. The proofs run two at a time, the longest first: back to back on two cores at a load average of about 25, `make formal` took 823 s and `make -j2 formal` 479 s. M05 is now killed by a directed test, and `syn/mutants/run.py --ids M05` took 43 s instead of 473 s, with the plain downlink top already in ccache. In CI no plain build of a top is left in ccache, so M05 builds one first, and the mutant runner starts only one row of each test file in its first round, so that the second downlink row reuses its objects. Most of the remaining time is in the test stage. Its Verilator builds took about 1,500 s of the previous 2,442 s (summed over 29 builds that overlap with simulations), and a core simulation spends about half its time in the Verilated model. A build of the 512 core with OPT_FAST at -O1 instead of -Os took 125 instead of 146 s of CPU, and its list_random_l8 case ran in 27 to 36 s of CPU against 30 to 36 s, which has not been tried on the whole suite.

@@ -101,23 +101,28 @@ module lmt_ch_pack
     end
   end
 
-  // packing stage
+  // packing stage; the half and accumulate flags are outputs, so they
+  // leave reset known although rmw_valid_q qualifies them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_valid_q <= 1'b0;
       rmw_row_valid_q <= '0;
       rmw_col_en_q <= '0;
+      rmw_half_q <= 1'b0;
+      rmw_acc_q <= 1'b0;
     end else begin
       rmw_valid_q <= |rr_ch_wr_en;
       rmw_row_valid_q <= pack_row_valid;
       rmw_col_en_q <= pack_col_en;
+      if (|rr_ch_wr_en) begin
+        rmw_half_q <= rr_ch_wr_half;
+        rmw_acc_q <= rr_ch_wr_acc;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (|rr_ch_wr_en) begin
-      rmw_half_q <= rr_ch_wr_half;
-      rmw_acc_q <= rr_ch_wr_acc;
       rmw_row_q <= pack_row;
       rmw_col_lane_q <= pack_col_lane;
       rmw_llr_q <= rr_ch_wr_llr;

@@ -61,7 +61,7 @@ endef
 
 .PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler soak mutants planted clean
 .PHONY: synth synth-unit formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
-.PHONY: pnr pnr-report pnr-cover $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
+.PHONY: pnr pnr-report pnr-cover $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS) $(PNR_WIRING)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
 
 all: lint test elab
 
@@ -256,7 +256,7 @@ $(addprefix pnr-budgets-,$(BUDGET_SOURCES)): pnr-budgets-%:
 
 # synthesis alone, for the gate-level checks of a build not yet routed; it
 # takes the port budget when there is one, and runs without it otherwise
-$(addprefix pnr-synth-,$(PNR_BUILDS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_BUILDS) $(PNR_WIRING)): pnr-synth-%:
 	$(call pnr_flow,$*,synth)
 
 # gate-level

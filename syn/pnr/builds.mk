@@ -12,6 +12,14 @@
 
 PNR_BUILDS :=
 
+# A unit that is only wiring between submodules with builds of their own
+# (the search controller, the partial sums and the PM unit, like lmt_core,
+# the channel memory and the path LLR memory, which have no build at all)
+# adds nothing to the cover, and its build would be its whole hierarchy, far
+# over the build size. Such builds are in PNR_WIRING: make pnr-synth-<build>
+# gives their cell count, and make pnr does not route them.
+PNR_WIRING :=
+
 # lmt_dl units
 PNR_BUILDS += llr_ingest
 llr_ingest_TOP = lmt_llr_ingest
@@ -30,7 +38,7 @@ csr_dl_LAYOUT = PNR_UTILIZATION=30 PNR_MACRO_HALO="70 70"
 
 # The search controller is above the build size, so each of its five
 # submodules has a build, and lmt_search_ctrl itself is only wiring.
-PNR_BUILDS += search_ctrl
+PNR_WIRING += search_ctrl
 search_ctrl_TOP = lmt_search_ctrl
 search_ctrl_FLIST = rtl/lmt_dl.f
 search_ctrl_PARAMS =
@@ -268,7 +276,7 @@ llr_bank_odd_dl_BUDGET_PATH = *u_llr_mem*u_odd*
 # size, so lmt_psum_slot (eight instances of one build), lmt_psum_ptr,
 # lmt_psum_log and lmt_msg_rows also have builds of their own, and lmt_psum
 # itself holds only the wiring between them.
-PNR_BUILDS += psum
+PNR_WIRING += psum
 psum_TOP = lmt_psum
 psum_FLIST = rtl/lmt_core.f
 psum_PARAMS = N_MAX 1024 IHP_MACRO 1
@@ -315,7 +323,7 @@ msg_rows_BUDGET_FROM = lmt_ul
 # only wiring. Its eight lmt_pm_lane instances take no parameters and share
 # one build, as do the two lmt_child_sort instances. The lane build contains
 # the lane's lmt_leaf_eval, which also has a build of its own.
-PNR_BUILDS += pm_unit
+PNR_WIRING += pm_unit
 pm_unit_TOP = lmt_pm_unit
 pm_unit_FLIST = rtl/lmt_core.f
 pm_unit_PARAMS =

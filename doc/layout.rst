@@ -162,7 +162,7 @@ A unit's ports become the build's pins. A unit that faces the block's ports or a
      - lmt_result_writer, N_MAX = 512, CRC_ILV = 1
      - result writer of lmt_dl
 
-The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed at 218,582 cells. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 100,943 cells less buffers against 101,986 as one module. An earlier cut into eight group modules came to about 150,000, because the parity select of the bank words, shared once in the unsplit module, was repeated in every group. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. doc/architecture.rst describes each split.
+The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. A parent that is only wiring adds nothing to the cover, and its own build would be its whole hierarchy, several times the build size. So the search controller, the partial sums and the PM unit are listed in ``PNR_WIRING``, where ``make pnr-synth-<build>`` gives their cell count and ``make pnr`` does not route them, and lmt_core, the channel memory and the path LLR memory have no build at all. The wires between units are routed by no build. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed at 218,582 cells. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 100,943 cells less buffers against 101,986 as one module. An earlier cut into eight group modules came to about 150,000, because the parity select of the bank words, shared once in the unsplit module, was repeated in every group. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. doc/architecture.rst describes each split.
 
 ``make pnr-cover`` checks that the list contains every module of both tops. It elaborates lmt_dl and lmt_ul with the parameters of ``make synth``, and every build, with the flow's read_slang arguments, and lists every module shape (a module with its parameter values), its instances and the builds whose hierarchy contains it. Own cells (the cells other than submodule instances, macros included) come from Yosys after proc and opt_clean, or from make synth's statistics when ``PNR_COVER_STAT`` names them. A build at another N_MAX with the same submodules below it also covers a shape, and the row names that size. With ``PNR_COVER_ROUTED=build/pnr``, only builds that have the flow's final files, pass their report and match their current definition count, and the target fails when a shape with logic of its own is in none of them.
 

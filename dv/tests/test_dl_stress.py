@@ -10,13 +10,12 @@ from cocotb.triggers import Lock, RisingEdge
 from lmt_model import channel, construct
 from lmt_model.search import Config
 
-import build
 from axil import OKAY, SLVERR
-from core_trace import print_report
 from axis import Packet
 from dl_env import DlEnv, ScoreboardError
 from dl_stimulus import Transmission, make_search, mother_length
 from regs import REGS
+from top_cases import marked, run_case
 
 TOP = "lmt_dl"
 BUILD = "tb_dl_stress"
@@ -818,23 +817,12 @@ SOAK_CASES = ["soak_seed_1001", "soak_seed_1002", "soak_seed_1003", "drop_count_
 XFAIL = {}
 
 
-def marked(cases):
-    return [pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=XFAIL[case])) if case in XFAIL else case
-            for case in cases]
-
-
-@pytest.mark.parametrize("case", marked(CASES))
+@pytest.mark.parametrize("case", marked(CASES, XFAIL))
 def test_dl_stress(top_runner, case):
-    try:
-        build.run(top_runner, TOP, BUILD, MODULE, case)
-    finally:
-        print_report(BUILD, case)
+    run_case(top_runner, TOP, BUILD, MODULE, case)
 
 
 @pytest.mark.soak
-@pytest.mark.parametrize("case", marked(SOAK_CASES))
+@pytest.mark.parametrize("case", marked(SOAK_CASES, XFAIL))
 def test_dl_soak(top_runner, case):
-    try:
-        build.run(top_runner, TOP, BUILD, MODULE, case)
-    finally:
-        print_report(BUILD, case)
+    run_case(top_runner, TOP, BUILD, MODULE, case)

@@ -8,11 +8,10 @@ import pytest
 import cocotb
 from lmt_model import construct, uplink
 
-import build
 from axil import OKAY
 from axil import SLVERR as AXIL_SLVERR
-from core_trace import print_report
 from regs import REGS
+from top_cases import marked, run_case
 from ul_env import MemoryTiming, ScoreboardError, UlEnv, make_job, mode, mother_length
 
 TOP = "lmt_ul"
@@ -424,23 +423,12 @@ SOAK_CASES = ["soak_seed_2001", "soak_seed_2002", "soak_seed_2003"]
 XFAIL = {}
 
 
-def marked(cases):
-    return [pytest.param(case, marks=pytest.mark.xfail(strict=True, reason=XFAIL[case])) if case in XFAIL else case
-            for case in cases]
-
-
-@pytest.mark.parametrize("case", marked(CASES))
+@pytest.mark.parametrize("case", marked(CASES, XFAIL))
 def test_ul_stress(top_runner, case):
-    try:
-        build.run(top_runner, TOP, BUILD, MODULE, case)
-    finally:
-        print_report(BUILD, case)
+    run_case(top_runner, TOP, BUILD, MODULE, case)
 
 
 @pytest.mark.soak
-@pytest.mark.parametrize("case", marked(SOAK_CASES))
+@pytest.mark.parametrize("case", marked(SOAK_CASES, XFAIL))
 def test_ul_soak(top_runner, case):
-    try:
-        build.run(top_runner, TOP, BUILD, MODULE, case)
-    finally:
-        print_report(BUILD, case)
+    run_case(top_runner, TOP, BUILD, MODULE, case)

@@ -107,6 +107,8 @@ Top-level tests
 
 Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The nine modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py and test_ul_stress.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak).
 
+test_tb_cycles.py checks the testbench itself on both tops. The environments wait with ``cycles(n)``, which must return at the n-th rising edge after the call from any point in the clock period, because the polling intervals and the waits before a register check are counted in it. Each case calls it for n = 1 to 12 and 100 at seven points of the period, among them a rising and a falling edge, and counts the edges it took.
+
 Every top-level case runs the core trace monitor. This is the monitor of the core testbench (dv/tb/core_trace.py), placed on the core instance ``u_core`` of the top, and it compares the leaf LLRs, selections, leaf PMs and CRC state of every job the core decodes with the model's trace, with the same rules as in the core testbench. The environment hands it the model's decode of every job it expects the core to run: on lmt_dl every decoded candidate of a search in dispatch order, with early-dropped candidates checked up to their drop and candidates that reuse shared LLRs checked like any other, and on lmt_ul every decoded job, ilv = 1 included. The monitor pairs them with the job tokens the core accepts, by search tag and candidate on lmt_dl and in ring order on lmt_ul, and checks K, E and L of each token. While the core is idle and no token waits, the monitor sleeps until a token is offered.
 
 Three situations need more than this pairing:

@@ -86,9 +86,11 @@ def build_group(item):
     if path.startswith("model/") or path == "unit/leaf/test_leaf_rules.py" or \
             item.originalname in ("test_lint_verilator", "test_lint_slang", "test_macro_choice"):
         return None
-    if path.startswith("tests/"):
-        return "lmt_dl" if "test_dl_" in path else "lmt_ul"
     parameters = dict(getattr(item, "callspec", None).params) if hasattr(item, "callspec") else {}
+    if path.startswith("tests/"):
+        if hasattr(item.module, "CASE_TOPS"):
+            return item.module.CASE_TOPS[parameters["case"]]
+        return "lmt_dl" if "test_dl_" in path else "lmt_ul"
     if path in ("unit/core/test_core.py", "unit/leaf/test_leaf_core.py"):
         leaves = "special" if "special" in item.originalname else parameters.get("leaves", "bit")
         return f"lmt_core_{parameters.get('n_max')}_{leaves}"

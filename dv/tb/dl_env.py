@@ -13,7 +13,7 @@ from axil import OKAY, SLVERR, AxilManager, AxilMonitor
 from axis import AxisMonitor, AxisSource, Packet
 from core_trace import TopTrace
 from dl_stimulus import clean_transmissions
-from power_on import start_clock_and_reset
+from power_on import clock_cycles, start_clock_and_reset
 from regs import REGS, get_field, put_field
 from watchdog import Watchdog
 
@@ -84,13 +84,7 @@ class DlEnv:
         return int(get_sim_time("ps")) // CLOCK_PS
 
     async def cycles(self, count):
-        """Waits count rising edges; long waits use one timer instead of a wake-up per edge."""
-        if count > 4:
-            await Timer((count - 1) * CLOCK_PS - CLOCK_PS // 2, unit="ps")
-            await RisingEdge(self.clock)
-            return
-        for _ in range(count):
-            await RisingEdge(self.clock)
+        await clock_cycles(self.clock, CLOCK_PS, count)
 
     # reset
     async def reset(self, low_cycles=4, settle=True):

@@ -1,8 +1,8 @@
-"""Clock and power-on reset of a top-level testbench."""
+"""Clock, power-on reset and cycle waits of a top-level testbench."""
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Event, Timer
+from cocotb.triggers import Event, RisingEdge, Timer
 
 
 async def _power_on(dut, period_ps, done):
@@ -34,3 +34,19 @@ def start_clock_and_reset(dut, period_ps):
         stages.value = (1 << len(stages)) - 1
     cocotb.start_soon(_power_on(dut, period_ps, done))
     return done
+
+
+async def clock_cycles(clock, period_ps, count):
+    """Waits count rising edges of clock, from any point in the period.
+
+    A long wait takes one timer instead of a wake-up per edge. It starts at the first edge and ends half a
+    period before the last one, so it never ends on an edge, where the order of the timer and the clock
+    within the time step would decide the count.
+    """
+    if count <= 4:
+        for _ in range(count):
+            await RisingEdge(clock)
+        return
+    await RisingEdge(clock)
+    await Timer((count - 1) * period_ps - period_ps // 2, unit="ps")
+    await RisingEdge(clock)

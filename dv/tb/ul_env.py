@@ -5,7 +5,6 @@ from dataclasses import dataclass
 import numpy as np
 
 import cocotb
-from cocotb.triggers import RisingEdge, Timer
 from cocotb.utils import get_sim_time
 from lmt_model import channel, construct, encode, uplink
 
@@ -13,7 +12,7 @@ from axi4_mem import (DESCRIPTOR_ID, LLR_ID, Axi4ManagerChecker, Axi4Memory, Job
                       OrderingMonitor)
 from axil import OKAY, AxilManager, AxilMonitor
 from core_trace import TopTrace
-from power_on import start_clock_and_reset
+from power_on import clock_cycles, start_clock_and_reset
 from regs import REGS, get_field
 from watchdog import Watchdog
 
@@ -155,12 +154,7 @@ class UlEnv:
         return int(get_sim_time("ps")) // CLOCK_PS
 
     async def cycles(self, count):
-        if count > 4:
-            await Timer((count - 1) * CLOCK_PS - CLOCK_PS // 2, unit="ps")
-            await RisingEdge(self.clock)
-            return
-        for _ in range(count):
-            await RisingEdge(self.clock)
+        await clock_cycles(self.clock, CLOCK_PS, count)
 
     # reset
     async def reset(self, low_cycles=4, settle=True):

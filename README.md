@@ -55,7 +55,7 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reached 99.8 % of the line and 99.9 % of the branch points of rtl/ after the listed exclusions, on the revision before the memory and control splits, and hits every listed cover point. The full-size synthesis of both tops (`make synth`, last measured on the revision before this one's unit splits) comes to 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +3.66 ns, before placement). The layout flow (`make pnr`) lists unit builds of at most about 40,000 cells that together contain every module shape of both tops (`make pnr-cover`), but few of them have been routed on this revision, so the routed builds do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reached 99.8 % of the line and 99.9 % of the branch points of rtl/ after the listed exclusions, on the revision before the memory and control splits, and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 12.5 mm² for lmt_dl and 13.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +4.45 ns, before placement). The layout flow (`make pnr`) lists unit builds of at most about 40,000 cells that together contain every module shape of both tops (`make pnr-cover`), but few of them have been routed on this revision, so the routed builds do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
 
 ## Running the checks
 
@@ -84,11 +84,11 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | coverage of rtl/ by the 116 top-level cases, line / branch points, 71 points excluded with reasons (`make coverage`, on the revision before the memory and control splits) | 857 of 859 (99.8 %) / 1,584 of 1,586 (99.9 %) | 90 % |
 | the test plan's cover points, two excluded with their reasons (`make coverage`) | 118 of 118 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 (823 s for `make formal` run just before it, 315 s in the earlier serial `bash .ci/run` on a quieter machine) | all pass |
-| full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 962,771 cells, 43,314 flip-flops, 70 macros of 4.06 mm², 14.03 mm², against about 14 to 15 mm² that the architecture expects (20.81 mm² before the path LLRs and the result queue went into macros and the column tables were sized by K) | none |
-| the same for lmt_ul | 1,089,422 cells, 47,075 flip-flops, 78 macros of 4.68 mm², 15.79 mm², against about 16 to 18 mm² that the architecture expects (26.07 mm² before) | none |
-| largest units, lmt_dl / lmt_ul (`make synth`, area with macros; doc/architecture.rst has every unit before and after) | path LLR and channel memory 5.59 / 7.26 mm², partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.27 / 1.27 mm², code construction with the downlink column table 1.18 / 0.76 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
-| lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +4.06 / +6.31 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
-| lmt_ul, the same (`make synth`) | +3.66 / +3.66 / +7.18 / +6.75 ns, no failing endpoint, no input-to-output path | no negative slack |
+| full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 733,267 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm², against about 14 to 15 mm² that the architecture expects (14.03 mm² before the memory and control splits, 20.81 mm² before the path LLRs and the result queue went into macros and the column tables were sized by K) | none |
+| the same for lmt_ul | 798,650 cells, 47,074 flip-flops, 78 macros of 4.68 mm², 13.81 mm², against about 16 to 18 mm² that the architecture expects (15.79 mm² before the splits, 26.07 mm² before the storage changes) | none |
+| largest units, lmt_dl / lmt_ul (`make synth`, area with macros; doc/architecture.rst has every unit before and after) | path LLR and channel memory 4.32 / 5.48 mm² (of which the channel memory 1.55 / 2.69 mm²), partial sums and message rows 2.09 / 2.76 mm², PM unit with survivor selection 1.00 / 1.00 mm², code construction with the downlink column table 1.18 / 0.76 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
+| lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +4.55 / +6.31 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
+| lmt_ul, the same (`make synth`) | +4.45 / +4.45 / +7.18 / +6.75 ns, no failing endpoint, no input-to-output path | no negative slack |
 
 The storage revision left the decode cycles as they were and shortened preparation and the result path, so the search-mix and uplink figures went down from 10,007 / 10,855 and 811 / 1,284 / 1,428 (back to back 811 / 1,749 / 2,961). The decode cycles come from `test_core_perf` in dv/unit/core (uplink codes, one code per N, schedule waits 3 cycles on the first job after reset and none after it). The search-mix and uplink figures come from `test_dl_search[perf_search_mix_target]` and `test_ul_perf[perf_target]`.
 
@@ -104,8 +104,8 @@ The payload check of each frame is the model's own (CRC and payload against the 
 
 ## Known issues
 
-- `make synth` has no figures of this revision. It was started on an intermediate revision, after the splits of the PM unit, the partial sums, the search controller and the result writer, and before those of the channel memory, the path LLR memory, the column table, the PM unit's control and the core's job count. Yosys wrote both netlists, in about 85 minutes for lmt_dl and 96 for lmt_ul with both tops side by side on a loaded machine, but the buffering and timing step was stopped before it finished, along with the layout and gate-level runs beside it, and there was no time to run it again. `make pnr-budgets-lmt_dl` on that lmt_dl netlist, which buffers it the same way, reports a worst setup slack of +3.882 ns, the same as make synth on the revision before. Every split moves logic into submodules with the same behaviour. The synthesis keeps every module as a level of hierarchy, so a split can add cells. In unit synthesis (`make synth-unit`) the channel memory came to 218,582 cells against about 219,000 before, and the path LLR memory's own logic to 100,943 cells less buffers against 101,986, while the PM unit's total varied by about 3,000 cells between two runs of the same RTL, so this revision's totals should be within a few percent of the figures above. On that revision, `make synth` ran end to end, both tops side by side as `make -j2 synth SYNTH_CORES=2` on a machine shared with the test and layout runs: about 72 minutes of synthesis for lmt_dl and 80 for lmt_ul, then the buffering and timing step, with no step by hand. The previous revision was run the same way at the start of this round and gave the same lmt_dl figures as before (20.81 mm², +3.53 ns). lmt_ul comes out a little below the architecture's expectation of 16 to 18 mm², because its code construction fell from 9.22 to 0.76 mm², more than the 8.1 mm² of tables that the expectation took out, and its path LLR memory fell by 1.63 mm². The worst paths now start at the path LLR macros' read data (lmt_ul, into the register stages) and at the result queue macro (lmt_dl, register to output through the AXI4-Lite read data). Before buffering the worst slack is −73.9 ns (lmt_dl) and −117.2 ns (lmt_ul), which measures the unbuffered select nets of the wide multiplexers.
-- Area: the channel memory stays in flip-flops by design and is the largest array outside the macros (lmt_llr_mem with it is 5.59 mm² in lmt_dl and 7.26 mm² in lmt_ul, of which 1.62 mm² are the 32 path LLR macros). The downlink column table, 5,040 bits of columns and 1,344 bits of payload indices, is registers (0.75 mm² with its walk), because the CRC unit reads eight columns a cycle. The path LLR banks are on 64 x 64 macros whatever their fill, so the even banks of both tops (24 words of two 64 x 64 macros) leave 62 % of their macros empty, and lmt_dl's odd banks (16 words) 75 %.
+- `make synth` of this revision ran end to end as `make -j2 synth SYNTH_CORES=3`, both tops side by side on a machine shared with layout runs (load average 20 to 28 on eight cores): about 76 minutes of Yosys for each top and 114 minutes in all, with the buffering and timing step. Against the revision before the memory and control splits, the path LLR memory went from 5.59 to 4.32 mm² (lmt_dl) and from 7.26 to 5.48 mm² (lmt_ul), and the PM unit from 1.27 to 1.00 mm², with the same flip-flops (one fewer in each top), while every other unit stayed within 0.01 mm². Those splits moved logic into submodules with the same behaviour, and where in the mapping the saving comes from has not been traced. The worst paths start at the result queue macro (lmt_dl, register to output through the AXI4-Lite read data) and in the leaf reduction (lmt_ul, register to register). Before buffering the worst slack is now +3.88 ns (lmt_dl) and +4.69 ns (lmt_ul), where the revision before had −73.9 and −117.2 ns on the unbuffered select nets of wide multiplexers.
+- Area: the channel memory stays in flip-flops by design and is the largest array outside the macros (1.55 mm² in lmt_dl and 2.69 mm² in lmt_ul, and lmt_llr_mem with it 4.32 and 5.48 mm², of which 1.62 mm² are the 32 path LLR macros). The downlink column table, 5,040 bits of columns and 1,344 bits of payload indices, is registers (0.75 mm² with its walk), because the CRC unit reads eight columns a cycle. The path LLR banks are on 64 x 64 macros whatever their fill, so the even banks of both tops (24 words of two 64 x 64 macros) leave 62 % of their macros empty, and lmt_dl's odd banks (16 words) 75 %.
 - Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. The units above the build size are now split, and `make pnr-cover` finds every module shape of both tops with logic of its own in at least one of the 48 builds. On this revision six builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: reset_sync, llr_ingest, csr_ul, crc_pay_ram, crc_col_ram and search_rec (second attempt). llr_buffer_dl, leaf_eval and child_sort passed on earlier revisions, before port budgets, and have not been routed again. search_rec missed its first attempt (hold repair reached the buffer cap) and passes with the larger cap. Misses on this revision, each after one attempt: search_issue (pin placement, 1,905 pins) and csr_dl (global routing overflow around its result queue macro). Their second attempts, with a larger core and a wider macro halo, and the first attempts of search_dup and search_order were still routing when this revision was cut. Every run on the machine was stopped once during the round, which cost the lmt_ul port budgets and the layouts of axi_mgr and llr_buffer_ul that were near their end. So no build with its port budget from lmt_ul has been routed on this revision, the routed builds do not cover the block, and there is no release version. crc_unit, path_mgr and msg_rows missed in an earlier round with the constraints' own port delays. With port budgets, path_mgr, pe_array, survivor_sel and tree_seq had positive setup slack after global routing in stopped runs of the previous round.
 - Gate-level checks: started from X in Icarus, the netlists of 14 builds of this revision leave reset with every control output known (`make gl-reset-<build>`): reset_sync, llr_ingest and csr_ul routed, and csr_dl, axi_mgr, the four clocked parts of the search controller, code_ctor_dl, core_idle, pm_ctrl, crc_cols_ctrl and llr_ctrl_dl synthesized. ch_pack fails: rmw_half_q and rmw_acc_q, the half and accumulate flag of the channel memory's read-modify-write stage, have no reset and stay unknown, while rmw_valid_q, which qualifies them, is known. They were internal to the channel memory before its split, and they need a reset or a rule that names them as payload. The other builds with a reset have not been checked on this revision. The whole tops passed this check on the make synth netlists of the revision before (9 control outputs of lmt_dl and 16 of lmt_ul, none unknown, `make gl-reset-lmt_dl` and `-lmt_ul`). `make gl-top` (the L = 8 searches of low_half_then_bit_zero_list_size_8 on the synthesized lmt_dl netlist) failed at cycle 291 on the revision before, on an unknown result-queue count that started at leaf_q of the PM unit, which now has a reset (Layout, Gate-level checks). It was started again on this round's netlist and stopped with the other runs after about 55 minutes of simulation with no failure reported, so it has not passed.
 - `make synth` times the netlist after OpenROAD has buffered it for fanout only (no placement and no timing repair), so the raw slack before buffering, which the report keeps as one line, means little. Reset recovery and removal are not checked before placement, and the constraints cut every path from rst_n.

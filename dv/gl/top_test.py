@@ -31,7 +31,8 @@ def main():
     runner.build(sources=[args.netlist, *args.cells, *args.macros], hdl_toplevel=args.top,
                  build_args=["-gno-specify"], build_dir=args.out, timescale=("1ns", "1ps"),
                  log_file=args.out / "build.log")
-    results = args.out / "results.xml"
+    # the runner takes a relative results path from test_dir, not from here
+    results = (args.out / "results.xml").resolve()
     # the runner passes its own sys.path as the simulator's PYTHONPATH
     for path in reversed(PYTHON_PATHS):
         if str(path) not in sys.path:

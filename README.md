@@ -55,7 +55,7 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reached 99.8 % of the line and 99.9 % of the branch points of rtl/ after the listed exclusions, on the revision before the memory and control splits, and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 12.5 mm² for lmt_dl and 13.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +4.45 ns, before placement). The layout flow (`make pnr`) lists unit builds of at most about 40,000 cells that together contain every module shape of both tops (`make pnr-cover`), but few of them have been routed on this revision, so the routed builds do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and of the branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 12.5 mm² for lmt_dl and 13.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +4.45 ns, before placement). The layout flow (`make pnr`) lists unit builds of at most about 40,000 cells that together contain every module shape of both tops (`make pnr-cover`), but few of them have been routed on this revision, so the routed builds do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
 
 ## Running the checks
 
@@ -81,7 +81,7 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | decode cycles at N = 1024, special leaves, L = 2 / 4 | 615 / 697 | none |
 | decode cycles per codeword, bit leaves (`SPECIAL_LEAVES = 0`), N = 32 ... 1024, L = 1 / L = 8 | 156 / 255 / 462 / 828 / 1,664 / 3,144 and 193 / 310 / 559 / 996 / 2,031 / 3,860 | none |
 | fixed-point model against floating-point CA-SCL at L = 8, loss at BLER 1e-2, 10,000 frames a point, (K, E) = (64, 432, puncturing), (140, 240, shortening), (120, 1,600, repetition) (`make bler`) | +0.11 / +0.04 / +0.13 dB with special leaves, +0.06 / +0.01 / +0.08 dB with bit leaves | 0.3 dB |
-| coverage of rtl/ by the 116 top-level cases, line / branch points, 71 points excluded with reasons (`make coverage`, on the revision before the memory and control splits) | 857 of 859 (99.8 %) / 1,584 of 1,586 (99.9 %) | 90 % |
+| coverage of rtl/ by the 118 top-level cases, line / branch points, 73 points excluded with reasons, none of them hit (`make coverage`, as the test and coverage stages of `bash .ci/run`) | 880 of 881 (99.9 %) / 1,589 of 1,590 (99.9 %) | 90 % |
 | the test plan's cover points, two excluded with their reasons (`make coverage`) | 118 of 118 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 (823 s for `make formal` run just before it, 315 s in the earlier serial `bash .ci/run` on a quieter machine) | all pass |
 | full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 733,267 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm², against about 14 to 15 mm² that the architecture expects (14.03 mm² before the memory and control splits, 20.81 mm² before the path LLRs and the result queue went into macros and the column tables were sized by K) | none |
@@ -120,7 +120,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - Mutants (`make mutants`): of the 37 rows of doc/mutants.rst, 29 are killed and two survive under waivers, M17 on reasoning without an equivalence proof and M36 on a Yosys SAT proof, run outside the repository and not committed, that its mutant is equivalent. M10, M14 and M16 left the table earlier, and M01, M02 and M11 left it because their lines are gone since code construction lost its column table and the RAM wrappers gained MACRO_ALWAYS. Two rows were drawn with seed 4 so that 31 rows stay in the table. M05 (the held write address) is killed by test_dl_control[write_orders], which requires every write to be answered within 24 cycles, at its first address-first write (43 s for the row on a loaded machine, against 473 s when only the 400,000-cycle watchdog caught it), and M23 (the reset value of the leaf queue read pointer) only by test_core_reset, which reads the queue registers during its reset in mid-job. M23 had been applied to the wrong copy of its repeated line since an earlier revision, because syn/mutants/run.py takes the nearest match of a row's text without a warning, and that rule is unchanged.
 - In the core alone, a job whose K differs from the job ahead waits for that job's result writer to release the downlink column table and then for the 24-cycle rebuild: test_core_perf at N_MAX = 512, whose jobs change K with every N, shows schedule waits of 13 to 47 cycles (make perf). Through lmt_dl this does not happen (see the next entry).
 - lmt_dl never makes a job wait for the downlink column table: the search controller takes the next search only after the previous summary, which follows every candidate's release of the table. So the top-level cases that change K between overlapping searches (test_dl_tables) never reach the rebuild that waits for users, and only test_crc_cols does. The cover point for it is excluded with that reason, argued from the RTL.
-- dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. Three exclusions of lmt_pkg had gone stale when the result writer's split added eight lines to the package, and the misses of the coverage row above include those lines. They are corrected, and the coverage of this revision has not been measured again.
+- dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. Three exclusions of lmt_pkg had gone stale when the result writer's split added eight lines to the package. They are corrected, and the only miss left in the coverage row above is the lmt_sched_build point of the entry before.
 - The planted bug of `make planted` (doc/verification.rst) is tied to the stimulus of its test case (the decode and fork step it swaps at), so a change to that case needs the row updated. A stale row fails rather than passing.
 - The result writer's frozen-map read enable depends combinationally on the traceback position. The frontier register that holds it sits in lmt_rw_compact beside the compaction, so the path stays inside that module. The read enable had +5.3 ns of slack in the unit synthesis of lmt_result_writer before the split, and has +4.68 ns in that of lmt_rw_compact (`make synth-unit`), where its worst path starts at the read pointer of the frozen-map queue.
 - Initialization seeds: Verilator runs an asynchronous reset only at an edge, so both top-level environments drive rst_n high at time 0 and low from 1 ps, start clk low at 2 ps, and under Verilator start the stages of the reset synchronizer deasserted, which gives the synchronized reset an edge whatever the random initial state. Before this, with `LMT_INIT_SEED=6` the synchronized reset of lmt_dl started low with no edge to come, and test_dl_search[low_half_then_bit_zero_list_size_8] failed at the first clock edge (bvalid high while rst_n is low, and the ingest's a_no_ready_in_reset). Every top-level case except the soak cases was then run with seeds 3 to 8 (`LMT_INIT_SEED=n make test-top JOBS=2`). Every lmt_dl case passed under every seed, and so did every lmt_ul case under seeds 5, 6 and 7. Under seeds 3, 4 and 8 every lmt_ul case failed at time 0, because the in-reset checks of lmt_csr_ul_chk and lmt_axi_mgr_chk, sampled on the falling clock edge, saw a falling edge in Verilator's first evaluation of the random initial state, before any rising edge in reset had cleared the flip-flops. Those checks now wait for the first rising edge in reset, like the checkers' other assertions. With that change, test_ul_jobs[firmware_example] and test_dl_search[list_size_8] pass under seeds 3, 4 and 8. The whole set of top-level cases has not been run again under those seeds.

@@ -120,7 +120,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - Mutants (`make mutants`): of the 37 rows of doc/mutants.rst, 29 are killed and two survive under waivers, M17 on reasoning without an equivalence proof and M36 on a Yosys SAT proof, run outside the repository and not committed, that its mutant is equivalent. M10, M14 and M16 left the table earlier, and M01, M02 and M11 left it because their lines are gone since code construction lost its column table and the RAM wrappers gained MACRO_ALWAYS. Two rows were drawn with seed 4 so that 31 rows stay in the table. M05 (the held write address) is killed by test_dl_control[write_orders], which requires every write to be answered within 24 cycles, at its first address-first write (43 s for the row on a loaded machine, against 473 s when only the 400,000-cycle watchdog caught it), and M23 (the reset value of the leaf queue read pointer) only by test_core_reset, which reads the queue registers during its reset in mid-job. M23 had been applied to the wrong copy of its repeated line since an earlier revision, because syn/mutants/run.py takes the nearest match of a row's text without a warning, and that rule is unchanged.
 - In the core alone, a job whose K differs from the job ahead waits for that job's result writer to release the downlink column table and then for the 24-cycle rebuild: test_core_perf at N_MAX = 512, whose jobs change K with every N, shows schedule waits of 13 to 47 cycles (make perf). Through lmt_dl this does not happen (see the next entry).
 - lmt_dl never makes a job wait for the downlink column table: the search controller takes the next search only after the previous summary, which follows every candidate's release of the table. So the top-level cases that change K between overlapping searches (test_dl_tables) never reach the rebuild that waits for users, and only test_crc_cols does. The cover point for it is excluded with that reason, argued from the RTL.
-- dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. Three exclusions of lmt_pkg had gone stale when the result writer's split added eight lines to the package. They are corrected, and the only miss left in the coverage row above is the lmt_sched_build point of the entry before.
+- dv/tb/coverage_report.py does not report an exclusion that matches no point, so stale exclusions pass silently. Three exclusions of lmt_pkg had gone stale when the result writer's split added eight lines to the package. They are corrected, and the only miss left in the coverage row above is the schedule build point listed above (lmt_sched_build).
 - The planted bug of `make planted` (doc/verification.rst) is tied to the stimulus of its test case (the decode and fork step it swaps at), so a change to that case needs the row updated. A stale row fails rather than passing.
 - The result writer's frozen-map read enable depends combinationally on the traceback position. The frontier register that holds it sits in lmt_rw_compact beside the compaction, so the path stays inside that module. The read enable had +5.3 ns of slack in the unit synthesis of lmt_result_writer before the split, and has +4.68 ns in that of lmt_rw_compact (`make synth-unit`), where its worst path starts at the read pointer of the frozen-map queue.
 - Initialization seeds: Verilator runs an asynchronous reset only at an edge, so both top-level environments drive rst_n high at time 0 and low from 1 ps, start clk low at 2 ps, and under Verilator start the stages of the reset synchronizer deasserted, which gives the synchronized reset an edge whatever the random initial state. Before this, with `LMT_INIT_SEED=6` the synchronized reset of lmt_dl started low with no edge to come, and test_dl_search[low_half_then_bit_zero_list_size_8] failed at the first clock edge (bvalid high while rst_n is low, and the ingest's a_no_ready_in_reset). Every top-level case except the soak cases was then run with seeds 3 to 8 (`LMT_INIT_SEED=n make test-top JOBS=2`). Every lmt_dl case passed under every seed, and so did every lmt_ul case under seeds 5, 6 and 7. Under seeds 3, 4 and 8 every lmt_ul case failed at time 0, because the in-reset checks of lmt_csr_ul_chk and lmt_axi_mgr_chk, sampled on the falling clock edge, saw a falling edge in Verilator's first evaluation of the random initial state, before any rising edge in reset had cleared the flip-flops. Those checks now wait for the first rising edge in reset, like the checkers' other assertions. With that change, test_ul_jobs[firmware_example] and test_dl_search[list_size_8] pass under seeds 3, 4 and 8. The whole set of top-level cases has not been run again under those seeds.

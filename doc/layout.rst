@@ -192,14 +192,14 @@ Gate-level checks
 
 Both checks run outside CI, in Icarus, on the PDK's cell models without timing (``-gno-specify``) and with our own models of the SRAM macros (dv/macro_models).
 
-``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the path LLR banks, the PE array, the leaf evaluation, the partial sums of one slot, the message rows, the channel memory's column slice, the column table's RAM banks and the search candidate checks.
+``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the path LLR banks, the PE array, the leaf evaluation, the partial sums of one slot, the message rows, the channel memory's column slice, the column table's RAM banks and the search candidate checks. So are the partial sums' pointers, which have a reset but no control output.
 
 ``make gl-top`` runs one top-level test, ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64), through cocotb on a netlist of the whole lmt_dl. By default it takes the netlist that ``make synth-lmt_dl`` writes, and ``GL_TOP_NETLIST`` names another one.
 
 Results
 -------
 
-The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr_report.py), ``make pnr-synth-<build>`` and ``make gl-reset-<build>``, run on a shared machine whose load average stayed between 15 and 45 on eight cores, so the wall times are several times what an idle machine takes. On this revision every run on the machine was stopped together once, about three hours into the round. csr_ul, crc_pay_ram and crc_col_ram were then continued from their last finished flow step, so their wall times cover only the part after it, and the others were started again where there was time.
+The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr_report.py), ``make pnr-synth-<build>`` and ``make gl-reset-<build>``, run on a shared machine whose load average stayed between 15 and 45 on eight cores, so the wall times are several times what an idle machine takes. A build whose unit has not changed since it was routed counts as routed on this revision. Runs that the previous round left unfinished were continued from their last finished flow step, and their wall times cover only the part after it.
 
 .. list-table:: Routed builds that pass (``make pnr-<build>``)
    :header-rows: 1
@@ -302,6 +302,48 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 52 min
+   * - llr_buffer_ul (second attempt, 24 macros, 1,377,540 µm²)
+     - this one
+     - 4,935
+     - 53,639
+     - 5,276,520
+     - 27.1 %
+     - 0.908 / 0
+     - 0.568 / 0
+     - 6.046 / 0
+     - 0.238 / 0
+     - 0
+     - 0
+     - connected
+     - 89 min after the restart
+   * - search_issue (second attempt, port budget from lmt_dl)
+     - this one
+     - 6,613
+     - 60,283
+     - 247,432
+     - 24.4 %
+     - 8.507 / 0
+     - 0.450 / 0
+     - 11.620 / 0
+     - 0.190 / 0
+     - 0
+     - 0
+     - connected
+     - 109 min after the restart
+   * - search_order (port budget from lmt_dl)
+     - this one
+     - 11,563
+     - 105,248
+     - 254,588
+     - 41.3 %
+     - 6.298 / 0
+     - 0.468 / 0
+     - 10.114 / 0
+     - 0.199 / 0
+     - 0
+     - 0
+     - connected
+     - 177 min after the restart
    * - llr_buffer_dl (16 macros, 918,357 µm²)
      - earlier
      - 2,996
@@ -345,9 +387,9 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 37 min
 
-The three builds marked earlier were routed on earlier revisions, before port budgets, with the constraints' own port delays on every port, and have not been routed on this one. Their RTL is unchanged since, but leaf_eval and child_sort now take a port budget, so their figures are not those of their current definition. So six builds pass on this revision, and the routed builds are far from covering the block.
+The three builds marked earlier were routed on earlier revisions, before port budgets, with the constraints' own port delays on every port, and have not been routed on this one. Their RTL is unchanged since, but leaf_eval and child_sort now take a port budget, so their figures are not those of their current definition. So nine of the 45 builds pass on this revision, and the routed builds are far from covering the block.
 
-Port budgets on this revision come from the make synth netlists of an intermediate revision (README, Known issues). ``make pnr-budgets-lmt_dl`` wrote the budgets of 13 builds (the five parts of the search controller, both code construction builds, both RAM banks of the column table, crc_unit_dl and result_writer_dl among them). It reports the same worst setup slack after buffering as make synth, +3.882 ns. It wrote none for crc_cols_ctrl, whose module that netlist does not have yet. The run of ``make pnr-budgets-lmt_ul`` was stopped with the others before it wrote its files, so no build with its budget from lmt_ul has been routed on this revision.
+``make synth`` of this revision finished two hours into this round, so the layouts started before it took their port budgets from the make synth netlists of an intermediate revision (after the splits of the PM unit, the partial sums, the search controller and the result writer, before the later ones). There ``make pnr-budgets-lmt_dl`` had written the budgets of the search controller's parts, both code construction builds, the column table's RAM banks, crc_unit_dl and result_writer_dl, and ``make pnr-budgets-lmt_ul``, run again at the start of this round (worst setup slack +3.643 ns after buffering), those of every lmt_ul unit that the netlist already had in its current form. It failed, as it should, for core_idle, ch_pack, ch_slice, llr_ctrl, llr_slice and pm_ctrl. On this revision's netlists, ``make pnr-budgets-lmt_dl`` and ``-lmt_ul`` (+3.882 and +4.446 ns, as make synth reports) wrote every budget of both tops. Compared port by port, the two sets of files differ by up to 1.85 ns (the path LLR banks), and by up to 0.53 ns in the direction that makes a port's budget tighter on this revision (tree_seq). For the builds that pass with the earlier budgets (search_rec, search_issue, search_order, crc_col_ram and crc_pay_ram), this revision's files are at most 0.23 ns tighter on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
 
 First attempts on this revision that missed:
 
@@ -355,7 +397,7 @@ First attempts on this revision that missed:
 - search_rec stopped in clock tree synthesis: hold repair reached the flow's buffer cap after 543 hold buffers (+25.6 % of the cell area), most of them on inputs that go straight into the record registers with an early arrival from the top. The second attempt raises the cap (``PNR_MAX_BUFFER_PERCENT=100``).
 - csr_dl (37,580 cells, the result queue now a two-port 256 x 32 macro) stopped in global routing with 1,821 overflows, 1,005 of them on Metal4 and 429 on Metal2, while Metal4 as a whole was 2.6 % used, so the overflow sits around the macro. The second attempt gives the macro a 70 µm halo and the cells 30 % utilization.
 
-search_rec passes with its second attempt (above). The second attempt of search_issue and the first attempts of search_dup and search_order were in detailed routing when this revision was cut, and the second attempt of csr_dl had not got past its floorplan. axi_mgr had reached detailed routing and llr_buffer_ul (second attempt, 2,300 µm core) the final report before the stop. Both were started again from placement and stopped for time. code_ctor_dl and search_cand were stopped in placement and clock tree synthesis and not started again.
+search_rec passes with its second attempt (above), and so do search_issue and llr_buffer_ul (the 2,300 µm core). This round continued the layouts that the previous one had left in detailed routing or at its end from their last finished step (search_dup, search_order, search_issue, search_cand, axi_mgr and llr_buffer_ul), and search_order passes with its first attempt. It started csr_dl (second attempt), code_ctor_dl and result_writer_dl, the lmt_ul units leaf_reduce, pe_array, rate_recovery, psum_ptr, result_writer and crc_unit with the earlier budgets, and once this revision's budgets were written, psum_slot and ch_slice. At the cut, search_dup, search_cand, axi_mgr, csr_dl and code_ctor_dl were in the detailed router's first passes with 4,400 to 13,000 violations (search_dup in its fourth pass), crc_unit, pe_array, psum_ptr and result_writer_dl had finished clock tree synthesis, and leaf_reduce, result_writer, rate_recovery, ch_slice and psum_slot were stopped in placement and clock tree synthesis to give the others the machine. None of them counts. The other builds (code_ctor, crc_unit_dl, tree_seq, msg_rows, psum_log, the path LLR banks, the PM unit's parts, llr_slice, llr_ctrl, ch_pack, core_idle, crc_cols_ctrl and llr_ctrl_dl) were not started in this round.
 
 In the previous round, with port budgets from the netlists of the revision before, runs that were stopped before they finished had these worst setup slacks after global routing: path_mgr +0.53 ns (−2.71 ns with the constraints' own port delays), pe_array +0.89 ns, survivor_sel +2.68 ns and tree_seq +1.89 ns. They are not passes, since no detailed routing finished, but they show that the budgets remove the port-to-port misses described below.
 
@@ -414,8 +456,8 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
      - 688
      - this revision
    * - ch_pack
-     - 4,494
-     - this revision
+     - 4,505
+     - this revision, with the reset of its two flags
    * - ch_slice
      - 26,793
      - this revision
@@ -427,7 +469,13 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
      - this revision
    * - result_writer
      - 30,525
-     - earlier revision, with its three parts
+     - this revision, with its three parts
+   * - result_writer_dl
+     - 20,653
+     - this revision, with its three parts
+   * - crc_unit
+     - 20,445
+     - this revision
    * - tree_seq
      - 6,462
      - earlier revision, with two macros
@@ -439,19 +487,19 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
      - this revision
    * - psum_ptr
      - 17,904
-     - earlier revision
+     - this revision
    * - psum_log
      - 3,402
      - earlier revision, with four macros
    * - rate_recovery
      - 17,827
-     - earlier revision
+     - this revision
    * - pe_array
      - 19,913
-     - earlier revision
+     - this revision
    * - leaf_reduce
      - 43,320
-     - earlier revision, above the 40,000-cell build size, one module
+     - this revision, above the 40,000-cell build size, one module
    * - pm_lane
      - 7,944
      - earlier revision, with its lmt_leaf_eval
@@ -465,7 +513,7 @@ llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at t
      - 142,798
      - earlier revision, wiring between its parts, with 20 macros
 
-The builds that are not in this table (code_ctor, crc_unit, crc_unit_dl, result_writer_dl, llr_ctrl_dl, the three path LLR bank builds, msg_rows, path_mgr and the LLR buffers) have no cell count of this revision here. leaf_reduce is a little over the build size and has not been split.
+The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the three path LLR bank builds, msg_rows, path_mgr and the LLR buffers) have no cell count of this revision here. leaf_reduce is a little over the build size and has not been split.
 
 .. list-table:: Reset from X (``make gl-reset-<build>``)
    :header-rows: 1
@@ -533,17 +581,37 @@ The builds that are not in this table (code_ctor, crc_unit, crc_unit_dl, result_
    * - ch_pack
      - synthesized, this revision
      - 5
-     - rmw_half_q and rmw_acc_q in all 16 cycles
-   * - result_writer
-     - synthesized, earlier revision
-     - 13
      - 0
+   * - llr_ctrl
+     - synthesized, this revision
+     - 5
+     - 0
+   * - crc_unit
+     - synthesized, this revision
+     - 4
+     - 0
+   * - leaf_reduce
+     - synthesized, this revision
+     - 1
+     - 0
+   * - result_writer
+     - synthesized, this revision
+     - 15
+     - 0
+   * - result_writer_dl
+     - synthesized, this revision
+     - 15
+     - 0
+   * - rate_recovery
+     - synthesized, this revision
+     - 8
+     - rr_ch_wr_half and rr_ch_wr_acc in cycles 1 to 7, rr_fe_llr_done_id in cycles 1 to 6
    * - child_sort
      - routed, earlier revision
      - 1
      - 0
 
-ch_pack fails the check. rmw_half_q and rmw_acc_q are the half and the accumulate flag of the channel memory's read-modify-write stage, registers without a reset that load with the stage's payload and are qualified by rmw_valid_q, which is known. Inside the unsplit channel memory they were not ports, so the check did not look at them. They need either a reset or a rule in the check that names them as payload. The other builds with a reset have not been checked on this revision.
+ch_pack failed the check in the previous round: rmw_half_q and rmw_acc_q, the half and the accumulate flag of the channel memory's read-modify-write stage, had no reset and are ports since the channel memory's split. They now have a reset, and the check passes. rate_recovery fails in the same way. The half and accumulate flags of its channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of its LLR-done report (rr_fe_llr_done_id) come from registers without a reset that load with the stage's payload, and they stay unknown for six to seven cycles after the reset is released, while the enables and valids that qualify them are known. They need a reset like ch_pack's flags. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py finds nothing to check and fails, and the build is now listed with those that have no reset. The builds with a reset that are in neither table (tree_seq, psum_log, pm_lane, pm_commit, survivor_sel, path_mgr, code_ctor, crc_unit_dl, llr_slice) have not been checked on this revision.
 
 The result writer failed its first check: five one-bit outputs stayed X through all 16 cycles, the table and message half selects that go with its read enables and releases (rw_psum_blk_half, rw_ctor_map_half, rw_ctor_tbl_release_half, rw_psum_msg_release_half) and core_fe_res_last beside core_fe_res_valid. They came from flip-flops without a reset. The half registers now have a reset, and the last flag of a result beat is held low while no beat is valid, and the check of the new netlist passes with every output known.
 

@@ -617,6 +617,6 @@ The result writer failed its first check: five one-bit outputs stayed X through 
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X. The csr_dl, search_ctrl, axi_mgr and result_writer rows are of netlists of the revision before the storage revision, which changed csr_dl and the result writer; their new versions have not been checked.
 
-``make gl-top`` was started again on this round's lmt_dl netlist of the intermediate revision, in which leaf_q has a reset. It was stopped with the other runs after about 55 minutes of simulation, with no failure reported up to then. The test does not log its progress, so how far it got is not known, and there was no time to run it again.
+``make gl-top`` passes on the lmt_dl netlist of this revision's ``make synth``. The case ran its 31,742 ns (2,031 cycles) in 1,579 s of Icarus on a loaded machine, with every check of the test as in RTL, and cocotb's results file gives one test and no failure. The first run on that netlist passed the same case in 1,472 s, but the target failed after it: dv/gl/top_test.py gave cocotb's runner a relative path for the results file, which the runner takes from the test folder, so the file was written one folder deeper than the script read it. The script now gives the absolute path, and the pass above is of the target run again with it. Before this round, ``make gl-top`` had never run to its end.
 
-``make gl-top`` was run once, on a netlist of lmt_dl synthesized before leaf_q of the PM unit had a reset. Icarus simulated about 0.5 cycles a second, and the test failed at cycle 291, when a read of STATUS returned an unknown result-queue count. We followed the unknown value back unit by unit. Each unit's ports were recorded in an RTL run of the same case and replayed on that unit's part of the netlist, starting from X. The PM unit's netlist alone turned the first decision's information count (first_info) unknown, with every input known. Synthesis had folded the commit enable of that count into its adder, and the logic that remains reaches the class and size of leaf_q on reconvergent paths. No value of leaf_q changes the count, but an unknown one makes it unknown in simulation. Replayed together with the column table and fed with the PM unit's decisions from the netlist, the CRC unit read the table at an unknown address and gave the first hit an unknown status, winner and PM gap. On the netlist of the front end, a result with an unknown PM gap made the search controller's record valid unknown, and the result queue took that into its count. With the 18 flip-flops of leaf_q given a reset in a copy of that netlist, the PM unit replayed the first 330 cycles with every output equal to the RTL's. leaf_q now has a reset in the RTL, but ``make gl-top`` has not been run again. The same replays of the other units we tried gave no unknown value in an output while it was qualified, or none that changed what the next unit did, but the channel and path LLR memories and the PE array were not replayed. The tree sequencer, leaf reduction, code construction and rate recovery were replayed with known inputs. The column table returned unknown columns only for ranks past the last information bit, and the CRC unit and column table replayed together with known decisions matched the RTL. The message rows of lmt_psum returned unknown bits only at positions that no write had reached, and the result writer, fed with the outputs of the partial sums, code construction and column table replays, gave every result beat equal to the RTL's. The case takes 2,012 cycles in RTL, about 67 minutes at that speed, and no other L = 8 case of the top-level tests that we timed in RTL is shorter.
+``make gl-top`` was run once, on a netlist of lmt_dl synthesized before leaf_q of the PM unit had a reset. Icarus simulated about 0.5 cycles a second, and the test failed at cycle 291, when a read of STATUS returned an unknown result-queue count. We followed the unknown value back unit by unit. Each unit's ports were recorded in an RTL run of the same case and replayed on that unit's part of the netlist, starting from X. The PM unit's netlist alone turned the first decision's information count (first_info) unknown, with every input known. Synthesis had folded the commit enable of that count into its adder, and the logic that remains reaches the class and size of leaf_q on reconvergent paths. No value of leaf_q changes the count, but an unknown one makes it unknown in simulation. Replayed together with the column table and fed with the PM unit's decisions from the netlist, the CRC unit read the table at an unknown address and gave the first hit an unknown status, winner and PM gap. On the netlist of the front end, a result with an unknown PM gap made the search controller's record valid unknown, and the result queue took that into its count. With the 18 flip-flops of leaf_q given a reset in a copy of that netlist, the PM unit replayed the first 330 cycles with every output equal to the RTL's. leaf_q now has a reset in the RTL, and the pass above is with it. The same replays of the other units we tried gave no unknown value in an output while it was qualified, or none that changed what the next unit did, but the channel and path LLR memories and the PE array were not replayed. The tree sequencer, leaf reduction, code construction and rate recovery were replayed with known inputs. The column table returned unknown columns only for ranks past the last information bit, and the CRC unit and column table replayed together with known decisions matched the RTL. The message rows of lmt_psum returned unknown bits only at positions that no write had reached, and the result writer, fed with the outputs of the partial sums, code construction and column table replays, gave every result beat equal to the RTL's. The case takes 2,012 cycles in RTL, about 67 minutes at that speed, and no other L = 8 case of the top-level tests that we timed in RTL is shorter.

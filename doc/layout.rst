@@ -615,7 +615,7 @@ ch_pack failed the check in the previous round: rmw_half_q and rmw_acc_q, the ha
 
 The result writer failed its first check: five one-bit outputs stayed X through all 16 cycles, the table and message half selects that go with its read enables and releases (rw_psum_blk_half, rw_ctor_map_half, rw_ctor_tbl_release_half, rw_psum_msg_release_half) and core_fe_res_last beside core_fe_res_valid. They came from flip-flops without a reset. The half registers now have a reset, and the last flag of a result beat is held low while no beat is valid, and the check of the new netlist passes with every output known.
 
-A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X. The csr_dl, search_ctrl, axi_mgr and result_writer rows are of netlists of the revision before the storage revision, which changed csr_dl and the result writer; their new versions have not been checked.
+A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
 
 ``make gl-top`` passes on the lmt_dl netlist of this revision's ``make synth``. The case ran its 31,742 ns (2,031 cycles) in 1,579 s of Icarus on a loaded machine, with every check of the test as in RTL, and cocotb's results file gives one test and no failure. The first run on that netlist passed the same case in 1,472 s, but the target failed after it: dv/gl/top_test.py gave cocotb's runner a relative path for the results file, which the runner takes from the test folder, so the file was written one folder deeper than the script read it. The script now gives the absolute path, and the pass above is of the target run again with it. Before this round, ``make gl-top`` had never run to its end.
 

@@ -55,7 +55,7 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and of the branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 12.5 mm² for lmt_dl and 13.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +4.45 ns, before placement). The layout flow (`make pnr`) lists unit builds of at most about 40,000 cells that together contain every module shape of both tops (`make pnr-cover`), but few of them have been routed on this revision, so the routed builds do not yet cover the block (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and of the branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 12.5 mm² for lmt_dl and 13.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +4.45 ns, before placement). The layout flow (`make pnr`) lists unit builds of at most about 40,000 cells that together contain every module shape of both tops (`make pnr-cover`), but only nine of them pass on this revision, so the routed builds do not yet cover the block (see the known issues). One L = 8 search test passes on the synthesized netlist of the whole of lmt_dl (`make gl-top`). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
 
 ## Running the checks
 

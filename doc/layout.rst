@@ -602,6 +602,30 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - synthesized, this revision
      - 15
      - 0
+   * - tree_seq
+     - synthesized, this revision
+     - 18
+     - 0
+   * - psum_log
+     - synthesized, this revision
+     - 1
+     - 0
+   * - pm_lane
+     - synthesized, this revision
+     - 1
+     - 0
+   * - pm_commit
+     - synthesized, this revision
+     - 5
+     - 0
+   * - survivor_sel
+     - synthesized, this revision
+     - 2
+     - 0
+   * - path_mgr
+     - synthesized, this revision
+     - 2
+     - 0
    * - rate_recovery
      - synthesized, this revision
      - 8
@@ -611,7 +635,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 1
      - 0
 
-ch_pack failed the check in the previous round: rmw_half_q and rmw_acc_q, the half and the accumulate flag of the channel memory's read-modify-write stage, had no reset and are ports since the channel memory's split. They now have a reset, and the check passes. rate_recovery fails in the same way. The half and accumulate flags of its channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of its LLR-done report (rr_fe_llr_done_id) come from registers without a reset that load with the stage's payload, and they stay unknown for six to seven cycles after the reset is released, while the enables and valids that qualify them are known. They need a reset like ch_pack's flags. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py finds nothing to check and fails, and the build is now listed with those that have no reset. The builds with a reset that are in neither table (tree_seq, psum_log, pm_lane, pm_commit, survivor_sel, path_mgr, code_ctor, crc_unit_dl, llr_slice) have not been checked on this revision.
+ch_pack failed the check in the previous round: rmw_half_q and rmw_acc_q, the half and the accumulate flag of the channel memory's read-modify-write stage, had no reset and are ports since the channel memory's split. They now have a reset, and the check passes. rate_recovery fails in the same way. The half and accumulate flags of its channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of its LLR-done report (rr_fe_llr_done_id) come from registers without a reset that load with the stage's payload, and they stay unknown for six to seven cycles after the reset is released, while the enables and valids that qualify them are known. They need a reset like ch_pack's flags. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py finds nothing to check and fails, and the build is now listed with those that have no reset. The builds with a reset that are not in the table (code_ctor, crc_unit_dl, llr_slice) have not been checked on this revision.
 
 The result writer failed its first check: five one-bit outputs stayed X through all 16 cycles, the table and message half selects that go with its read enables and releases (rw_psum_blk_half, rw_ctor_map_half, rw_ctor_tbl_release_half, rw_psum_msg_release_half) and core_fe_res_last beside core_fe_res_valid. They came from flip-flops without a reset. The half registers now have a reset, and the last flag of a result beat is held low while no beat is valid, and the check of the new netlist passes with every output known.
 

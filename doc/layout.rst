@@ -192,7 +192,7 @@ Gate-level checks
 
 Both checks run outside CI, in Icarus, on the PDK's cell models without timing (``-gno-specify``) and with our own models of the SRAM macros (dv/macro_models).
 
-``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the path LLR banks, the PE array, the leaf evaluation, the partial sums of one slot, the message rows, the channel memory's column slice, the column table's RAM banks and the search candidate checks. So are the partial sums' pointers, which have a reset but no control output.
+``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the path LLR banks, the PE array, the leaf evaluation, the partial sums of one slot, the message rows, the channel memory's column slice, the path LLR slices, the column table's RAM banks and the search candidate checks. So are the partial sums' pointers, which have a reset but no control output.
 
 ``make gl-top`` runs one top-level test, ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64), through cocotb on a netlist of the whole lmt_dl. By default it takes the netlist that ``make synth-lmt_dl`` writes, and ``GL_TOP_NETLIST`` names another one.
 
@@ -626,6 +626,14 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - synthesized, this revision
      - 2
      - 0
+   * - code_ctor
+     - synthesized, this revision
+     - 4
+     - 0
+   * - crc_unit_dl
+     - synthesized, this revision
+     - 4
+     - 0
    * - rate_recovery
      - synthesized, this revision
      - 8
@@ -635,7 +643,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 1
      - 0
 
-ch_pack failed the check in the previous round: rmw_half_q and rmw_acc_q, the half and the accumulate flag of the channel memory's read-modify-write stage, had no reset and are ports since the channel memory's split. They now have a reset, and the check passes. rate_recovery fails in the same way. The half and accumulate flags of its channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of its LLR-done report (rr_fe_llr_done_id) come from registers without a reset that load with the stage's payload, and they stay unknown for six to seven cycles after the reset is released, while the enables and valids that qualify them are known. They need a reset like ch_pack's flags. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py finds nothing to check and fails, and the build is now listed with those that have no reset. The builds with a reset that are not in the table (code_ctor, crc_unit_dl, llr_slice) have not been checked on this revision.
+ch_pack failed the check in the previous round: rmw_half_q and rmw_acc_q, the half and the accumulate flag of the channel memory's read-modify-write stage, had no reset and are ports since the channel memory's split. They now have a reset, and the check passes. rate_recovery fails in the same way. The half and accumulate flags of its channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of its LLR-done report (rr_fe_llr_done_id) come from registers without a reset that load with the stage's payload, and they stay unknown for six to seven cycles after the reset is released, while the enables and valids that qualify them are known. They need a reset like ch_pack's flags. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py finds nothing to check and fails, and the build is now listed with those that have no reset. So every build with a reset has been checked on this revision, and only rate_recovery fails.
 
 The result writer failed its first check: five one-bit outputs stayed X through all 16 cycles, the table and message half selects that go with its read enables and releases (rw_psum_blk_half, rw_ctor_map_half, rw_ctor_tbl_release_half, rw_psum_msg_release_half) and core_fe_res_last beside core_fe_res_valid. They came from flip-flops without a reset. The half registers now have a reset, and the last flag of a result beat is held low while no beat is valid, and the check of the new netlist passes with every output known.
 

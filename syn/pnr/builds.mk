@@ -419,4 +419,4 @@ result_writer_dl_BUDGET_FROM = lmt_dl
 # outputs are slot pointers and stage selects), so the check finds nothing to
 # look at there too.
 GL_RESET_NONE = llr_buffer_dl llr_buffer_ul llr_bank_even llr_bank_odd_ul llr_bank_odd_dl pe_array leaf_eval psum_slot msg_rows ch_slice search_cand \
-  crc_col_ram crc_pay_ram psum_ptr
+  crc_col_ram crc_pay_ram psum_ptr llr_slice

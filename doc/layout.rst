@@ -639,7 +639,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 8
      - rr_ch_wr_half and rr_ch_wr_acc in cycles 1 to 7, rr_fe_llr_done_id in cycles 1 to 6
    * - child_sort
-     - routed, earlier revision
+     - synthesized, this revision
      - 1
      - 0
 

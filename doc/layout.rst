@@ -344,6 +344,20 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 177 min after the restart
+   * - search_dup (port budget from lmt_dl)
+     - this one
+     - 8,773
+     - 126,865
+     - 290,108
+     - 43.7 %
+     - 8.309 / 0
+     - 0.302 / 0
+     - 12.031 / 0
+     - 0.192 / 0
+     - 0
+     - 0
+     - connected
+     - 208 min after the restart
    * - llr_buffer_dl (16 macros, 918,357 µm²)
      - earlier
      - 2,996
@@ -387,9 +401,9 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 37 min
 
-The three builds marked earlier were routed on earlier revisions, before port budgets, with the constraints' own port delays on every port, and have not been routed on this one. Their RTL is unchanged since, but leaf_eval and child_sort now take a port budget, so their figures are not those of their current definition. So nine of the 45 builds pass on this revision, and the routed builds are far from covering the block.
+The three builds marked earlier were routed on earlier revisions, before port budgets, with the constraints' own port delays on every port, and have not been routed on this one. Their RTL is unchanged since, but leaf_eval and child_sort now take a port budget, so their figures are not those of their current definition. So ten of the 45 builds pass on this revision, and the routed builds are far from covering the block.
 
-``make synth`` of this revision finished two hours into this round, so the layouts started before it took their port budgets from the make synth netlists of an intermediate revision (after the splits of the PM unit, the partial sums, the search controller and the result writer, before the later ones). There ``make pnr-budgets-lmt_dl`` had written the budgets of the search controller's parts, both code construction builds, the column table's RAM banks, crc_unit_dl and result_writer_dl, and ``make pnr-budgets-lmt_ul``, run again at the start of this round (worst setup slack +3.643 ns after buffering), those of every lmt_ul unit that the netlist already had in its current form. It failed, as it should, for core_idle, ch_pack, ch_slice, llr_ctrl, llr_slice and pm_ctrl. On this revision's netlists, ``make pnr-budgets-lmt_dl`` and ``-lmt_ul`` (+3.882 and +4.446 ns, as make synth reports) wrote every budget of both tops. Compared port by port, the two sets of files differ by up to 1.85 ns (the path LLR banks), and by up to 0.53 ns in the direction that makes a port's budget tighter on this revision (tree_seq). For the builds that pass with the earlier budgets (search_rec, search_issue, search_order, crc_col_ram and crc_pay_ram), this revision's files are at most 0.23 ns tighter on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
+``make synth`` of this revision finished two hours into this round, so the layouts started before it took their port budgets from the make synth netlists of an intermediate revision (after the splits of the PM unit, the partial sums, the search controller and the result writer, before the later ones). There ``make pnr-budgets-lmt_dl`` had written the budgets of the search controller's parts, both code construction builds, the column table's RAM banks, crc_unit_dl and result_writer_dl, and ``make pnr-budgets-lmt_ul``, run again at the start of this round (worst setup slack +3.643 ns after buffering), those of every lmt_ul unit that the netlist already had in its current form. It failed, as it should, for core_idle, ch_pack, ch_slice, llr_ctrl, llr_slice and pm_ctrl. On this revision's netlists, ``make pnr-budgets-lmt_dl`` and ``-lmt_ul`` (+3.882 and +4.446 ns, as make synth reports) wrote every budget of both tops. Compared port by port, the two sets of files differ by up to 1.85 ns (the path LLR banks), and by up to 0.53 ns in the direction that makes a port's budget tighter on this revision (tree_seq). For the builds that pass with the earlier budgets (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram), this revision's files are at most 0.23 ns tighter on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
 
 First attempts on this revision that missed:
 
@@ -397,7 +411,7 @@ First attempts on this revision that missed:
 - search_rec stopped in clock tree synthesis: hold repair reached the flow's buffer cap after 543 hold buffers (+25.6 % of the cell area), most of them on inputs that go straight into the record registers with an early arrival from the top. The second attempt raises the cap (``PNR_MAX_BUFFER_PERCENT=100``).
 - csr_dl (37,580 cells, the result queue now a two-port 256 x 32 macro) stopped in global routing with 1,821 overflows, 1,005 of them on Metal4 and 429 on Metal2, while Metal4 as a whole was 2.6 % used, so the overflow sits around the macro. The second attempt gives the macro a 70 µm halo and the cells 30 % utilization.
 
-search_rec passes with its second attempt (above), and so do search_issue and llr_buffer_ul (the 2,300 µm core). This round continued the layouts that the previous one had left in detailed routing or at its end from their last finished step (search_dup, search_order, search_issue, search_cand, axi_mgr and llr_buffer_ul), and search_order passes with its first attempt. It started csr_dl (second attempt), code_ctor_dl and result_writer_dl, the lmt_ul units leaf_reduce, pe_array, rate_recovery, psum_ptr, result_writer and crc_unit with the earlier budgets, and once this revision's budgets were written, psum_slot and ch_slice. At the cut, search_dup, search_cand, axi_mgr, csr_dl and code_ctor_dl were in the detailed router's first passes with 4,400 to 13,000 violations (search_dup in its fourth pass), crc_unit, pe_array, psum_ptr and result_writer_dl had finished clock tree synthesis, and leaf_reduce, result_writer, rate_recovery, ch_slice and psum_slot were stopped in placement and clock tree synthesis to give the others the machine. None of them counts. The other builds (code_ctor, crc_unit_dl, tree_seq, msg_rows, psum_log, the path LLR banks, the PM unit's parts, llr_slice, llr_ctrl, ch_pack, core_idle, crc_cols_ctrl and llr_ctrl_dl) were not started in this round.
+search_rec passes with its second attempt (above), and so do search_issue and llr_buffer_ul (the 2,300 µm core). This round continued the layouts that the previous one had left in detailed routing or at its end from their last finished step (search_dup, search_order, search_issue, search_cand, axi_mgr and llr_buffer_ul), and search_order and search_dup pass with their first attempts. It started csr_dl (second attempt), code_ctor_dl and result_writer_dl, the lmt_ul units leaf_reduce, pe_array, rate_recovery, psum_ptr, result_writer and crc_unit with the earlier budgets, and once this revision's budgets were written, psum_slot and ch_slice. At the cut, search_cand, axi_mgr, csr_dl and code_ctor_dl were in the detailed router's first passes with 9,000 to 19,000 violations, crc_unit, pe_array, psum_ptr and result_writer_dl had finished clock tree synthesis, and leaf_reduce, result_writer, rate_recovery, ch_slice and psum_slot were stopped in placement and clock tree synthesis to give the others the machine. None of them counts. The other builds (code_ctor, crc_unit_dl, tree_seq, msg_rows, psum_log, the path LLR banks, the PM unit's parts, llr_slice, llr_ctrl, ch_pack, core_idle, crc_cols_ctrl and llr_ctrl_dl) were not started in this round.
 
 In the previous round, with port budgets from the netlists of the revision before, runs that were stopped before they finished had these worst setup slacks after global routing: path_mgr +0.53 ns (−2.71 ns with the constraints' own port delays), pe_array +0.89 ns, survivor_sel +2.68 ns and tree_seq +1.89 ns. They are not passes, since no detailed routing finished, but they show that the budgets remove the port-to-port misses described below.
 

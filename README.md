@@ -55,7 +55,7 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and of the branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 12.5 mm² for lmt_dl and 13.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +4.45 ns, before placement). The layout flow (`make pnr`) lists unit builds of at most about 40,000 cells that together contain every module shape of both tops (`make pnr-cover`), but only nine of them pass on this revision, so the routed builds do not yet cover the block (see the known issues). One L = 8 search test passes on the synthesized netlist of the whole of lmt_dl (`make gl-top`). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test, except one job whose LLRs the specification leaves undefined (see the known issues). Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements at 10,000 frames a point (`make bler`). Four SymbiYosys proofs pass (`make formal`), and `make coverage` reaches 99.9 % of the line and of the branch points of rtl/ after the listed exclusions and hits every listed cover point. The full-size synthesis of both tops (`make synth`) comes to 12.5 mm² for lmt_dl and 13.8 mm² for lmt_ul, macros included, with the path LLRs and the downlink result queue in SRAM macros, and after fanout buffering no path fails 15.625 ns at the slow corner (worst setup slack +3.88 ns and +4.45 ns, before placement). The layout flow (`make pnr`) lists unit builds of at most about 40,000 cells that together contain every module shape of both tops (`make pnr-cover`), but only ten of them pass on this revision, so the routed builds do not yet cover the block (see the known issues). One L = 8 search test passes on the synthesized netlist of the whole of lmt_dl (`make gl-top`). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1); with 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
 
 ## Running the checks
 
@@ -106,7 +106,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 
 - `make synth` of this revision ran end to end as `make -j2 synth SYNTH_CORES=3`, both tops side by side on a machine shared with layout runs (load average 20 to 28 on eight cores): about 76 minutes of Yosys for each top and 114 minutes in all, with the buffering and timing step. Against the revision before the memory and control splits, the path LLR memory went from 5.59 to 4.32 mm² (lmt_dl) and from 7.26 to 5.48 mm² (lmt_ul), and the PM unit from 1.27 to 1.00 mm², with the same flip-flops (one fewer in each top), while every other unit stayed within 0.01 mm². Those splits moved logic into submodules with the same behaviour, and where in the mapping the saving comes from has not been traced. The worst paths start at the result queue macro (lmt_dl, register to output through the AXI4-Lite read data) and in the leaf reduction (lmt_ul, register to register). Before buffering the worst slack is now +3.88 ns (lmt_dl) and +4.69 ns (lmt_ul), where the revision before had −73.9 and −117.2 ns on the unbuffered select nets of wide multiplexers.
 - Area: the channel memory stays in flip-flops by design and is the largest array outside the macros (1.55 mm² in lmt_dl and 2.69 mm² in lmt_ul, and lmt_llr_mem with it 4.32 and 5.48 mm², of which 1.62 mm² are the 32 path LLR macros). The downlink column table, 5,040 bits of columns and 1,344 bits of payload indices, is registers (0.75 mm² with its walk), because the CRC unit reads eight columns a cycle. The path LLR banks are on 64 x 64 macros whatever their fill, so the even banks of both tops (24 words of two 64 x 64 macros) leave 62 % of their macros empty, and lmt_dl's odd banks (16 words) 75 %.
-- Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. The units above the build size are split, and `make pnr-cover` finds every module shape of both tops with logic of its own in at least one of the 45 builds (the three units that are only wiring between their parts, the search controller, the partial sums and the PM unit, are synthesized but not routed, like lmt_core). On this revision nine builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: reset_sync, llr_ingest, csr_ul, crc_pay_ram, crc_col_ram, search_rec (second attempt, larger hold buffer cap), search_issue (second attempt, core sized for its 1,905 pins), search_order and llr_buffer_ul (second attempt, 2,300 µm core). The lmt_dl builds among them took their port budgets from the netlist of an intermediate revision, which differ from this revision's by less than each build's slack (not timed again). llr_buffer_dl, leaf_eval and child_sort passed on earlier revisions, before port budgets, and have not been routed again. csr_dl missed its first attempt (global routing overflow around its result queue macro), and its second attempt, with a wider macro halo, was in detailed routing at the cut, as were search_dup, search_cand, axi_mgr and code_ctor_dl. crc_unit, path_mgr and msg_rows missed in an earlier round with the constraints' own port delays (msg_rows's second attempt, with a wider halo, is set up and not run). Of the other 36 builds, 14 were started in this round and not finished, and 22 have had no layout run on this revision, so the routed builds do not cover the block, and there is no release version.
+- Layout (`make pnr`, doc/layout.rst): both tops are well over 40,000 cells and have no N_MAX parameter for a reduced build, so units are routed one by one. The units above the build size are split, and `make pnr-cover` finds every module shape of both tops with logic of its own in at least one of the 45 builds (the three units that are only wiring between their parts, the search controller, the partial sums and the PM unit, are synthesized but not routed, like lmt_core). On this revision ten builds pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners: reset_sync, llr_ingest, csr_ul, crc_pay_ram, crc_col_ram, search_rec (second attempt, larger hold buffer cap), search_issue (second attempt, core sized for its 1,905 pins), search_order, search_dup and llr_buffer_ul (second attempt, 2,300 µm core). The lmt_dl builds among them took their port budgets from the netlist of an intermediate revision, which differ from this revision's by less than each build's slack (not timed again). llr_buffer_dl, leaf_eval and child_sort passed on earlier revisions, before port budgets, and have not been routed again. csr_dl missed its first attempt (global routing overflow around its result queue macro), and its second attempt, with a wider macro halo, was in detailed routing at the cut, as were search_cand, axi_mgr and code_ctor_dl. crc_unit, path_mgr and msg_rows missed in an earlier round with the constraints' own port delays (msg_rows's second attempt, with a wider halo, is set up and not run). Of the other 35 builds, 13 were started in this round and not finished, and 22 have had no layout run on this revision, so the routed builds do not cover the block, and there is no release version.
 - Gate-level checks: `make gl-top` passes. The L = 8 searches of low_half_then_bit_zero_list_size_8 (2,031 cycles) ran on this revision's make synth netlist of lmt_dl in Icarus, in 1,579 s on a loaded machine. Started from X in Icarus, the netlists of 29 builds of this revision leave reset with every control output known (`make gl-reset-<build>`): reset_sync, llr_ingest and csr_ul routed, and csr_dl, axi_mgr, the four clocked parts of the search controller, code_ctor_dl, core_idle, pm_ctrl, crc_cols_ctrl, llr_ctrl_dl, ch_pack (whose two flags now have a reset), llr_ctrl, crc_unit, leaf_reduce, result_writer, result_writer_dl, tree_seq, psum_log, pm_lane, pm_commit, survivor_sel, path_mgr, child_sort, code_ctor and crc_unit_dl synthesized, which is every build with a reset but one. rate_recovery fails: rr_ch_wr_half, rr_ch_wr_acc and rr_fe_llr_done_id come from registers without a reset that load with their stage's payload, and stay unknown for six to seven cycles after the reset is released, while the enables and valids that qualify them are known. They need a reset like ch_pack's flags. psum_ptr has no control output to check, and the other builds have no reset. The whole tops passed this check on the make synth netlists of an earlier revision (9 control outputs of lmt_dl and 16 of lmt_ul, none unknown, `make gl-reset-lmt_dl` and `-lmt_ul`), and have not been checked on this revision's, which take about 10 GB each in Icarus.
 - `make synth` times the netlist after OpenROAD has buffered it for fanout only (no placement and no timing repair), so the raw slack before buffering, which the report keeps as one line, means little. Reset recovery and removal are not checked before placement, and the constraints cut every path from rst_n.
 - `bash .ci/run` on a clean clone of this revision's RTL and tests (CI=true, no HOME), run under `taskset -c 0-3` while the other four cores carried layout and gate-level runs, took 2,931 s: lint 23 s, test 2,312 s for 453 tests (elaboration beside it), formal 131 s, coverage report 4 s and mutants 454 s (29 killed, M17 and M36 waived). On two cores it was last timed on an earlier revision, at 4,451 s (test 2,442 s, formal 315 s, coverage 863 s, mutants 805 s), inside CI's 120 minutes but far from the half hour CI aims at, and three stages have been shortened since. The test stage now runs with `LMT_COVERAGE=1`, so the top-level cases run once, on the coverage builds, and the coverage stage only reports their data. Side by side on two cores each, at a load average that fell from 37 to 15 on eight cores, `make test-top` on the plain builds took 3,451 s (1,609 s of CPU) and `make coverage` 3,586 s (1,877 s of CPU, of which the report is about 10 s), so CI saves about the first figure and its top-level cases take about 4 % longer. The proofs run two at a time, the longest first: back to back on two cores at a load average of about 25, `make formal` took 823 s and `make -j2 formal` 479 s. M05 is now killed by a directed test, and `syn/mutants/run.py --ids M05` took 43 s instead of 473 s, with the plain downlink top already in ccache. In CI no plain build of a top is left in ccache, so M05 builds one first, and the mutant runner starts only one row of each test file in its first round, so that the second downlink row reuses its objects. Most of the remaining time is in the test stage. Its Verilator builds took about 1,500 s of the previous 2,442 s (summed over 29 builds that overlap with simulations), and a core simulation spends about half its time in the Verilated model. A build of the 512 core with OPT_FAST at -O1 instead of -Os took 125 instead of 146 s of CPU, and its list_random_l8 case ran in 27 to 36 s of CPU against 30 to 36 s, which has not been tried on the whole suite.

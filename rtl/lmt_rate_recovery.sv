@@ -440,8 +440,10 @@ module lmt_rate_recovery
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (walk_read_end) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_fe_llr_done_id <= '0;
+    end else if (walk_read_end) begin
       rr_fe_llr_done_id <= job_q.job.id;
     end
   end
@@ -457,10 +459,19 @@ module lmt_rate_recovery
     end
   end
 
+  // half and accumulate flags, reset because the channel memory registers them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_half_q <= 1'b0;
+      s1_acc_q  <= 1'b0;
+    end else if (walk_go) begin
+      s1_half_q <= job_q.ch_half;
+      s1_acc_q  <= walk_gather_q ? gather_acc : walk_acc_q;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (walk_go) begin
-      s1_half_q <= job_q.ch_half;
-      s1_acc_q <= walk_gather_q ? gather_acc : walk_acc_q;
       s1_reverse_q <= walk_gather_q;
       s1_rot_q <= walk_gather_q ? gather_rot : walk_rot;
       s1_read_q <= lane_read;

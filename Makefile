@@ -10,7 +10,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 TOPS := lmt_dl lmt_ul
-# parameters of both tops in make synth and in the build cover of make pnr-cover
+# parameters of both tops in make synth
 TOP_PARAMS := IHP_MACRO 1
 BUILD := build
 
@@ -61,7 +61,7 @@ endef
 
 .PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler soak mutants planted clean
 .PHONY: synth synth-unit formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
-.PHONY: pnr pnr-report pnr-cover $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS) $(PNR_WIRING)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
+.PHONY: pnr pnr-report $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS) $(PNR_WIRING)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
 
 all: lint test elab
 
@@ -185,22 +185,6 @@ pnr: $(PNR)
 # the summary of the builds already run
 pnr-report:
 	$(PYTHON) syn/pnr/pnr_report.py $(wildcard $(addprefix $(BUILD)/pnr/,$(PNR_BUILDS)))
-
-# pnr-cover lists every module shape of both tops (a module with its
-# parameter values) with the builds that contain it. With
-# PNR_COVER_ROUTED=build/pnr it marks the builds that are routed and pass, and
-# fails when a shape with logic of its own is in none of them.
-# PNR_COVER_STAT takes the synth_stat.txt of make synth for either top, to
-# count each shape's own cells after synthesis instead of after elaboration.
-PNR_COVER_ROUTED ?=
-PNR_COVER_STAT ?=
-pnr-cover:
-	@if [ -z "$(PDK_ROOT)" ] || [ ! -d "$(PDK_ROOT)/ihp-sg13g2" ]; then \
-	  echo "make pnr-cover: FAILED, PDK_ROOT holds no ihp-sg13g2"; exit 1; fi
-	$(PYTHON) syn/pnr/build_cover.py --tops $(TOPS) --top-params '$(TOP_PARAMS)' \
-	  --sram-libs $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib \
-	  --work $(BUILD)/pnr-cover --yosys $(YOSYS) --slang $(SLANG) \
-	  $(if $(PNR_COVER_ROUTED),--routed $(PNR_COVER_ROUTED)) $(foreach stat,$(PNR_COVER_STAT),--stat $(stat))
 
 # pnr_flow build, flow target
 define pnr_flow

@@ -162,9 +162,315 @@ A unit's ports become the build's pins. A unit that faces the block's ports or a
      - lmt_result_writer, N_MAX = 512, CRC_ILV = 1
      - result writer of lmt_dl
 
-The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. A parent that is only wiring adds nothing to the cover, and its own build would be its whole hierarchy, several times the build size. So the search controller, the partial sums and the PM unit are listed in ``PNR_WIRING``, where ``make pnr-synth-<build>`` gives their cell count and ``make pnr`` does not route them, and lmt_core, the channel memory and the path LLR memory have no build at all. The wires between units are routed by no build. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed at 218,582 cells. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 100,943 cells less buffers against 101,986 as one module. An earlier cut into eight group modules came to about 150,000, because the parity select of the bank words, shared once in the unsplit module, was repeated in every group. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. doc/architecture.rst describes each split.
+The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. A parent that is only wiring has no logic of its own to route, and its own build would be its whole hierarchy, several times the build size. So the search controller, the partial sums and the PM unit are listed in ``PNR_WIRING``, where ``make pnr-synth-<build>`` gives their cell count and ``make pnr`` does not route them, and lmt_core, the column table, the channel memory and the path LLR memory have no build at all. The wires between units are routed by no build. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed at 218,582 cells. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 100,943 cells less buffers against 101,986 as one module. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. Lumut-SCL microarchitecture describes each split with its unit.
 
-``make pnr-cover`` checks that the list contains every module of both tops. It elaborates lmt_dl and lmt_ul with the parameters of ``make synth``, and every build, with the flow's read_slang arguments, and lists every module shape (a module with its parameter values), its instances and the builds whose hierarchy contains it. Own cells (the cells other than submodule instances, macros included) come from Yosys after proc and opt_clean, or from make synth's statistics when ``PNR_COVER_STAT`` names them. A build at another N_MAX with the same submodules below it also covers a shape, and the row names that size. With ``PNR_COVER_ROUTED=build/pnr``, only builds that have the flow's final files, pass their report and match their current definition count, and the target fails when a shape with logic of its own is in none of them.
+The next table names, for every module of both tops, the build whose hierarchy contains it. It is kept by hand from the file lists (rtl/lmt_dl.f, rtl/lmt_ul.f and rtl/lmt_core.f), the module instances and syn/pnr/builds.mk, so a new module or build needs its row here. Where a build has another N_MAX than the top gives the module, the build has the same logic and submodules at another size, and the entry names that size. A module that sits in several places has a row for each place. The packages are not modules and are left out. Of the builds that contain a module, only those that pass (Results, below) count as its layout.
+
+.. list-table:: Build of every module of both tops
+   :header-rows: 1
+   :widths: 22 34 22 22
+
+   * - module
+     - instantiated in (instances, where more than one)
+     - build in lmt_dl
+     - build in lmt_ul
+   * - lmt_dl
+     - top
+     - no build, wiring
+     - -
+   * - lmt_ul
+     - top
+     - -
+     - no build, wiring
+   * - lmt_reset_sync
+     - top
+     - reset_sync
+     - reset_sync
+   * - lmt_csr_dl
+     - lmt_dl
+     - csr_dl
+     - -
+   * - lmt_ram_2p
+     - lmt_csr_dl, result queue
+     - csr_dl
+     - -
+   * - lmt_llr_ingest
+     - lmt_dl
+     - llr_ingest
+     - -
+   * - lmt_llr_buffer
+     - top
+     - llr_buffer_dl
+     - llr_buffer_ul
+   * - lmt_ram_2p
+     - lmt_llr_buffer, banks (8)
+     - llr_buffer_dl
+     - llr_buffer_ul
+   * - lmt_search_ctrl
+     - lmt_dl
+     - wiring only, not routed
+     - -
+   * - lmt_search_cand
+     - lmt_search_ctrl
+     - search_cand
+     - -
+   * - lmt_search_order
+     - lmt_search_ctrl
+     - search_order
+     - -
+   * - lmt_search_issue
+     - lmt_search_ctrl
+     - search_issue
+     - -
+   * - lmt_search_rec
+     - lmt_search_ctrl
+     - search_rec
+     - -
+   * - lmt_search_dup
+     - lmt_search_ctrl
+     - search_dup
+     - -
+   * - lmt_csr_ul
+     - lmt_ul
+     - -
+     - csr_ul
+   * - lmt_axi_mgr
+     - lmt_ul
+     - -
+     - axi_mgr
+   * - lmt_ul_fetch
+     - lmt_axi_mgr
+     - -
+     - axi_mgr
+   * - lmt_ilv_geom
+     - lmt_ul_fetch
+     - -
+     - axi_mgr
+   * - lmt_fifo
+     - lmt_axi_mgr, write-back queue
+     - -
+     - axi_mgr
+   * - lmt_ul_writeback
+     - lmt_axi_mgr
+     - -
+     - axi_mgr
+   * - lmt_core
+     - top
+     - no build, wiring
+     - no build, wiring
+   * - lmt_core_idle
+     - lmt_core
+     - core_idle
+     - core_idle
+   * - lmt_code_ctor
+     - lmt_core
+     - code_ctor_dl
+     - code_ctor (N_MAX = 512)
+   * - lmt_code_params
+     - lmt_code_ctor
+     - code_ctor_dl
+     - code_ctor (N_MAX = 512)
+   * - lmt_info_walk
+     - lmt_code_ctor
+     - code_ctor_dl
+     - code_ctor (N_MAX = 512)
+   * - lmt_rom
+     - lmt_info_walk, reliability ROM
+     - code_ctor_dl
+     - code_ctor (N_MAX = 512)
+   * - lmt_info_scan
+     - lmt_code_ctor
+     - code_ctor_dl
+     - code_ctor (N_MAX = 512)
+   * - lmt_ram_1p
+     - lmt_code_ctor, frozen-map tables (4)
+     - code_ctor_dl
+     - code_ctor (N_MAX = 512)
+   * - lmt_crc_cols
+     - lmt_core of lmt_dl
+     - no build, wiring
+     - -
+   * - lmt_crc_cols_ctrl
+     - lmt_crc_cols
+     - crc_cols_ctrl
+     - -
+   * - lmt_rom
+     - lmt_crc_cols_ctrl, interleaver ROM
+     - crc_cols_ctrl
+     - -
+   * - lmt_ram_1p
+     - lmt_crc_cols, column banks (8)
+     - crc_col_ram
+     - -
+   * - lmt_ram_1p
+     - lmt_crc_cols, payload index banks (8)
+     - crc_pay_ram
+     - -
+   * - lmt_rate_recovery
+     - lmt_core
+     - rate_recovery (N_MAX = 1024)
+     - rate_recovery
+   * - lmt_ilv_geom
+     - lmt_rate_recovery
+     - rate_recovery (N_MAX = 1024)
+     - rate_recovery
+   * - lmt_fifo
+     - lmt_rate_recovery, prepared-job queue
+     - rate_recovery (N_MAX = 1024)
+     - rate_recovery
+   * - lmt_tree_seq
+     - lmt_core
+     - tree_seq (N_MAX = 1024)
+     - tree_seq
+   * - lmt_sched_build
+     - lmt_tree_seq
+     - tree_seq (N_MAX = 1024)
+     - tree_seq
+   * - lmt_ram_2p
+     - lmt_tree_seq, leaf schedule
+     - tree_seq (N_MAX = 1024)
+     - tree_seq
+   * - lmt_pe_array
+     - lmt_core
+     - pe_array
+     - pe_array
+   * - lmt_leaf_reduce
+     - lmt_core
+     - leaf_reduce
+     - leaf_reduce
+   * - lmt_llr_mem
+     - lmt_core
+     - no build, wiring
+     - no build, wiring
+   * - lmt_llr_ctrl
+     - lmt_llr_mem
+     - llr_ctrl_dl
+     - llr_ctrl
+   * - lmt_llr_slice
+     - lmt_llr_mem (4)
+     - llr_slice
+     - llr_slice
+   * - lmt_ram_1p
+     - lmt_llr_mem, even banks (8)
+     - llr_bank_even
+     - llr_bank_even
+   * - lmt_ram_1p
+     - lmt_llr_mem, odd banks (8)
+     - llr_bank_odd_dl
+     - llr_bank_odd_ul
+   * - lmt_ch_mem
+     - lmt_llr_mem
+     - no build, wiring
+     - no build, wiring
+   * - lmt_ch_pack
+     - lmt_ch_mem
+     - ch_pack (N_MAX = 1024)
+     - ch_pack
+   * - lmt_ch_slice
+     - lmt_ch_mem (8)
+     - ch_slice (N_MAX = 1024)
+     - ch_slice
+   * - lmt_psum
+     - lmt_core
+     - wiring only, not routed
+     - wiring only, not routed
+   * - lmt_psum_slot
+     - lmt_psum (8)
+     - psum_slot (N_MAX = 1024)
+     - psum_slot
+   * - lmt_psum_ptr
+     - lmt_psum
+     - psum_ptr (N_MAX = 1024)
+     - psum_ptr
+   * - lmt_psum_log
+     - lmt_psum
+     - psum_log (N_MAX = 1024)
+     - psum_log
+   * - lmt_ram_1p
+     - lmt_psum_log, slot log (2)
+     - psum_log (N_MAX = 1024)
+     - psum_log
+   * - lmt_msg_rows
+     - lmt_psum
+     - msg_rows (N_MAX = 1024)
+     - msg_rows
+   * - lmt_ram_1p
+     - lmt_msg_rows, message rows (4)
+     - msg_rows (N_MAX = 1024)
+     - msg_rows
+   * - lmt_pm_unit
+     - lmt_core
+     - wiring only, not routed
+     - wiring only, not routed
+   * - lmt_pm_ctrl
+     - lmt_pm_unit
+     - pm_ctrl
+     - pm_ctrl
+   * - lmt_pm_lane
+     - lmt_pm_unit (8)
+     - pm_lane
+     - pm_lane
+   * - lmt_leaf_eval
+     - lmt_pm_lane
+     - leaf_eval, pm_lane
+     - leaf_eval, pm_lane
+   * - lmt_child_sort
+     - lmt_pm_unit (2)
+     - child_sort
+     - child_sort
+   * - lmt_survivor_sel
+     - lmt_pm_unit
+     - survivor_sel
+     - survivor_sel
+   * - lmt_path_mgr
+     - lmt_pm_unit
+     - path_mgr
+     - path_mgr
+   * - lmt_pm_commit
+     - lmt_pm_unit
+     - pm_commit
+     - pm_commit
+   * - lmt_fifo
+     - lmt_pm_commit, decision queue
+     - pm_commit
+     - pm_commit
+   * - lmt_crc_unit
+     - lmt_core
+     - crc_unit_dl
+     - crc_unit
+   * - lmt_crc_min_tree
+     - lmt_crc_unit (3)
+     - crc_unit_dl
+     - crc_unit
+   * - lmt_fifo
+     - lmt_crc_unit, result queue
+     - crc_unit_dl
+     - crc_unit
+   * - lmt_result_writer
+     - lmt_core
+     - result_writer_dl
+     - result_writer
+   * - lmt_rw_trace
+     - lmt_result_writer
+     - result_writer_dl
+     - result_writer
+   * - lmt_rw_compact
+     - lmt_result_writer
+     - result_writer_dl
+     - result_writer
+   * - lmt_fifo
+     - lmt_rw_compact, frozen-map queue
+     - result_writer_dl
+     - result_writer
+   * - lmt_rw_payload
+     - lmt_result_writer
+     - result_writer_dl
+     - result_writer
+   * - lmt_fifo
+     - lmt_rw_payload, beat queue
+     - result_writer_dl
+     - result_writer
+
 
 The PE array, the leaf evaluation and the search candidate checks have no clock port. The constraints then create clk as a virtual clock, which times their port-to-port paths against their budgets. The PE array, for example, gets its operands from the path LLR macros at 6.7 to 6.9 ns and must deliver its outputs 2.8 ns before the edge, so it has about 6 ns, where treating its ports as the top's would give it 3.125 ns.
 
@@ -173,7 +479,7 @@ Port budgets
 
 The ports of a core unit face other units, and a path between two of them is one register-to-register path of the top, which make synth times whole. Treated as the top's ports, they got only 3.125 ns for a path from an input port to an output port, which crc_unit, path_mgr and the clockless PE array cannot meet although their paths pass in the top. So such a build takes its port delays from the top's own timing. ``make pnr-budgets-lmt_ul`` (and ``-lmt_dl``) reads the netlist that ``make synth-<top>`` wrote, with the same constraints and the same fanout buffering as make synth's timing step, and syn/pnr/budget.tcl writes one file per build into build/pnr/budgets. For every input of the unit, the input delay is the arrival time at the pin that drives it in the top (latest for the maximum, earliest for the minimum). For every output, the output delay is the cycle less the required time of its loads outside the unit, and the minimum output delay is the hold requirement of those loads. A bus gets its worst bit, so a build at a reduced size takes the same file, and a unit with several instances gets the worst of them. ``<build>_BUDGET_PATH`` limits the instances to those whose path matches a pattern, for a module such as lmt_ram_1p that the top also uses elsewhere. The builds name their top in ``<build>_BUDGET_FROM``, and syn/constraints.sdc sources the file after its own port delays. A path through a unit from an input to an output then has the time that the top leaves it, the unit's own delay in the top plus the top's slack on that path, and the wires between units, which no build routes, are not in it.
 
-Because make synth keeps every module as a level of hierarchy, a submodule of a split unit takes its budget from the top directly, like any other unit. An earlier attempt took those budgets from the parent's own build, and OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need. A build whose module the netlist does not contain, because the netlist is older than the RTL, gets no file, and the target fails after writing the others.
+Because make synth keeps every module as a level of hierarchy, a submodule of a split unit takes its budget from the top directly, like any other unit. Budgets taken from the parent's own build are not an option, because OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need. A build whose module the netlist does not contain, because the netlist is older than the RTL, gets no file, and the target fails after writing the others.
 
 Floorplan and power
 -------------------
@@ -199,7 +505,7 @@ Both checks run outside CI, in Icarus, on the PDK's cell models without timing (
 Results
 -------
 
-The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr_report.py), ``make pnr-synth-<build>`` and ``make gl-reset-<build>``, run on a shared machine whose load average stayed between 15 and 45 on eight cores, so the wall times are several times what an idle machine takes. A build whose unit has not changed since it was routed counts as routed on this revision. Runs that the previous round left unfinished were continued from their last finished flow step, and their wall times cover only the part after it.
+The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr_report.py), ``make pnr-synth-<build>`` and ``make gl-reset-<build>``, run on a shared machine whose load average stayed between 15 and 45 on eight cores, so the wall times are several times what an idle machine takes. A build whose unit has not changed since it was routed counts as routed on this revision. A run that had been stopped was continued from its last finished flow step, and its wall time covers only the part after it.
 
 .. list-table:: Routed builds that pass (``make pnr-<build>``)
    :header-rows: 1
@@ -403,29 +709,52 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
 
 The three builds marked earlier were routed on earlier revisions, before port budgets, with the constraints' own port delays on every port, and have not been routed on this one. Their RTL is unchanged since, but leaf_eval and child_sort now take a port budget, so their figures are not those of their current definition. So ten of the 45 builds pass on this revision, and the routed builds are far from covering the block.
 
-``make synth`` of this revision finished two hours into this round, so the layouts started before it took their port budgets from the make synth netlists of an intermediate revision (after the splits of the PM unit, the partial sums, the search controller and the result writer, before the later ones). There ``make pnr-budgets-lmt_dl`` had written the budgets of the search controller's parts, both code construction builds, the column table's RAM banks, crc_unit_dl and result_writer_dl, and ``make pnr-budgets-lmt_ul``, run again at the start of this round (worst setup slack +3.643 ns after buffering), those of every lmt_ul unit that the netlist already had in its current form. It failed, as it should, for core_idle, ch_pack, ch_slice, llr_ctrl, llr_slice and pm_ctrl. On this revision's netlists, ``make pnr-budgets-lmt_dl`` and ``-lmt_ul`` (+3.882 and +4.446 ns, as make synth reports) wrote every budget of both tops. Compared port by port, the two sets of files differ by up to 1.85 ns (the path LLR banks), and by up to 0.53 ns in the direction that makes a port's budget tighter on this revision (tree_seq). For the builds that pass with the earlier budgets (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram), this revision's files are at most 0.23 ns tighter on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
+The lmt_dl builds that pass (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram) took their port budgets from the ``make synth`` netlist of an intermediate revision. This revision's budget files are at most 0.23 ns tighter for them on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
 
-First attempts on this revision that missed:
+llr_buffer_dl is the build that checks the macro power grid. Every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of its 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected. Every port of the LLR buffers drives an SRAM pin directly and gets only 0.3 ns of earliest input change, so their hold repair needs the raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``), with 613 hold buffers in llr_buffer_dl.
 
-- search_issue stopped in pin placement: its 1,905 pins need 1,829 µm of die edge, and 40 % utilization gave 1,606 µm. The second attempt sets a 500 µm core.
-- search_rec stopped in clock tree synthesis: hold repair reached the flow's buffer cap after 543 hold buffers (+25.6 % of the cell area), most of them on inputs that go straight into the record registers with an early arrival from the top. The second attempt raises the cap (``PNR_MAX_BUFFER_PERCENT=100``).
-- csr_dl (37,580 cells, the result queue now a two-port 256 x 32 macro) stopped in global routing with 1,821 overflows, 1,005 of them on Metal4 and 429 on Metal2, while Metal4 as a whole was 2.6 % used, so the overflow sits around the macro. The second attempt gives the macro a 70 µm halo and the cells 30 % utilization.
+The other 35 builds have no pass on this revision. A build that was stopped before the end of its flow counts as neither a pass nor a miss, and the slack of a stopped build is the last one the flow reported.
 
-search_rec passes with its second attempt (above), and so do search_issue and llr_buffer_ul (the 2,300 µm core). This round continued the layouts that the previous one had left in detailed routing or at its end from their last finished step (search_dup, search_order, search_issue, search_cand, axi_mgr and llr_buffer_ul), and search_order and search_dup pass with their first attempts. It started csr_dl (second attempt), code_ctor_dl and result_writer_dl, the lmt_ul units leaf_reduce, pe_array, rate_recovery, psum_ptr, result_writer and crc_unit with the earlier budgets, and once this revision's budgets were written, psum_slot and ch_slice. At the cut, search_cand, axi_mgr, csr_dl and code_ctor_dl were in the detailed router's first passes with 9,000 to 19,000 violations, crc_unit, pe_array, psum_ptr and result_writer_dl had finished clock tree synthesis, and leaf_reduce, result_writer, rate_recovery, ch_slice and psum_slot were stopped in placement and clock tree synthesis to give the others the machine. None of them counts. The other builds (code_ctor, crc_unit_dl, tree_seq, msg_rows, psum_log, the path LLR banks, the PM unit's parts, llr_slice, llr_ctrl, ch_pack, core_idle, crc_cols_ctrl and llr_ctrl_dl) were not started in this round.
+.. list-table:: Builds without a pass on this revision
+   :header-rows: 1
+   :widths: 20 30 50
 
-In the previous round, with port budgets from the netlists of the revision before, runs that were stopped before they finished had these worst setup slacks after global routing: path_mgr +0.53 ns (−2.71 ns with the constraints' own port delays), pe_array +0.89 ns, survivor_sel +2.68 ns and tree_seq +1.89 ns. They are not passes, since no detailed routing finished, but they show that the budgets remove the port-to-port misses described below.
-
-The builds of the earlier rounds:
-
-leaf_eval had a worst setup slack of −0.18 ns after global routing, on the path from size_log2 to the output word, and the repair after detailed routing brought it to +0.119 ns. child_sort sorts its input ports into its output register in one cycle, so its worst path runs from an input port through the six compare-exchange levels with 9.375 ns left after the input delay. It was at −0.08 ns after global routing and ends at +0.593 ns.
-
-crc_unit misses setup in its first attempt. It was stopped after 1 h 51 min in detailed routing, with 4,955 violations 40 % of the way through the router's first pass, so its DRC count and final slack are not known. After global routing it has 24,117 cells at 46 % utilization, a worst setup slack of −2.56 ns (total −5.05 ns) and a worst hold slack of +0.20 ns. Both failing endpoints are output ports that the unit computes combinationally from its pm_crc_dec input port: crc_pm_dec_ready depends on the number of information bits in the decision through a population count, so the path has 5.3 ns of logic against the 3.125 ns that the constraints leave a port-to-port path. No second attempt was made, because no layout setting shortens that path. It is a property of the unit's interface, and whether it fits in the whole top depends on the PM unit's side of the handshake, which has not been timed together with it.
-
-path_mgr misses setup in its first attempt. After global routing it has 4,026 cells at 49 % utilization, a worst setup slack of −2.71 ns (total −86.5 ns) and a worst hold slack of +0.21 ns. The failing endpoints are the set_slot output ports, which the unit computes combinationally from its set_child input port (the free-slot assignment of second children), with about 5.8 ns of logic against 3.125 ns. The detailed router still had 1,880 violations in its third pass when the build was stopped after 51 min, so its DRC count and final slack are not known. No second attempt was made, because no floorplan setting shortens that path, and registering set_slot would change the PM unit's fork pipeline, which is not a small fix. In the PM unit the path runs from the survivor selection to the commit bit registers within one cycle, and it has not been timed there.
-
-msg_rows misses in its first attempt, in global routing. The macro placer stacks the 16 macros (784 x 64 µm each) in two columns, 144 µm apart, so the standard cells sit in 80 µm channels between them, and every write data and mask bit goes to four macros. After clock tree synthesis the build has 11,281 cells (829 of them hold buffers) and 16 macros at 29 % utilization, a worst setup slack of −0.29 ns (total −1.85 ns) and a worst hold slack of +0.20 ns. The setup path runs from a macro's read port to an rd_bits output port, and the macro alone takes 5.26 ns from its clock to its output at the slow corner. The global router found horizontal overflow in the channels next to the macro pins, and the total overflow in its congestion reports went from 19,532 after 5 extra iterations to 12,350 after 10 and back up to 16,353 after 15, so the build was stopped after 20 of its 30 extra iterations and 36 min. A second attempt has not been run. It would widen the channels with a larger macro halo, which is a floorplan setting.
-
-llr_buffer_dl failed its first attempt in clock tree synthesis: hold repair at the macro inputs reached the flow's cap on inserted buffers with 0.49 ns still missing (8 min). Every port of the unit drives an SRAM pin directly and gets only 0.3 ns of earliest input change. The second attempt raises the cap to the tool's limit (``PNR_MAX_BUFFER_PERCENT=100``) and passes, with 613 hold buffers inserted at the clock tree stage. It is the build that checks the macro power grid: every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of the 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected.
+   * - build
+     - state
+     - best figures and reason
+   * - csr_dl
+     - second attempt stopped in detailed routing
+     - The first attempt (37,580 cells) stopped in global routing with 1,821 overflows, 1,005 of them on Metal4 and 429 on Metal2, while Metal4 as a whole was 2.6 % used, so the overflow sits around the result queue macro. The second attempt gives the macro a 70 µm halo and the cells 30 % utilization.
+   * - search_cand, axi_mgr, code_ctor_dl
+     - stopped in detailed routing
+     - 9,000 to 19,000 violations in the detailed router's first passes, as in csr_dl's second attempt
+   * - crc_unit
+     - stopped after clock tree synthesis
+     - On an earlier revision, with the constraints' own port delays, −2.56 ns setup after global routing (24,117 cells, 46 % utilization), on output ports that the unit computes from its pm_crc_dec input port. crc_pm_dec_ready depends on the number of information bits in the decision through a population count, so the path has 5.3 ns of logic against the 3.125 ns that those delays leave a port-to-port path. The port budget gives that path the time the top leaves it.
+   * - pe_array
+     - stopped after clock tree synthesis
+     - +0.89 ns setup after global routing on an earlier revision, with a port budget
+   * - psum_ptr, result_writer_dl
+     - stopped after clock tree synthesis
+     - none yet
+   * - leaf_reduce, result_writer, rate_recovery, ch_slice, psum_slot
+     - stopped in placement or clock tree synthesis
+     - none yet
+   * - path_mgr
+     - not run on this revision
+     - On an earlier revision, with the constraints' own port delays, −2.71 ns setup after global routing (4,026 cells, 49 % utilization) on the set_slot output ports, which the unit computes from its set_child input port with about 5.8 ns of logic. With a port budget the same revision reached +0.53 ns after global routing and was stopped.
+   * - msg_rows
+     - not run on this revision
+     - On an earlier revision, stopped after 20 of 30 extra iterations of global routing with overflow in the 80 µm channels between its 16 macros, which the macro placer stacked in two columns, and −0.29 ns setup after clock tree synthesis from a macro's read port (5.26 ns clock to output at the slow corner) to an rd_bits output port. The build now gives the macros a 70 µm halo above and below, which has not been run.
+   * - survivor_sel, tree_seq
+     - not run on this revision
+     - +2.68 ns and +1.89 ns setup after global routing on an earlier revision, with a port budget, stopped
+   * - llr_buffer_dl, leaf_eval, child_sort
+     - not run on this revision
+     - passed on earlier revisions (above)
+   * - code_ctor, crc_unit_dl, psum_log, llr_bank_even, llr_bank_odd_ul, llr_bank_odd_dl, pm_ctrl, pm_lane, pm_commit, llr_slice, llr_ctrl, llr_ctrl_dl, ch_pack, core_idle, crc_cols_ctrl
+     - not run on this revision
+     - none yet
 
 .. list-table:: Synthesized, with the Yosys cell count of the flow's synthesis (``make pnr-synth-<build>`` or the synthesis step of ``make pnr-<build>``)
    :header-rows: 1
@@ -649,20 +978,18 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 4
      - 0
    * - rate_recovery
-     - synthesized, this revision
+     - synthesized, before its write-stage flags had a reset
      - 8
-     - rr_ch_wr_half and rr_ch_wr_acc in cycles 1 to 7, rr_fe_llr_done_id in cycles 1 to 6
+     - rr_ch_wr_half and rr_ch_wr_acc in cycles 1 to 7, rr_fe_llr_done_id in cycles 1 to 6, rerun pending
    * - child_sort
      - synthesized, this revision
      - 1
      - 0
 
-ch_pack failed the check in the previous round: rmw_half_q and rmw_acc_q, the half and the accumulate flag of the channel memory's read-modify-write stage, had no reset and are ports since the channel memory's split. They now have a reset, and the check passes. rate_recovery fails in the same way. The half and accumulate flags of its channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of its LLR-done report (rr_fe_llr_done_id) come from registers without a reset that load with the stage's payload, and they stay unknown for six to seven cycles after the reset is released, while the enables and valids that qualify them are known. They need a reset like ch_pack's flags. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py finds nothing to check and fails, and the build is now listed with those that have no reset. So every build with a reset has been checked on this revision, and only rate_recovery fails.
-
-The result writer failed its first check: five one-bit outputs stayed X through all 16 cycles, the table and message half selects that go with its read enables and releases (rw_psum_blk_half, rw_ctor_map_half, rw_ctor_tbl_release_half, rw_psum_msg_release_half) and core_fe_res_last beside core_fe_res_valid. They came from flip-flops without a reset. The half registers now have a reset, and the last flag of a result beat is held low while no beat is valid, and the check of the new netlist passes with every output known.
+rate_recovery is the one build that has not passed. On its last netlist, the half and accumulate flags of its channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of its LLR-done report (rr_fe_llr_done_id) came from registers without a reset that load with the stage's payload, and they stayed unknown for six to seven cycles after the reset was released, while the enables and valids that qualify them were known. Those registers now have a reset in the RTL, and the check of the new netlist is still to be run. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
 
-``make gl-top`` passes on the lmt_dl netlist of this revision's ``make synth``. The case ran its 31,742 ns (2,031 cycles) in 1,579 s of Icarus on a loaded machine, with every check of the test as in RTL, and cocotb's results file gives one test and no failure. The first run on that netlist passed the same case in 1,472 s, but the target failed after it: dv/gl/top_test.py gave cocotb's runner a relative path for the results file, which the runner takes from the test folder, so the file was written one folder deeper than the script read it. The script now gives the absolute path, and the pass above is of the target run again with it. Before this round, ``make gl-top`` had never run to its end.
+The whole tops (``make gl-reset-lmt_dl`` and ``make gl-reset-lmt_ul``) have not been checked on this revision's ``make synth`` netlists, which take about 10 GB each in Icarus.
 
-``make gl-top`` was run once, on a netlist of lmt_dl synthesized before leaf_q of the PM unit had a reset. Icarus simulated about 0.5 cycles a second, and the test failed at cycle 291, when a read of STATUS returned an unknown result-queue count. We followed the unknown value back unit by unit. Each unit's ports were recorded in an RTL run of the same case and replayed on that unit's part of the netlist, starting from X. The PM unit's netlist alone turned the first decision's information count (first_info) unknown, with every input known. Synthesis had folded the commit enable of that count into its adder, and the logic that remains reaches the class and size of leaf_q on reconvergent paths. No value of leaf_q changes the count, but an unknown one makes it unknown in simulation. Replayed together with the column table and fed with the PM unit's decisions from the netlist, the CRC unit read the table at an unknown address and gave the first hit an unknown status, winner and PM gap. On the netlist of the front end, a result with an unknown PM gap made the search controller's record valid unknown, and the result queue took that into its count. With the 18 flip-flops of leaf_q given a reset in a copy of that netlist, the PM unit replayed the first 330 cycles with every output equal to the RTL's. leaf_q now has a reset in the RTL, and the pass above is with it. The same replays of the other units we tried gave no unknown value in an output while it was qualified, or none that changed what the next unit did, but the channel and path LLR memories and the PE array were not replayed. The tree sequencer, leaf reduction, code construction and rate recovery were replayed with known inputs. The column table returned unknown columns only for ranks past the last information bit, and the CRC unit and column table replayed together with known decisions matched the RTL. The message rows of lmt_psum returned unknown bits only at positions that no write had reached, and the result writer, fed with the outputs of the partial sums, code construction and column table replays, gave every result beat equal to the RTL's. The case takes 2,012 cycles in RTL, about 67 minutes at that speed, and no other L = 8 case of the top-level tests that we timed in RTL is shorter.
+``make gl-top`` passes on the lmt_dl netlist of this revision's ``make synth``. The case ran its 31,742 ns (2,031 cycles) in 1,579 s of Icarus on a loaded machine, with every check of the test as in RTL, and cocotb's results file gives one test and no failure.

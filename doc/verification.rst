@@ -7,6 +7,8 @@ All simulation runs under Verilator with assertions enabled (``--assert``), with
 
 The random initial state of a top-level case comes from one of two seeds, 1 or 2 (``+verilator+seed``). The rule is fixed: a case runs under seed 1 when the CRC-32 of its name (as ``zlib.crc32`` computes it) is even and under seed 2 when it is odd, which puts about half of the cases of each module under each seed without running any case twice. ``LMT_INIT_SEED=n`` runs every case under seed n instead, for example to run the whole suite under the other seed.
 
+Verilator runs an asynchronous reset only at an edge, so a reset that starts low in the random initial state would never take effect. Both top-level environments therefore drive rst_n high at time 0 and low from 1 ps, and start clk low at 2 ps, and under Verilator the stages of the reset synchronizer start deasserted, which gives the synchronized reset an edge whatever the initial state. The in-reset checks of the checkers wait for the first rising edge in reset, because Verilator's first evaluation of the random initial state can show them a falling clock edge before any flip-flop has been cleared. Every top-level case except the soak cases has been run under seeds 3 to 8 (``LMT_INIT_SEED=n make test-top JOBS=2``). Every lmt_dl case passed under every seed, and every lmt_ul case under seeds 5, 6 and 7. Under seeds 3, 4 and 8, test_ul_jobs[firmware_example] and test_dl_search[list_size_8] pass with the current checkers, and the other lmt_ul cases have not been run again.
+
 Model self-tests
 ----------------
 
@@ -117,7 +119,7 @@ Three situations need more than this pairing:
 - A job whose LLR read fails is still decoded by the core, from whatever the LLR buffer holds. The monitor records every buffer read of the core (``core_buf_rd_en`` and ``core_buf_rd_addr``, and ``buf_core_rd_llr`` a cycle later) until the core releases the buffer (``core_fe_llr_done``), puts the values back in transmission order by the buffer layout (by address for ilv = 0, by the triangle for ilv = 1), and the model decodes those LLRs. The scoreboard still expects status 0x20 and no payload.
 - After a halt, the jobs fetched behind the halted one are decoded and discarded, and after ``CTRL.RESTART`` the halted job and those behind it are decoded again. Every decode is compared from its start, so a replayed job is compared once per decode. The replay begins with the first read of the halted job's descriptor after the environment writes ``CTRL.RESTART`` (from the memory model's read log), so the ring order goes back to the halted job for the tokens after that read, and tokens of jobs still draining before it continue the old order.
 
-The monitor does not follow a job with an LLR read error when a buffer entry the core read for it holds a value outside [-31, 31], which only an entry that no fetch has written since power-on can hold, or when a position of the job was never read. The specification leaves those LLRs undefined. The job is then skipped, with its trace events up to the first event of the next job, and counted with its reason. Every case writes one line (``core trace:``) to its log, which the pytest case prints, with the decodes followed, how many of them came from the buffer, were replays, ended early or were cut by a reset, and the decodes not followed with their reasons. In a run of 82 top-level cases (``make test-top JOBS=2``), made before test_dl_tables and the column hand-over cases of test_ul_jobs were added, the monitor followed 1,319 decodes, 902 on lmt_dl (85 early-terminated, 2 cut by a reset) and 417 on lmt_ul (5 decoded from the buffer after a read error, 28 replays after a restart, 3 cut by a reset). It did not follow one decode:
+The monitor does not follow a job with an LLR read error when a buffer entry the core read for it holds a value outside [-31, 31], which only an entry that no fetch has written since power-on can hold, or when a position of the job was never read. The specification leaves those LLRs undefined. The job is then skipped, with its trace events up to the first event of the next job, and counted with its reason. Every case writes one line (``core trace:``) to its log, which the pytest case prints, with the decodes followed, how many of them came from the buffer, were replays, ended early or were cut by a reset, and the decodes not followed with their reasons. Over the top-level cases the monitor does not follow one decode:
 
 .. list-table::
    :header-rows: 1
@@ -128,7 +130,7 @@ The monitor does not follow a job with an LLR read error when a buffer entry the
    * - test_ul_control[status_priority_and_exokay], ring index 0 (K = 120, E = 1,600, ilv = 1, SLVERR on every LLR read)
      - The first LLR read was answered SLVERR, so the fetch issued no further LLR reads and most of the job's span was not loaded. It is the first job after power-on, so some buffer entries the core read had never been written and held values outside [-31, 31].
 
-The monitor reads these signals below ``u_core``. All but the PM unit's and the CRC unit's trace signals are nets of lmt_core itself.
+The monitor reads these signals below ``u_core``. All but the PM unit's and the CRC unit's trace signals are nets of lmt_core itself. It reads them every cycle through a private handle of cocotb 2.1.0 (``_handle``), which skips the conversion through a LogicArray, so .ci/run pins that version.
 
 .. list-table::
    :header-rows: 1
@@ -349,7 +351,7 @@ Each downlink soak case reached all 44 (N, mode, L) combinations of lmt_dl, and 
 Formal proofs
 -------------
 
-``make formal`` runs four SymbiYosys proofs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has its own timeout (300 s for survivor_sel_l4, 600 s for llr_ptr, 900 s for child_sort and 1,800 s for path_mgr), and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The timeouts are set for a shared machine, and the inductions run their base case and step side by side on two cores. With a load average of 15 to 25 on eight cores, ``make formal`` took 207 s with path_mgr still at L = 4 (71 s for child_sort, 26 s for survivor_sel_l4, 25 s for path_mgr and 81 s for llr_ptr), and ``make formal-path_mgr`` at L = 8 took 149 s on two cores (taskset -c, 147 s of processor time). With a load average of 30 to 50 the same proofs took 470 s (75 s of processor time), 171 s (36 s), 200 s (35 s) and 332 s (105 s), and path_mgr at L = 8 took 571 s and 765 s on two cores (150 s and 169 s). Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
+``make formal`` runs four SymbiYosys proofs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has its own timeout (300 s for survivor_sel_l4, 600 s for llr_ptr, 900 s for child_sort and 1,800 s for path_mgr), and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The timeouts are set for a shared machine, and the inductions run their base case and step side by side on two cores. ``make -j2 formal`` runs two proofs at a time, the longest (path_mgr) first, and took 479 s on two cores at a load average of about 25 on eight cores. The path_mgr proof at L = 8 takes 2.5 to 13 minutes on two cores, depending on the load, for about 150 s of processor time. At a load average of about 40, llr_ptr reached its 600 s timeout in a serial ``make formal`` and passed after 570 s in ``make -j2 formal``, so a machine that busy can fail the formal stage on time alone. Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
 
 .. list-table::
    :header-rows: 1
@@ -387,9 +389,11 @@ Two limits apply. A proof of both sorters and the merge together did not finish 
 Mutants
 -------
 
-doc/mutants.rst lists 37 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 31 to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run, of this revision with two jobs at a time (1,108 s on a shared machine), 29 are killed, each as its row says, and two survive under waivers with their reasons: M17, a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof, and M36, which a Yosys SAT proof run outside the repository found equivalent. M09 and M26, which survived while only list size 1 was built, are now killed, M26 by the special-leaf list case named in its row.
+The mutant table (Mutants) lists 37 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 31 to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run, of this revision with two jobs at a time (1,108 s on a shared machine), 29 are killed, each as its row says, and two survive under waivers with their reasons: M17, a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof, and M36, which a Yosys SAT proof run outside the repository found equivalent.
 
-The runner finds a row's line by its text. When the text is no longer at the row's line number, it takes the nearest line with the same text and says only that the line moved. The old texts of M04, M23, M24, M26 and M34 occur more than once in their files, so after an edit above them these rows must be checked by hand against the line they were drawn on.
+The runner starts only one row of each test file in its first round, so that the next row of the same file reuses the Verilator objects of the first from ccache. In CI no plain build of a top is in ccache yet, so the first downlink row also pays for that build.
+
+The runner finds a row's line by its text. When the text is no longer at the row's line number, it takes the nearest line with the same text and says only that the line moved. It gives no warning when the text occurs more than once in the file. The old texts of M04, M23, M24, M26 and M34 do, so after an edit above them these rows must be checked by hand against the line they were drawn on.
 
 Planted bugs
 ------------
@@ -496,18 +500,18 @@ Results
    :header-rows: 1
    :widths: 40 30 30
 
-   * - make coverage, 116 top-level cases, 71 points excluded
+   * - make coverage, 118 top-level cases, 73 points excluded
      - Lines
      - Branches
    * - Less the exclusions
-     - 857 of 859 (99.8 %)
-     - 1,584 of 1,586 (99.9 %)
+     - 880 of 881 (99.9 %)
+     - 1,589 of 1,590 (99.9 %)
 
-All 118 cover points that are not excluded were hit. The run took 1,718 s of tests with ``make coverage JOBS=2``, coverage builds included, on eight cores shared with other runs (load average about 27 to 30). The run before it, with the 97 cases that the suite held before test_dl_stress and test_ul_stress were added and before the PM unit, the partial sums, the search controller and the result writer were split into submodules, counted 849 of 850 line points and 1,561 of 1,562 branch points with 73 points excluded. An earlier run with 88 cases, before the channel memory, partial sums and survivor selection were rebuilt, counted 796 of 836 line points and 1,510 of 1,569 branch points before the exclusions. Without the stress cases, the cases of test_dl_cover and test_ul_cover are the only ones that reach bit leaves at L = 2, 4 and 8, N = 1,024 punctured at E = 1,023, a reset while the result writer is busy, and both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts. The stress cases now reach the first three as well.
+These are the figures of the test and coverage stages of ``bash .ci/run`` on this revision. All 118 cover points that are not excluded were hit, and no excluded point was hit. The cases of test_dl_cover and test_ul_cover are the only ones that reach both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
 
-Two files are below 100 % after the exclusions. In lmt_pkg one line point and one branch point are missed: the negative saturation arm of sat_llr and the body of sat_pm. Both were excluded (a block that ends in a function return, and a function without a caller), but the three lmt_pkg entries of dv/coverage_exclusions.txt still name the lines from before lmt_pkg gained the result writer's types, so two of them match no point, and the one meant for sat_pm covers the positive saturation arm of sat_llr instead. That is why 71 points are excluded rather than 73.
+The report does not flag an exclusion that matches no point, so a stale exclusion passes silently.
 
-In lmt_sched_build one line point and its branch point are left: the schedule build stopped because its own job ended by early termination. test_dl_cover[early_stop_during_schedule_build] aims at it with 48 searches of one noise candidate started on an idle core and 16 searches of eight candidates over one shared span, and none of their early terminations came before the end of the job's build. The builder writes a leaf a cycle and starts with the job's rate recovery, so the decoder seldom catches up with it. Whether a job can end before its build has not been settled, so the point is neither tested nor excluded.
+The one line point and its branch point that are missed are in lmt_sched_build: the schedule build stopped because its own job ended by early termination. test_dl_cover[early_stop_during_schedule_build] aims at it with 48 searches of one noise candidate started on an idle core and 16 searches of eight candidates over one shared span, and none of their early terminations came before the end of the job's build. The builder writes a leaf a cycle and starts with the job's rate recovery, so the decoder seldom catches up with it. Whether a job can end before its build has not been settled, so the point is neither tested nor excluded.
 
 Invariants
 ----------
@@ -531,3 +535,33 @@ Running
 -------
 
 ``make test`` runs the model, unit and top-level tests in one pytest run, except the soak cases, and ``make formal`` the proofs. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements, ``make soak`` the soak cases, ``make coverage`` the top-level tests again on coverage builds of both tops, and ``make coverage-report`` only the report of the data already in build/coverage. CI runs ``make test`` with ``LMT_COVERAGE=1``, so that its top-level cases run once, on the coverage builds, and after the proofs reports their data with ``make coverage-report COVERAGE_JUNIT=build/pytest/test.xml``. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.
+
+CI time
+-------
+
+``bash .ci/run`` on a clean clone of this revision (``CI=true``, no HOME), run under ``taskset -c 0-3`` while the other four cores of the machine carried layout and gate-level runs, took 2,931 s, well above the half hour that CI aims at.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Stage
+     - Seconds
+     - Note
+   * - lint
+     - 23
+     -
+   * - test, with elab beside it
+     - 2,312
+     - 453 tests, the top-level cases on the coverage builds
+   * - formal
+     - 131
+     - two proofs at a time
+   * - coverage report
+     - 4
+     - the data of the test stage
+   * - mutants
+     - 454
+     - 29 killed, M17 and M36 waived
+
+It has not been timed on two cores on this revision. Because the test stage runs the top-level cases once, on the coverage builds, the coverage stage only reports their data. Those cases take about 4 % longer on the coverage builds than on the plain ones.

@@ -107,8 +107,6 @@ The payload check of each frame is the model's own (CRC and payload against the 
 
 ## Known issues
 
-Layout and gate level:
-
 - Layout (`make pnr`): only 10 of the 45 builds pass on this revision, so the routed builds do not cover the block and there is no release version (Layout, Results, gives every build's state).
 - The lmt_dl builds that pass took their port budgets from the netlist of an intermediate revision and have not been timed again with this revision's, which are at most 0.23 ns tighter, less than each build's slack.
 - llr_buffer_dl, leaf_eval and child_sort passed on earlier revisions, before port budgets, and have not been routed again on this one.
@@ -122,26 +120,17 @@ Layout and gate level:
 - psum_ptr has a reset but no control output, so the gate-level reset check has nothing to look at in it.
 - `make synth` times the netlist after fanout buffering only, before placement and timing repair, so its slack is an estimate.
 - Reset recovery and removal are timed nowhere, because the constraints of `make synth` and of every layout build cut every path from rst_n.
-
-Area:
-
 - The channel memory stays in flip-flops by design and is the largest array outside the macros (1.55 mm² in lmt_dl, 2.69 mm² in lmt_ul).
 - The downlink column table (5,040 bits of columns, 1,344 bits of payload indices) is in registers, 0.75 mm² with its walk, because the CRC unit reads eight columns a cycle.
 - The path LLR banks sit on 64 x 64 macros whatever their fill, so the even banks of both tops leave 62 % of their macros empty and lmt_dl's odd banks 75 %.
-
-Performance:
-
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192), because rows are gathered only once complete.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles, because the fill positions are written first.
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode.
 - The schedule builder starts only after the information scan, about K/8 cycles later than it could.
-- Bit-leaf decoding at L = 1 takes 3,144 cycles at N = 1024, because every information bit passes the two-cycle leaf reduction and a registered commit.
+- Bit-leaf decoding (`SPECIAL_LEAVES = 0`) at L = 1 takes 3,144 cycles at N = 1024, about three cycles a bit, because every information bit passes the two-cycle leaf reduction and a registered commit.
 - In the core alone, a job of another K waits for the release of the downlink column table and its 24-cycle rebuild (schedule waits of 13 to 47 cycles in test_core_perf, `make perf`).
 - lmt_dl never reaches that rebuild wait, because the search controller takes a search only after the summary of the one before, so only test_crc_cols exercises it and its cover point is excluded.
 - The specification's early-drop bound of 8 cycles is measured and asserted by no test, so it is a design figure only.
-
-Verification:
-
 - The trace monitor does not follow ring index 0 of test_ul_control[status_priority_and_exokay], because its failed fetch left buffer entries unwritten, whose LLRs the specification leaves undefined.
 - The trace monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, so it depends on the version that .ci/run pins.
 - The coverage point of a schedule build stopped by its own job's early termination (lmt_sched_build) is neither hit nor excluded, because whether it can be reached is not settled.
@@ -156,7 +145,7 @@ Verification:
 - syn/mutants/run.py takes the nearest match of a row's text without a warning, so rows whose text occurs more than once in their file must be checked by hand after an edit above them.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
 - The lmt_ul top-level cases have not all been run again under initialization seeds 3, 4 and 8 since their checkers' in-reset checks were changed.
-- `bash .ci/run` took 2,931 s on four cores, above the half hour CI aims at, and has not been timed on two cores on this revision.
+- `bash .ci/run` took 2,931 s on four cores, above the half hour CI aims at, and has not been timed on two cores on this revision (Verification plan, CI time).
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
 
 ## Test inputs and py3gpp

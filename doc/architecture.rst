@@ -957,6 +957,18 @@ Reset and clocking
 sees the synchronized reset. Control state is reset and datapath registers are
 not. Nothing relies on an initial value.
 
+Three kinds of register have no reset: datapath and payload registers (LLRs,
+partial sums, child metrics in flight, job tokens, result headers and beats),
+the contents of RAMs, register arrays and queue entries, and the stages of a
+pipeline whose valid is reset. Each of them is read only while a valid, an
+enable or an occupancy count with a reset says that it holds live data, so an
+unknown value after power-up or a stale one after a reset is never used. A
+few flags and identifiers that leave a unit beside their valid are reset all
+the same (the half and accumulate flags of the channel memory write and its
+read-modify-write stage, and the job number of the LLR-done report of rate
+recovery), so that every control output of the unit is known when the reset
+ends.
+
 .. _Decoding rules:
 
 Decoding rules

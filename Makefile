@@ -21,6 +21,8 @@ SYNTH := $(addprefix synth-,$(TOPS))
 # the longest proof first, so that make -j runs the others beside it
 FORMAL_FIRST := path_mgr
 FORMAL := $(addprefix formal-,$(FORMAL_FIRST) $(filter-out $(FORMAL_FIRST),$(basename $(notdir $(wildcard formal/*.sby)))))
+# one proof of a mutant table row per .ys or .sby file in formal/mutants
+MUTANT_PROOFS := $(addprefix mutant-proofs-,$(sort $(basename $(notdir $(wildcard formal/mutants/M*.ys formal/mutants/M*.sby)))))
 
 include syn/pnr/builds.mk
 PNR := $(addprefix pnr-,$(PNR_BUILDS))
@@ -59,8 +61,8 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler soak mutants planted clean
-.PHONY: synth synth-unit formal $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler soak mutants mutant-proofs planted clean
+.PHONY: synth synth-unit formal $(MUTANT_PROOFS) $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
 .PHONY: pnr pnr-report $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS) $(PNR_WIRING)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
 
 all: lint test elab
@@ -359,6 +361,16 @@ PLANTED_JOBS ?= 2
 
 planted:
 	$(PYTHON) syn/planted/run.py --jobs $(PLANTED_JOBS) $(if $(PLANTED_IDS),--ids $(PLANTED_IDS))
+
+# mutant proofs
+# A survivor of the mutant table with a proof in formal/mutants/ is proved
+# equivalent to the RTL on a mutant copy of its module under
+# build/mutant-proofs, by Yosys SAT on a miter (a .ys file) or SymbiYosys (a
+# .sby file). It runs outside CI, and any result other than a pass fails.
+mutant-proofs: $(MUTANT_PROOFS)
+
+$(MUTANT_PROOFS): mutant-proofs-%:
+	$(PYTHON) formal/mutants/prove.py --yosys $(YOSYS) --sby $(SBY) $*
 
 # soak: long random runs of both tops on fixed seeds, outside CI. SOAK_SEARCHES
 # and SOAK_JOBS set the length of each downlink and uplink case.

@@ -63,8 +63,8 @@ def prove_sat(script, folder, yosys):
 
 
 def prove_sby(job, folder, sby):
-    """SymbiYosys; every task must end as its expect option says, a pass unless it names another result."""
-    status = run_tool([sby, "-f", "--prefix", str(folder / "sby"), job.name], job.parent, folder / "sby.log")
+    """SymbiYosys, two tasks at a time; every task must end as its expect option says (a pass by default)."""
+    status = run_tool([sby, "-f", "-j", "2", "--prefix", str(folder / "sby"), job.name], job.parent, folder / "sby.log")
     tasks = re.findall(r"^\[tasks\]\n((?:\w+\n)+)", job.read_text(), flags=re.MULTILINE)
     names = tasks[0].split() if tasks else [None]
     results = []
@@ -75,8 +75,8 @@ def prove_sby(job, folder, sby):
             results.append((f"{name or job.stem} no result", False))
         else:
             expected = done.group(2) == "0"
-            results.append((f"{name or job.stem} {done.group(1)}" + (" as expected" if done.group(1) != "PASS" and expected else ""),
-                            expected))
+            note = " as expected" if done.group(1) != "PASS" and expected else ""
+            results.append((f"{name or job.stem} {done.group(1)}{note}", expected))
     passed = status == 0 and all(expected for _, expected in results)
     return passed, ", ".join(text for text, _ in results)
 

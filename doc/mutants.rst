@@ -24,6 +24,13 @@ does not fail the run. A test column may be corrected when the row's test was th
 says so. It may also be narrowed to one case of its test when that case alone kills the row, which saves a
 build, and the result says that too. The run of a row stops at its first failing case.
 
+A survivor whose result begins with "equivalent" has been proved to behave as the RTL at every output its
+neighbours read, so no test can kill it. ``make mutant-proofs`` runs these proofs outside CI, one target for each row
+(``make mutant-proofs-M17``). Each applies its row to a copy of the module file alone under
+build/mutant-proofs/, with the module renamed, and proves the copy against the unchanged RTL with Yosys SAT on a
+miter or with SymbiYosys. A proof that fails, errs, times out or stays undecided fails its target, and the row
+then goes back to a waiver with its reason.
+
 
 .. list-table::
    :header-rows: 1
@@ -189,7 +196,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``group_q <= '0;``
      - ``group_q <= group_q;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - waived: group_q is a pipeline register loaded from group_min on every clock after reset, and it reaches a decision only through pick_q at dispatch_go, which waits for stale_q (loaded with PICK_LATENCY = 2 when a search starts) to count down, so its reset value is overwritten before any use; no eqy proof was run
+     - equivalent: ``make mutant-proofs-M17`` proves with SymbiYosys (abc pdr, unbounded) that the mutant copy of lmt_search_order gives the same dispatch, buffer release, released flag and both counts as the RTL in every cycle, and the same index in every cycle with a dispatch. Both copies see the same inputs, every register starts at any value, and rst_n is low in the first cycle and free afterwards, so the reset clears every register but the mutant's group_q. lmt_search_rec drives rec_init_go and rec_run as in lmt_search_ctrl, and every other input is free. The index does differ in the second cycle after reset, where lmt_search_issue does not read it (a cover of the same target reaches it). With rec_init_go and rec_run free as well, the mutant dispatches from its uncleared group_q in that cycle (the target's BMC of depth 4 must and does fail at step 2), so the equivalence rests on every search starting with rec_init_go, which loads stale_q
    * - M18
      - rtl/lmt_search_order.sv:164
      - dl_frontend
@@ -360,7 +367,7 @@ build, and the result says that too. The run of a row stops at its first failing
      - ``if (n_pick < 4'(N_LOG2_MIN)) begin``
      - ``if (n_pick <= 4'(N_LOG2_MIN)) begin``
      - ``dv/unit/code_ctor/test_code_ctor.py::test_code_ctor``
-     - waived: the mutant also sets n_pick to N_LOG2_MIN when it already equals N_LOG2_MIN, which changes nothing, and a Yosys SAT proof on a miter of lmt_code_params against the mutant found no difference at N_MAX = 512 and 1024
+     - equivalent: the mutant also sets n_pick to N_LOG2_MIN when it already equals N_LOG2_MIN, which changes nothing. ``make mutant-proofs-M36`` proves the mutant copy of lmt_code_params equal to the RTL in every output for every job_k and job_e, by Yosys SAT on a miter at N_MAX = 512 and 1024 (the downlink and uplink tops), with no clock and so no depth
    * - M37
      - rtl/lmt_code_params.sv:109
      - code_ctor

@@ -341,6 +341,13 @@ does not fail the run. A test column may be corrected when the row's test was th
 says so. It may also be narrowed to one case of its test when that case alone kills the row, which saves a
 build, and the result says that too. The run of a row stops at its first failing case.
 
+A survivor whose result begins with "equivalent" has been proved to behave as the RTL at every output its
+neighbours read, so no test can kill it. ``make mutant-proofs`` runs these proofs outside CI, one target for each row
+(``make mutant-proofs-M17``). Each applies its row to a copy of the module file alone under
+build/mutant-proofs/, with the module renamed, and proves the copy against the unchanged RTL with Yosys SAT on a
+miter or with SymbiYosys. A proof that fails, errs, times out or stays undecided fails its target, and the row
+then goes back to a waiver with its reason.
+
 """
 
 

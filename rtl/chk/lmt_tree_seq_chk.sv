@@ -1,10 +1,13 @@
 // Tree sequencer schedule, issue and job checks
 module lmt_tree_seq_chk
   import lmt_pkg::*;
-(
+#(
+  parameter bit SPECIAL_LEAVES = 1'b1
+) (
   input logic clk,
   input logic rst_n,
   input logic build_write,
+  input logic build_abort,
   input logic build_half_q,
   input logic [1:0] sched_valid_q,
   input logic sched_rd_en,
@@ -65,6 +68,12 @@ module lmt_tree_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     sched_rd_en |-> sched_rd_index_q < sched_run_count);
 
+  // With special leaves a job always ends after its own schedule is built, so the builder is never stopped.
+  // Bit-leaf schedules are long enough for an early termination to cut them.
+  if (SPECIAL_LEAVES) begin : g_special
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !build_abort);
+  end
+
   // no block issues into a macro conflict
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) issue |-> !ram_conflict);
 
@@ -108,10 +117,13 @@ module lmt_tree_seq_chk
 
 endmodule
 
-bind lmt_tree_seq lmt_tree_seq_chk u_lmt_tree_seq_chk (
+bind lmt_tree_seq lmt_tree_seq_chk #(
+  .SPECIAL_LEAVES(SPECIAL_LEAVES)
+) u_lmt_tree_seq_chk (
   .clk(clk),
   .rst_n(rst_n),
   .build_write(build_write),
+  .build_abort(build_abort),
   .build_half_q(build_half_q),
   .sched_valid_q(sched_valid_q),
   .sched_rd_en(sched_rd_en),

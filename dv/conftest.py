@@ -18,6 +18,7 @@ DURATIONS = {
     "unit/core/test_core.py::test_core_list[special_leaves_l1-1024-special]": 50,
     "unit/core/test_core.py::test_core_list[list_random_l8-1024-bit]": 48,
     "unit/core/test_core.py::test_core_decisions[512]": 45,
+    "unit/core/test_core.py::test_core_sched_build_cut": 70,
     "unit/survivor_sel/test_survivor_sel.py::test_survivor_sel[exhaustive_small_lists]": 45,
     "tests/test_ul_jobs.py::test_ul_jobs[ilv_mixed_list_sizes]": 42,
     "tests/test_dl_search.py::test_dl_search[candidate_sweep]": 40,

@@ -632,6 +632,43 @@ async def perf_cycles(dut):
     report(dut, errors)
 
 
+async def count_high(dut, handle, counter):
+    while True:
+        await FallingEdge(dut.clk)
+        counter[0] += int(handle.value)
+
+
+# Codes whose first CRC check comes early and whose bit-leaf schedule is long, from a sweep of the downlink codes
+BUILD_CUT_CODES = [(37, 65), (36, 73), (36, 74), (36, 78), (36, 77), (40, 67), (38, 66), (39, 70)]
+
+
+@cocotb.test()
+async def sched_build_cut(dut):
+    """Noise jobs at L = 1 with early termination, each started on an idle core, so it decodes on a schedule that
+    is still being built. With bit leaves some stop at a CRC check before their last leaf is written, and the
+    builder must then stop too. A clean codeword follows each one and is built in the other half."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    cuts = [0]
+    cocotb.start_soon(count_high(dut, find(dut, "u_tree_seq.build_abort"), cuts))
+    errors = []
+    for seed in range(4):
+        rng = np.random.default_rng(60 + seed)
+        for index, (k_size, e_size) in enumerate(BUILD_CUT_CODES):
+            code = (k_size, e_size, 24)
+            follower = BUILD_CUT_CODES[(index + 1) % len(BUILD_CUT_CODES)] + (24,)
+            items = [Job(0, rng, 60 + seed, code, noisy=False, early_stop=True),
+                     Job(1, rng, 60 + seed, follower, noisy=True, early_stop=True, snr_db=8.0)]
+            bench = Bench(dut, items)
+            await bench.reset()
+            bench.start()
+            await bench.wait()
+            errors += bench.stream_errors(True) + record_errors(dut, items, bench.records)
+    dut._log.info(f"schedule builds cut by early termination: {cuts[0]}")
+    if cuts[0] == 0:
+        errors.append("no schedule build was cut by early termination")
+    report(dut, errors)
+
+
 def _register(name, function, **arguments):
     async def case(dut):
         await function(dut, **arguments)
@@ -720,6 +757,11 @@ def test_core_list(testcase, n_max, leaves):
 @pytest.mark.parametrize("list_size", [1, 8])
 def test_core_small_roots(list_size, n_max, leaves):
     _run(f"small_roots_l{list_size}", n_max, leaves)
+
+
+# downlink only: the uplink has no early termination
+def test_core_sched_build_cut():
+    _run("sched_build_cut", 512)
 
 
 # path LLR banks on the SRAM macro models, inside the datapath

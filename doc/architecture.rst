@@ -1135,6 +1135,15 @@ cycles in which a job has its channel LLRs but its schedule half has not been
 claimed, are counted in ``sched_wait_cycles_q``. A bound checker asserts that
 a started job waits no longer than N/64 plus its leaf count in total.
 
+When early termination ends a job whose own schedule is still being built, the
+builder stops, so it can take the next job's token at once.
+Only bit-leaf schedules are long enough for that. With special leaves the
+builder writes a leaf every cycle, while the job spends at least a cycle on every
+step and holds for at least five more after every forking leaf, so on every
+downlink code the schedule is complete before the first CRC check can end the
+job. The tree sequencer's checker asserts this in every build with special
+leaves.
+
 A leaf can be the whole code. At N = 32 the codes with K = 31 and K = 32 are
 one SPC or R1 leaf of 32 bits, and the sequencer issues it as one leaf step one
 stage above the root, which reads the channel LLRs.

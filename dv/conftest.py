@@ -45,7 +45,7 @@ DURATIONS = {
     "tests/test_ul_jobs.py::test_ul_jobs[interleaver_reference]": 25,
     "tests/test_ul_jobs.py::test_ul_jobs[py3gpp_sc_reference]": 26,
     "tests/test_dl_cover.py::test_dl_cover[table_reuse_with_full_result_queue]": 120,
-    "tests/test_dl_cover.py::test_dl_cover[early_stop_during_schedule_build]": 50,
+    "tests/test_dl_cover.py::test_dl_cover[early_stop_during_schedule_build]": 110,
     "tests/test_ul_cover.py::test_ul_cover[codes_at_every_list_size]": 30,
     "tests/test_ul_cover.py::test_ul_cover[reset_in_busy_states]": 28,
     "tests/test_dl_stress.py::test_dl_stress[boundary_codes_set_3]": 63,

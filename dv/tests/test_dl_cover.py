@@ -126,16 +126,59 @@ async def table_reuse_with_full_result_queue(dut):
     await env.finish()
 
 
-# early termination while the schedule of the same job is still being built
+class BuildRace:
+    """Jobs that start while their own schedule is still being built and end by early termination. For each we
+    keep the cycles from the end of its build to the end of the job, 0 when the build was still running."""
+
+    def __init__(self, dut):
+        self.seq = dut.u_core.u_tree_seq
+        self.margins = []
+        self.task = cocotb.start_soon(self._run(dut))
+
+    def _own_build_busy(self):
+        return int(self.seq.build_busy.value) and int(self.seq.build_half_q.value) == int(self.seq.run_half_q.value)
+
+    async def _run(self, dut):
+        seq = self.seq
+        racing = False
+        aborted = False
+        built = None
+        cycle = 0
+        while True:
+            await FallingEdge(dut.clk)
+            cycle += 1
+            if int(seq.job_start.value):
+                racing = self._own_build_busy()
+                aborted = False
+                built = None
+            if not racing:
+                continue
+            if built is None and not self._own_build_busy():
+                built = cycle
+            aborted = aborted or int(seq.seq_dp_abort.value) == 1
+            if int(seq.sched_release.value):
+                if aborted:
+                    self.margins.append(0 if built is None else cycle - built)
+                racing = False
+
+    def stop(self):
+        self.task.cancel()
+
+
+# early termination while the schedule of the same job may still be being built
 @cocotb.test()
 async def early_stop_during_schedule_build(dut):
-    """Searches of one noise candidate each start on an idle core, so the schedule is built while the job decodes.
-    Codes near rate 1 reach their first CRC check early, and early_stop = 1 ends them there."""
+    """Searches of one noise candidate each start on an idle core, so each job decodes on a schedule that is still
+    being built, and early_stop = 1 ends most of them at their first CRC check. With special leaves the builder
+    always finishes first, so its stop on early termination cannot be reached from lmt_dl. The case checks that
+    such jobs occur and decode as the model does, and logs how close the end of a job came to its build."""
     env = DlEnv(dut, seed=72, watchdog_cycles=900_000)
     await env.start()
     generator = np.random.default_rng(72)
-    aborts = Peak(dut, lambda: int(dut.u_core.u_tree_seq.build_abort.value))
-    codes = [(164, 170), (164, 200), (164, 256), (140, 150), (100, 101), (160, 511), (120, 128), (60, 64)]
+    race = BuildRace(dut)
+    # (73, 73) and (87, 87) come closest: a long schedule whose first CRC check is in its first leaves
+    codes = [(164, 170), (164, 200), (164, 256), (140, 150), (100, 101), (160, 511), (120, 128), (60, 64),
+             (73, 73), (87, 87)]
     tag = 0
     for list_size in (1, 2, 8):
         config = Config(list_size=list_size, early_stop=True)
@@ -159,8 +202,11 @@ async def early_stop_during_schedule_build(dut):
                                transmissions=[Transmission(0, None)], config=config)
             await env.search(case)
     await env.finish()
-    aborts.stop()
-    cocotb.log.info(f"schedule builds cut by early termination: {aborts.count}")
+    race.stop()
+    assert race.margins, "no job ended by early termination while it had started on its own unfinished schedule"
+    cocotb.log.info(f"{len(race.margins)} early-terminated jobs started on their own unfinished schedule, "
+                    f"the build ended at least {min(race.margins)} cycles before the job")
+    assert min(race.margins) > 0, "a schedule build was still running when its own job ended"
 
 
 CASES = [

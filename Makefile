@@ -61,7 +61,7 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler soak mutants mutant-proofs planted clean
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler soak sweep mutants mutant-proofs planted clean
 .PHONY: synth synth-unit formal $(MUTANT_PROOFS) $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
 .PHONY: pnr pnr-report $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS) $(PNR_WIRING)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
 
@@ -301,10 +301,10 @@ $(FORMAL): formal-%:
 
 # tests
 test:
-	$(call run_pytest,test,dv,-m "not bler and not soak")
+	$(call run_pytest,test,dv,-m "not bler and not soak and not sweep")
 
 test-model:
-	$(call run_pytest,test-model,dv/model,-m "not bler")
+	$(call run_pytest,test-model,dv/model,-m "not bler and not sweep")
 
 test-unit:
 	$(call run_pytest,test-unit,dv/unit)
@@ -381,6 +381,10 @@ soak: export LMT_SOAK_SEARCHES = $(SOAK_SEARCHES)
 soak: export LMT_SOAK_JOBS = $(SOAK_JOBS)
 soak:
 	$(call run_pytest,soak,dv/tests,-rP -m soak)
+
+# sweep: model checks over every code of a top, outside CI
+sweep:
+	$(call run_pytest,sweep,dv/model,-rP -m sweep)
 
 # BLER curves: six cases of 10,000 frames a point, about four minutes on six
 # workers, run outside CI.

@@ -16,6 +16,10 @@ module lmt_core_cov
   input logic seq_dp_step_leaf_s1,
   input lmt_leaf_cls_e leaf_cls,
   input logic seq_dp_abort,
+  input logic drop_ready,
+  input logic drop_ready_q,
+  input logic drop_first_step,
+  input logic [15:0] drop_age_q,
   input logic fe_core_job_valid,
   input logic core_fe_job_ready,
   input logic fe_core_job_share_llr,
@@ -228,6 +232,13 @@ module lmt_core_cov
   c_early_drop :
   cover property (seq_dp_abort);
 
+  // Early drops whose next job is prepared, and a next job whose first step
+  // comes exactly at the bound. The sequencer checker measures both.
+  c_early_drop_next_ready :
+  cover property (seq_dp_abort && drop_ready);
+  c_early_drop_at_bound :
+  cover property (drop_first_step && drop_ready_q && (drop_age_q == 16'd8));
+
   // a job that reuses the channel LLRs of the one before
   c_shared_llr :
   cover property (fe_core_job_valid && core_fe_job_ready && fe_core_job_share_llr);
@@ -292,6 +303,10 @@ bind lmt_core lmt_core_cov u_core_cov (
   .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
   .leaf_cls(seq_dp_leaf_s1.cls),
   .seq_dp_abort(seq_dp_abort),
+  .drop_ready(u_tree_seq.u_lmt_tree_seq_chk.drop_ready),
+  .drop_ready_q(u_tree_seq.u_lmt_tree_seq_chk.drop_ready_q),
+  .drop_first_step(u_tree_seq.u_lmt_tree_seq_chk.drop_first_step),
+  .drop_age_q(u_tree_seq.u_lmt_tree_seq_chk.drop_age_q),
   .fe_core_job_valid(fe_core_job_valid),
   .core_fe_job_ready(core_fe_job_ready),
   .fe_core_job_share_llr(fe_core_job.share_llr),

@@ -28,7 +28,14 @@ module lmt_tree_seq_chk
   input logic seq_dp_step_leaf_s1,
   input logic seq_dp_step_last_s1,
   input logic [LEAF_LOG_W-1:0] leaf_size_log2_s1,
-  input logic [POS_W-1:0] leaf_first_bit_s1
+  input logic [POS_W-1:0] leaf_first_bit_s1,
+  input logic seq_dp_abort,
+  input logic seq_dp_step_valid_s0,
+  input logic rr_seq_prep_valid,
+  input logic next_sched_valid,
+  input logic [CNT_W-1:0] next_sched_count,
+  input logic next_sched_building,
+  input logic next_msg_free
 );
 
   // assertions start at the first reset, because state before it is random
@@ -106,6 +113,84 @@ module lmt_tree_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     seq_rr_ch_release |=> !ch_held_q && !seq_rr_ch_release);
 
+  // Early drop bound
+  //
+  // The specification's conditions at the drop map to the sequencer's own
+  // inputs for the next job: its channel LLRs are ready when rate recovery
+  // offers its token (rr_seq_prep_valid), its leaf schedule when the other
+  // schedule half is claimed and holds its first leaf, and the result of the
+  // candidate before the dropped one has left the core when the message half
+  // that the next job takes is free. The result writer frees that half at the
+  // end of its traceback, before the record's last beat leaves, so we check a
+  // few more drops than the specification bounds.
+  localparam int DROP_BOUND = 8;
+  localparam int DROP_AGE_W = 16;
+
+  logic drop_ready;
+  logic drop_open_q;
+  logic drop_ready_q;
+  logic drop_started_q;
+  logic [DROP_AGE_W-1:0] drop_age_q;
+  logic drop_first_step;
+
+  assign drop_ready = rr_seq_prep_valid && next_sched_valid && (next_sched_count != '0) && next_msg_free;
+  assign drop_first_step = drop_open_q && (drop_started_q || seq_dp_start) && seq_dp_step_valid_s0;
+
+  // cycles since the drop, until the next job's first step
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_open_q <= 1'b0;
+      drop_ready_q <= 1'b0;
+      drop_started_q <= 1'b0;
+      drop_age_q <= '0;
+    end else if (seq_dp_abort) begin
+      drop_open_q <= 1'b1;
+      drop_ready_q <= drop_ready;
+      drop_started_q <= 1'b0;
+      drop_age_q <= DROP_AGE_W'(1);
+    end else if (drop_open_q) begin
+      if (drop_first_step) begin
+        drop_open_q <= 1'b0;
+      end
+      if (seq_dp_start) begin
+        drop_started_q <= 1'b1;
+      end
+      if (drop_age_q != '1) begin
+        drop_age_q <= drop_age_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    drop_open_q && drop_ready_q && !drop_first_step |-> drop_age_q < DROP_AGE_W'(DROP_BOUND));
+
+`ifdef LMT_DROP_LOG
+  // one line per drop, with each condition as it was at the drop
+  logic drop_llr_q;
+  logic drop_sched_q;
+  logic drop_sched_built_q;
+  logic drop_result_q;
+
+  always_ff @(posedge clk) begin
+    if (seq_dp_abort) begin
+      drop_llr_q <= rr_seq_prep_valid;
+      drop_sched_q <= next_sched_valid && (next_sched_count != '0);
+      drop_sched_built_q <= next_sched_valid && !next_sched_building;
+      drop_result_q <= next_msg_free;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && reset_seen && drop_first_step) begin
+      $display("early drop: latency %0d, ready %0d, llr %0d, schedule %0d, built %0d, result %0d",
+               drop_age_q, drop_ready_q, drop_llr_q, drop_sched_q, drop_sched_built_q, drop_result_q);
+    end
+  end
+`else
+  logic unused_log_inputs;
+  assign unused_log_inputs = next_sched_building;
+`endif
+
 endmodule
 
 bind lmt_tree_seq lmt_tree_seq_chk u_lmt_tree_seq_chk (
@@ -135,5 +220,12 @@ bind lmt_tree_seq lmt_tree_seq_chk u_lmt_tree_seq_chk (
   .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
   .seq_dp_step_last_s1(seq_dp_step_last_s1),
   .leaf_size_log2_s1(seq_dp_leaf_s1.size_log2),
-  .leaf_first_bit_s1(seq_dp_leaf_s1.first_bit)
+  .leaf_first_bit_s1(seq_dp_leaf_s1.first_bit),
+  .seq_dp_abort(seq_dp_abort),
+  .seq_dp_step_valid_s0(seq_dp_step_valid_s0),
+  .rr_seq_prep_valid(rr_seq_prep_valid),
+  .next_sched_valid(sched_valid_q[!run_half_q]),
+  .next_sched_count(sched_count_q[!run_half_q]),
+  .next_sched_building(build_busy && (build_half_q != run_half_q)),
+  .next_msg_free(psum_seq_msg_free[!msg_half_q])
 );

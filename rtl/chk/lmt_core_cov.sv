@@ -17,9 +17,7 @@ module lmt_core_cov
   input lmt_leaf_cls_e leaf_cls,
   input logic seq_dp_abort,
   input logic drop_ready,
-  input logic drop_ready_q,
-  input logic drop_first_step,
-  input logic [15:0] drop_age_q,
+  input logic drop_at_bound,
   input logic fe_core_job_valid,
   input logic core_fe_job_ready,
   input logic fe_core_job_share_llr,
@@ -237,7 +235,7 @@ module lmt_core_cov
   c_early_drop_next_ready :
   cover property (seq_dp_abort && drop_ready);
   c_early_drop_at_bound :
-  cover property (drop_first_step && drop_ready_q && (drop_age_q == 16'd8));
+  cover property (drop_at_bound);
 
   // a job that reuses the channel LLRs of the one before
   c_shared_llr :
@@ -304,9 +302,7 @@ bind lmt_core lmt_core_cov u_core_cov (
   .leaf_cls(seq_dp_leaf_s1.cls),
   .seq_dp_abort(seq_dp_abort),
   .drop_ready(u_tree_seq.u_lmt_tree_seq_chk.drop_ready),
-  .drop_ready_q(u_tree_seq.u_lmt_tree_seq_chk.drop_ready_q),
-  .drop_first_step(u_tree_seq.u_lmt_tree_seq_chk.drop_first_step),
-  .drop_age_q(u_tree_seq.u_lmt_tree_seq_chk.drop_age_q),
+  .drop_at_bound(u_tree_seq.u_lmt_tree_seq_chk.drop_at_bound),
   .fe_core_job_valid(fe_core_job_valid),
   .core_fe_job_ready(core_fe_job_ready),
   .fe_core_job_share_llr(fe_core_job.share_llr),

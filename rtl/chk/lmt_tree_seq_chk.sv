@@ -115,14 +115,13 @@ module lmt_tree_seq_chk
 
   // Early drop bound
   //
-  // The specification's conditions at the drop map to the sequencer's own
-  // inputs for the next job: its channel LLRs are ready when rate recovery
-  // offers its token (rr_seq_prep_valid), its leaf schedule when the other
-  // schedule half is claimed and holds its first leaf, and the result of the
-  // candidate before the dropped one has left the core when the message half
-  // that the next job takes is free. The result writer frees that half at the
-  // end of its traceback, before the record's last beat leaves, so we check a
-  // few more drops than the specification bounds.
+  // The conditions of the bound are taken from the sequencer's inputs for the
+  // next job at the drop. Channel LLRs ready is rate recovery's token
+  // (rr_seq_prep_valid). Leaf schedule ready is the other schedule half claimed
+  // with its first leaf written. The result of the candidate before the dropped
+  // one having left the core is the free message half that the next job takes.
+  // The result writer frees it at the end of its traceback, before the record's
+  // last beat, so we check a few more drops than the specification bounds.
   localparam int DROP_BOUND = 8;
   localparam int DROP_AGE_W = 16;
 
@@ -132,9 +131,11 @@ module lmt_tree_seq_chk
   logic drop_started_q;
   logic [DROP_AGE_W-1:0] drop_age_q;
   logic drop_first_step;
+  logic drop_at_bound;
 
   assign drop_ready = rr_seq_prep_valid && next_sched_valid && (next_sched_count != '0) && next_msg_free;
   assign drop_first_step = drop_open_q && (drop_started_q || seq_dp_start) && seq_dp_step_valid_s0;
+  assign drop_at_bound = drop_first_step && drop_ready_q && (drop_age_q == DROP_AGE_W'(DROP_BOUND));
 
   // cycles since the drop, until the next job's first step
   always_ff @(posedge clk or negedge rst_n) begin
@@ -165,7 +166,7 @@ module lmt_tree_seq_chk
     drop_open_q && drop_ready_q && !drop_first_step |-> drop_age_q < DROP_AGE_W'(DROP_BOUND));
 
 `ifdef LMT_DROP_LOG
-  // one line per drop, with each condition as it was at the drop
+  // one line per drop with the conditions at the drop, for +define+LMT_DROP_LOG
   logic drop_llr_q;
   logic drop_sched_q;
   logic drop_sched_built_q;
@@ -183,7 +184,8 @@ module lmt_tree_seq_chk
   always @(posedge clk) begin
     if (rst_n && reset_seen && drop_first_step) begin
       $display("early drop: latency %0d, ready %0d, llr %0d, schedule %0d, built %0d, result %0d",
-               drop_age_q, drop_ready_q, drop_llr_q, drop_sched_q, drop_sched_built_q, drop_result_q);
+               drop_age_q, drop_ready_q, drop_llr_q, drop_sched_q, drop_sched_built_q,
+               drop_result_q);
     end
   end
 `else

@@ -16,6 +16,8 @@ module lmt_core_cov
   input logic seq_dp_step_leaf_s1,
   input lmt_leaf_cls_e leaf_cls,
   input logic seq_dp_abort,
+  input logic drop_ready,
+  input logic drop_at_bound,
   input logic fe_core_job_valid,
   input logic core_fe_job_ready,
   input logic fe_core_job_share_llr,
@@ -228,6 +230,13 @@ module lmt_core_cov
   c_early_drop :
   cover property (seq_dp_abort);
 
+  // Early drops whose next job is prepared, and a next job whose first step
+  // comes exactly at the bound. The sequencer checker measures both.
+  c_early_drop_next_ready :
+  cover property (seq_dp_abort && drop_ready);
+  c_early_drop_at_bound :
+  cover property (drop_at_bound);
+
   // a job that reuses the channel LLRs of the one before
   c_shared_llr :
   cover property (fe_core_job_valid && core_fe_job_ready && fe_core_job_share_llr);
@@ -292,6 +301,8 @@ bind lmt_core lmt_core_cov u_core_cov (
   .seq_dp_step_leaf_s1(seq_dp_step_leaf_s1),
   .leaf_cls(seq_dp_leaf_s1.cls),
   .seq_dp_abort(seq_dp_abort),
+  .drop_ready(u_tree_seq.u_lmt_tree_seq_chk.drop_ready),
+  .drop_at_bound(u_tree_seq.u_lmt_tree_seq_chk.drop_at_bound),
   .fe_core_job_valid(fe_core_job_valid),
   .core_fe_job_ready(core_fe_job_ready),
   .fe_core_job_share_llr(fe_core_job.share_llr),

@@ -4,11 +4,13 @@ import fcntl
 import hashlib
 import os
 import re
+import resource
 import shlex
+import time
 import zlib
 from pathlib import Path
 
-from cocotb_tools.runner import VerilatorControlFile, get_results, get_runner
+from cocotb_tools.runner import Verilator, VerilatorControlFile, get_results
 
 ROOT = Path(__file__).resolve().parents[2]
 PYTHON_PATHS = [ROOT / "dv" / "tests", ROOT / "dv" / "tb", ROOT / "dv" / "model"]
@@ -24,6 +26,44 @@ UNIT_ARGS = BUILD_ARGS + ["-Wno-fatal"]
 COVERAGE = bool(int(os.environ.get("LMT_COVERAGE", "0")))
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_DIR = ROOT / "build" / "coverage"
+# C++ level of the model's hot code. Verilator's own -Os costs more compile
+# time than it saves in simulation here, and the cold code stays at -O0.
+OPT_FAST = os.environ.get("LMT_OPT_FAST", "-O1")
+
+
+class Runner(Verilator):
+    """Verilator runner whose model compiles the same in every copy of the tree.
+
+    Verilator writes each source path into the model (assertion messages and
+    coverage points), so it runs in the tree's root on paths relative to it. A
+    mutant copy under build/mutants then generates the same C++ as the tree it
+    came from, and ccache serves every file that the mutant leaves unchanged.
+    """
+
+    def _build_command(self):
+        commands = super()._build_command()
+        verilate = [self._relative(argument) for argument in commands[0]]
+        return [verilate, commands[1] + [f"OPT_FAST={OPT_FAST}"]] + commands[2:]
+
+    @staticmethod
+    def _relative(argument):
+        for prefix in ("", "-I"):
+            path = argument[len(prefix):]
+            if argument.startswith(prefix) and path.startswith(str(ROOT) + os.sep):
+                return prefix + os.path.relpath(path, ROOT)
+        return argument
+
+
+def timed_build(runner, directory, **arguments):
+    """runner.build under the folder's file lock, noting its seconds in build_seconds.txt."""
+    with open(directory.with_suffix(".lock"), "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        start = time.monotonic()
+        before = resource.getrusage(resource.RUSAGE_CHILDREN)
+        runner.build(build_dir=directory, cwd=ROOT, log_file=directory / "build.log", **arguments)
+        after = resource.getrusage(resource.RUSAGE_CHILDREN)
+        cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
+        (directory / "build_seconds.txt").write_text(f"wall {time.monotonic() - start:.1f} cpu {cpu:.1f}\n")
 
 
 def expand_file_list(path, seen=None):
@@ -99,21 +139,19 @@ def build(top, name, parameters=None, extra_args=(), waves=None):
     directory = sim_dir(top, parameters, extra_args, waves)
     directory.mkdir(parents=True, exist_ok=True)
     build_dir(name).mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
-    with open(directory.with_suffix(".lock"), "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=sources,
-            includes=includes,
-            defines=defines,
-            parameters=parameters or {},
-            hdl_toplevel=top,
-            build_args=BUILD_ARGS + list(extra_args),
-            build_dir=directory,
-            timescale=TIMESCALE,
-            waves=waves,
-            log_file=directory / "build.log",
-        )
+    runner = Runner()
+    timed_build(
+        runner,
+        directory,
+        sources=sources,
+        includes=includes,
+        defines=defines,
+        parameters=parameters or {},
+        hdl_toplevel=top,
+        build_args=BUILD_ARGS + list(extra_args),
+        timescale=TIMESCALE,
+        waves=waves,
+    )
     runner.lmt_coverage = COVERAGE
     return runner
 
@@ -144,19 +182,17 @@ def build_unit(toplevel, sources, parameters=None, build_args=(), timescale=None
                 [str(argument) for argument in build_args], timescale, bool(waves)))
     directory = ROOT / "build" / "unit" / f"{toplevel}_{hashlib.sha1(key.encode()).hexdigest()[:10]}"
     directory.mkdir(parents=True, exist_ok=True)
-    runner = get_runner("verilator")
-    with open(directory.with_suffix(".lock"), "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        runner.build(
-            sources=sources,
-            parameters=parameters,
-            hdl_toplevel=toplevel,
-            build_args=list(build_args),
-            build_dir=directory,
-            timescale=timescale,
-            waves=waves,
-            log_file=directory / "build.log",
-        )
+    runner = Runner()
+    timed_build(
+        runner,
+        directory,
+        sources=sources,
+        parameters=parameters,
+        hdl_toplevel=toplevel,
+        build_args=list(build_args),
+        timescale=timescale,
+        waves=waves,
+    )
     return runner
 
 

@@ -1,6 +1,8 @@
 import sys
 from pathlib import Path
 
+import pytest
+
 DV = Path(__file__).resolve().parent
 for folder in (str(DV / "model"), str(DV / "tb")):
     if folder not in sys.path:
@@ -97,6 +99,8 @@ def build_group(item):
     return f"{path}::{item.originalname}" + "".join(f"_{parameters[name]}" for name in ("n_max", "ports") if name in parameters)
 
 
+# Runs after the -m and -k deselection, so that no deselected case opens a build.
+@pytest.hookimpl(trylast=True)
 def pytest_collection_modifyitems(config, items):
     """Orders the cases for the workers: first one case of every testbench, then the rest longest first.
 

@@ -27,6 +27,8 @@ BUILD_ERROR = re.compile(r"%Error: Exiting due to|^\S+\.(cpp|h):\d+:\d+: error:|
 ASSERTION = re.compile(r"Assertion failed in ([^\s:]+)")
 WATCHDOG = re.compile(r"watchdog", re.IGNORECASE)
 KNOWN_ISSUE = "known issue"
+# test files whose rows take longest, longest first
+LONG_TESTS = ["dv/tests/", "dv/unit/dl_frontend/", "dv/unit/ul_frontend/", "dv/unit/core/"]
 # a corrected test choice is noted after the outcome and kept across runs
 CORRECTION = re.compile(r"; (test corrected\b.*)$")
 
@@ -198,17 +200,17 @@ def main():
         print(f"run.py: baseline of {len(tests)} tests in {time.monotonic() - start:.0f} s")
         sys.exit(1 if failed else 0)
 
-    # Top-level tests build a whole top, so they start first to shorten the tail. Only the first row of
-    # each test file starts in that first round, because a later row of the same file then finds most of
-    # its objects in ccache. CI builds the tops only for coverage, which leaves no plain top in the cache.
-    ranked = sorted(selected, key=lambda row: (not row["test"].startswith("dv/tests/"),
-                                               not row["test"].startswith("dv/unit/core/")))
-    firsts, rest, files = [], [], set()
-    for row in ranked:
-        test_file = row["test"].split("::")[0]
-        (rest if test_file in files else firsts).append(row)
-        files.add(test_file)
-    order = firsts + rest
+    # The longest rows start first, so that no long row is left for the end. A row that survived
+    # before runs its whole test, where a killed row stops at its first failure, and whole tops and
+    # the frontends simulate the most. The builds themselves come mostly from ccache, which the test
+    # stage has filled, because the copies generate the same C++ as the tree.
+    def rank(row):
+        survivor = re.search(r"\b(waived|equivalent|survived)\b|^known issue", row["result"]) is not None
+        family = next((index for index, prefix in enumerate(LONG_TESTS) if row["test"].startswith(prefix)),
+                      len(LONG_TESTS))
+        return not survivor, family
+
+    order = sorted(selected, key=rank)
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         finished = {row["id"]: result for row, result in zip(order, pool.map(lambda row: run_row(row, args.timeout), order))}
     results = [finished[row["id"]] for row in selected]

@@ -55,7 +55,11 @@ class Runner(Verilator):
 
 
 def timed_build(runner, directory, **arguments):
-    """runner.build under the folder's file lock, noting its seconds in build_seconds.txt."""
+    """runner.build under the folder's file lock, adding its seconds to build_seconds.txt.
+
+    Every call adds a line, so in a clean tree the first line is the build and
+    the others are callers that found it up to date.
+    """
     with open(directory.with_suffix(".lock"), "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
         start = time.monotonic()
@@ -63,7 +67,8 @@ def timed_build(runner, directory, **arguments):
         runner.build(build_dir=directory, cwd=ROOT, log_file=directory / "build.log", **arguments)
         after = resource.getrusage(resource.RUSAGE_CHILDREN)
         cpu = after.ru_utime + after.ru_stime - before.ru_utime - before.ru_stime
-        (directory / "build_seconds.txt").write_text(f"wall {time.monotonic() - start:.1f} cpu {cpu:.1f}\n")
+        with (directory / "build_seconds.txt").open("a") as seconds:
+            seconds.write(f"wall {time.monotonic() - start:.1f} cpu {cpu:.1f}\n")
 
 
 def expand_file_list(path, seen=None):

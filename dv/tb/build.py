@@ -26,9 +26,10 @@ UNIT_ARGS = BUILD_ARGS + ["-Wno-fatal"]
 COVERAGE = bool(int(os.environ.get("LMT_COVERAGE", "0")))
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_DIR = ROOT / "build" / "coverage"
-# C++ level of the model's hot code. Verilator's own -Os costs more compile
-# time than it saves in simulation here, and the cold code stays at -O0.
-OPT_FAST = os.environ.get("LMT_OPT_FAST", "-O1")
+# C++ level of the model's hot code. The default -Os and -O2 compile longer
+# and simulate no faster here, while -O0 simulates several times slower. The
+# level is not part of a build folder's key, so a change needs a clean build.
+OPT_FAST = "-O1"
 
 
 class Runner(Verilator):

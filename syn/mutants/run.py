@@ -200,9 +200,9 @@ def main():
         print(f"run.py: baseline of {len(tests)} tests in {time.monotonic() - start:.0f} s")
         sys.exit(1 if failed else 0)
 
-    # The longest rows start first, so that no long row is left for the end. A row that survived
-    # before runs its whole test, where a killed row stops at its first failure, and whole tops and
-    # the frontends simulate the most. The builds themselves come mostly from ccache, which the test
+    # Rows likely to run longest start first, so that no long row is left for the end. A row that
+    # survived before runs its whole test, where a killed row stops at its first failure, and whole
+    # tops and the frontends simulate the most. The builds come mostly from ccache, which the test
     # stage has filled, because the copies generate the same C++ as the tree.
     def rank(row):
         survivor = re.search(r"\b(waived|equivalent|survived)\b|^known issue", row["result"]) is not None

@@ -906,11 +906,11 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 4
      - 0
    * - core_idle
-     - synthesized, this revision
+     - routed, this revision
      - 1
      - 0
    * - pm_ctrl
-     - synthesized, this revision
+     - routed, this revision
      - 14
      - 0
    * - crc_cols_ctrl
@@ -978,18 +978,18 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 4
      - 0
    * - rate_recovery
-     - synthesized, before its write-stage flags had a reset
+     - synthesized, this revision
      - 8
-     - rr_ch_wr_half and rr_ch_wr_acc in cycles 1 to 7, rr_fe_llr_done_id in cycles 1 to 6, rerun pending
+     - 0
    * - child_sort
      - synthesized, this revision
      - 1
      - 0
 
-rate_recovery is the one build that has not passed. On its last netlist, the half and accumulate flags of its channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of its LLR-done report (rr_fe_llr_done_id) came from registers without a reset that load with the stage's payload, and they stayed unknown for six to seven cycles after the reset was released, while the enables and valids that qualify them were known. Those registers now have a reset in the RTL, and the check of the new netlist is still to be run. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
+Every build with a reset and a control output passes. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops pass the same check on their ``make synth`` netlists (``make gl-reset-lmt_dl``, 9 control outputs, and ``make gl-reset-lmt_ul``, 16, none unknown), in about 10 GB of Icarus each. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
 
 The whole tops (``make gl-reset-lmt_dl`` and ``make gl-reset-lmt_ul``) have not been checked on this revision's ``make synth`` netlists, which take about 10 GB each in Icarus.
 
-``make gl-top`` passes on the lmt_dl netlist of this revision's ``make synth``. The case ran its 31,742 ns (2,031 cycles) in 1,579 s of Icarus on a loaded machine, with every check of the test as in RTL, and cocotb's results file gives one test and no failure.
+``make gl-top`` passes on the lmt_dl netlist of this revision's ``make synth``. The case ran its 31,742 ns (2,031 cycles) in 590 s of Icarus simulation after about a minute of compilation, with every check of the test as in RTL, and cocotb's results file gives one test and no failure.

@@ -236,7 +236,9 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
    * - test_dl_cover[table_reuse_with_full_result_queue]
      - 40 candidates of one code at L = 1 and 8, over their own spans and over one shared span, behind a result queue that is left full for 20,000 cycles. The test logs the peak number of jobs on one code table.
    * - test_dl_cover[early_stop_during_schedule_build]
-     - Noise candidates near rate 1 at L = 1, 2 and 8 with early_stop = 1, alone on an idle core and eight over one shared span, so that a job can end while its own schedule is still being built. The test logs how often that happens.
+     - Noise candidates near rate 1 at L = 1, 2 and 8 with early_stop = 1, alone on an idle core and eight over one shared span, among them the codes closest to the race, (K, E) = (73, 73) and (87, 87). Jobs that start on their own unfinished schedule and end by early termination must find their build done, and the test logs by how many cycles.
+   * - test_core_sched_build_cut (dv/unit/core)
+     - Noise jobs at L = 1 on the bit-leaf core, each followed by a clean codeword, so that early termination cuts the job's own schedule build. Every job is checked against the model, and the case fails if no build is cut.
    * - test_ul_cover[codes_at_every_list_size]
      - At L = 1, 2, 4 and 8: (K, E) = (25, 31), which has every leaf class, noisy and at +-31, bit leaves at +-31, N = 1,024 punctured at E = 1,023, the rate-1 root K = N = 32 and a repetition code at +-31.
    * - test_ul_cover[writeback_queue_full], [halt_flushes_rejected_jobs]
@@ -300,7 +302,7 @@ Targets
 
 ``make perf`` also reports the search mix at L = 1 (test_dl_search[perf_search_mix]), the downlink decode cycles of six codes (test_dl_search[perf_cycles]), the three uplink jobs at L = 1, at L = 8 and at L = 8 with ilv = 1 (test_ul_perf[perf_target_l1], [perf_target_l8] and [perf_target_ilv]), the uplink decode cycles per N at L = 1 (test_ul_perf[perf_decode_by_length]) and the core's decode cycles per codeword (test_core_perf).
 
-The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is not measured or asserted by any test.
+The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is asserted in lmt_tree_seq_chk, so every simulation of the core checks it. The checker takes the three conditions at the drop from the sequencer's inputs for the next job: rate recovery's token (``rr_seq_prep_valid``), the other schedule half claimed with its first leaf written, and the free message half that the next job takes. The result writer frees that half at the end of its traceback, a little before the record's last beat leaves the core, so the checker bounds a few more drops than the specification does. Two cover points of the core (``c_early_drop_next_ready`` and ``c_early_drop_at_bound``) must be hit by ``make coverage``. The bound is tight: the shortest path from a drop to the next first step is eight cycles (drain, end, start grant, start, two cycles of schedule read, leaf load, issue), and every prepared drop we have seen takes exactly eight. With ``+define+LMT_DROP_LOG`` the checker prints one line per drop with its latency and conditions. No test has a drop while decisions are still queued in the PM unit, which would add cycles, or while the result queue is full.
 
 Soak
 ----
@@ -389,9 +391,9 @@ Two limits apply. A proof of both sorters and the merge together did not finish 
 Mutants
 -------
 
-The mutant table (Mutants) lists 37 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 31 to its own copy of the tree and runs the test named in its row, and CI runs it. In the latest run, of this revision with two jobs at a time (1,108 s on a shared machine), 29 are killed, each as its row says, and two survive under waivers with their reasons: M17, a register reset value that is rewritten before any use, argued from the RTL without an equivalence proof, and M36, which a Yosys SAT proof run outside the repository found equivalent.
+The mutant table (Mutants) lists 37 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 31 to its own copy of the tree and runs the test named in its row, and CI runs it. 29 are killed, each as its row says, and two survive because they are equivalent to the RTL, which ``make mutant-proofs`` proves outside CI on a mutant copy of the module alone. M36 is proved by Yosys SAT on a miter at both sizes of N_MAX. M17 is proved unbounded by SymbiYosys (abc pdr) with lmt_search_rec driving the search start as in lmt_search_ctrl, and the same target shows, with a BMC that must fail, that the mutant differs when those inputs are free. So M17's proof must be run again after a change to lmt_search_rec.
 
-The runner starts only one row of each test file in its first round, so that the next row of the same file reuses the Verilator objects of the first from ccache. In CI no plain build of a top is in ccache yet, so the first downlink row also pays for that build.
+The Verilator builds run from the tree's root on relative source paths, so a mutant copy generates the same C++ as the tree and ccache serves every object that the mutant leaves unchanged. In CI the mutant stage runs on the coverage builds of the tops, which the test stage left in ccache. The runner starts the rows of earlier survivors and the longest test families first, an order estimated from earlier runs.
 
 The runner finds a row's line by its text. When the text is no longer at the row's line number, it takes the nearest line with the same text and says only that the line moved. It gives no warning when the text occurs more than once in the file. The old texts of M04, M23, M24, M26 and M34 do, so after an edit above them these rows must be checked by hand against the line they were drawn on.
 
@@ -511,7 +513,7 @@ These are the figures of the test and coverage stages of ``bash .ci/run`` on thi
 
 The report does not flag an exclusion that matches no point, so a stale exclusion passes silently.
 
-The one line point and its branch point that are missed are in lmt_sched_build: the schedule build stopped because its own job ended by early termination. test_dl_cover[early_stop_during_schedule_build] aims at it with 48 searches of one noise candidate started on an idle core and 16 searches of eight candidates over one shared span, and none of their early terminations came before the end of the job's build. The builder writes a leaf a cycle and starts with the job's rate recovery, so the decoder seldom catches up with it. Whether a job can end before its build has not been settled, so the point is neither tested nor excluded.
+The schedule build stopped because its own job ended by early termination (lmt_sched_build) cannot happen in either top, whose cores build special leaves, and it is excluded with that argument. The builder writes one leaf a cycle, and a job that starts on its unfinished schedule spends at least a step a cycle, five cycles per forking leaf and ten cycles after its stopping leaf before it can end. Summed leaf by leaf over every downlink code (15,630 distinct frozen sets, ``make sweep``, outside CI), the build ends at least five cycles before the job can, at (K, E) = (68, 69) for example. lmt_tree_seq_chk asserts that the stop never comes with special leaves, and test_dl_cover[early_stop_during_schedule_build] runs the closest codes. Bit-leaf schedules are long enough to be cut, so the logic stays, and test_core_sched_build_cut reaches it in the core testbench.
 
 Invariants
 ----------

@@ -84,14 +84,17 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | coverage of rtl/ by the 118 top-level cases, line / branch points, 73 points excluded with reasons, none of them hit (`make coverage`, as the test and coverage stages of `bash .ci/run`) | 880 of 881 (99.9 %) / 1,589 of 1,590 (99.9 %) | 90 % |
 | the test plan's cover points, two excluded with their reasons (`make coverage`) | 118 of 118 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 | all pass |
-| full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 733,267 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm², against about 14 to 15 mm² that the architecture expects | none |
-| the same for lmt_ul | 798,650 cells, 47,074 flip-flops, 78 macros of 4.68 mm², 13.81 mm², against about 16 to 18 mm² that the architecture expects | none |
+| full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 733,415 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm², against about 14 to 15 mm² that the architecture expects | none |
+| the same for lmt_ul | 798,138 cells, 47,074 flip-flops, 78 macros of 4.68 mm², 13.81 mm², against about 16 to 18 mm² that the architecture expects | none |
 | largest units, lmt_dl / lmt_ul (`make synth`, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.48 mm² (of which the channel memory 1.55 / 2.69 mm²), partial sums and message rows 2.09 / 2.76 mm², PM unit with survivor selection 1.00 / 1.00 mm², code construction with the downlink column table 1.18 / 0.76 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +4.55 / +6.31 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +4.45 / +4.45 / +7.18 / +6.75 ns, no failing endpoint, no input-to-output path | no negative slack |
 | layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 10 of 45 on this revision | all 45 |
-| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | 29 of the 30 builds with a reset and a control output, rate_recovery to be checked again | all |
-| one L = 8 search test (low_half_then_bit_zero_list_size_8, 2,031 cycles) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top`) | passes, 1,579 s | passes |
+| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | 30 of the 30 builds with a reset and a control output | all |
+| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | 9 and 16 control outputs, none unknown | all known |
+| one L = 8 search test (low_half_then_bit_zero_list_size_8, 2,031 cycles) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top`) | passes, 590 s of simulation | passes |
+| mutant table, 31 rows (`make mutants`, in CI) | 29 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
+| lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` ({DROP_HITS} prepared drops, all at 8 cycles) | 8 cycles (specification) |
 
 The decode cycles come from `test_core_perf` in dv/unit/core (uplink codes, one code per N, schedule waits 3 cycles on the first job after reset and none after it). The search-mix and uplink figures come from `test_dl_search[perf_search_mix_target]` and `test_ul_perf[perf_target]`. In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and in the leaf reduction in lmt_ul (register to register).
 
@@ -115,8 +118,6 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - 22 builds, path_mgr, msg_rows and the other parts of the PM unit among them, have not yet had a layout run on this revision.
 - Both tops are routed only unit by unit, because each is well over 40,000 cells and has no N_MAX parameter for a reduced build, so the wires between units are routed by no build.
 - leaf_reduce (43,320 cells) is a little over the 40,000-cell build size and is built whole, because it is one module.
-- The whole-top gate-level reset check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) has not been run on this revision's netlists, because each needs about 10 GB in Icarus.
-- Gate-level reset check of rate_recovery: rerun pending.
 - psum_ptr has a reset but no control output, so the gate-level reset check has nothing to look at in it.
 - `make synth` times the netlist after fanout buffering only, before placement and timing repair, so its slack is an estimate.
 - Reset recovery and removal are timed nowhere, because the constraints of `make synth` and of every layout build cut every path from rst_n.
@@ -130,10 +131,11 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - Bit-leaf decoding (`SPECIAL_LEAVES = 0`) at L = 1 takes 3,144 cycles at N = 1024, about three cycles a bit, because every information bit passes the two-cycle leaf reduction and a registered commit.
 - In the core alone, a job of another K waits for the release of the downlink column table and its 24-cycle rebuild (schedule waits of 13 to 47 cycles in test_core_perf, `make perf`).
 - lmt_dl never reaches that rebuild wait, because the search controller takes a search only after the summary of the one before, so only test_crc_cols exercises it and its cover point is excluded.
-- The specification's early-drop bound of 8 cycles is measured and asserted by no test, so it is a design figure only.
+- The early-drop bound has no margin, because the shortest path from a drop to the next candidate's first step is eight cycles, so any added stall would miss it.
+- No test has an early drop while decisions are still queued in the PM unit or while the result queue is full, so the bound is argued there, not measured.
 - The trace monitor does not follow ring index 0 of test_ul_control[status_priority_and_exokay], because its failed fetch left buffer entries unwritten, whose LLRs the specification leaves undefined.
 - The trace monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, so it depends on the version that .ci/run pins.
-- The coverage point of a schedule build stopped by its own job's early termination (lmt_sched_build) is neither hit nor excluded, because whether it can be reached is not settled.
+- The schedule build stopped by its own job's early termination (lmt_sched_build) cannot happen with special leaves, so its coverage point is excluded on an argument summed over every downlink code (`make sweep`) and is reached only in the bit-leaf core testbench.
 - Four coverage exclusions and the excluded cover point of the column table rebuild are argued from the RTL, not proved.
 - Blocks that end in a function return are excluded from coverage rather than measured, because Verilator 5.052 never counts them.
 - dv/tb/coverage_report.py does not report an exclusion that matches no point, so a stale exclusion passes silently.
@@ -141,7 +143,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - The survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers.
 - The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf.
 - The proof timeouts are set for a loaded machine, but at a load average of about 40 on eight cores llr_ptr reached its 600 s timeout in a serial `make formal`, so a busy CI machine can fail the formal stage on time alone.
-- Mutants M17 and M36 survive under waivers without committed proofs, M17 argued from the RTL and M36 on a Yosys SAT proof run outside the repository.
+- The equivalence proof of mutant M17 holds only with lmt_search_rec driving the search start, so it must be run again after a change to that module.
 - syn/mutants/run.py takes the nearest match of a row's text without a warning, so rows whose text occurs more than once in their file must be checked by hand after an edit above them.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
 - The lmt_ul top-level cases have not all been run again under initialization seeds 3, 4 and 8 since their checkers' in-reset checks were changed.

@@ -778,7 +778,7 @@ The tables give every unit of both tops before and after the storage revision, w
 
 Code construction with the downlink column table comes to 1.18 mm² in lmt_dl and 0.76 mm² in lmt_ul. The column table is 0.75 mm², of which 6,384 bits of columns and payload indices are registers, because the CRC unit reads eight columns a cycle. The 32 path LLR macros take 1.62 mm² in either top, against 4.2 mm² of registers for lmt_dl's banks before. The totals, 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, compare with the 14 to 15 mm² and 16 to 18 mm² the plan expected. lmt_ul comes out lower, because code construction fell from 9.23 to 0.76 mm², more than the 8.1 mm² of tables that the expectation removed.
 
-The later splits of the channel memory, the path LLR memory, the column table, the PM unit's control and the core's job count (see the units below) brought ``make synth`` down again, to 12.48 mm² for lmt_dl (733,267 cells, 43,313 flip-flops) and 13.81 mm² for lmt_ul (798,650 cells, 47,074 flip-flops). The path LLR memory with the channel memory fell to 4.32 and 5.48 mm², the channel memory in it being 1.55 and 2.69 mm², and the PM unit to 1.00 mm² in both. The other units stayed within 0.01 mm² of the tables above.
+The later splits of the channel memory, the path LLR memory, the column table, the PM unit's control and the core's job count (see the units below) brought ``make synth`` down again, to 12.48 mm² for lmt_dl (733,415 cells, 43,313 flip-flops) and 13.81 mm² for lmt_ul (798,138 cells, 47,074 flip-flops). The path LLR memory with the channel memory fell to 4.32 and 5.48 mm², the channel memory in it being 1.55 and 2.69 mm², and the PM unit to 1.00 mm² in both. The other units stayed within 0.01 mm² of the tables above.
 
 Partial sums
 ~~~~~~~~~~~~

@@ -302,7 +302,7 @@ Targets
 
 ``make perf`` also reports the search mix at L = 1 (test_dl_search[perf_search_mix]), the downlink decode cycles of six codes (test_dl_search[perf_cycles]), the three uplink jobs at L = 1, at L = 8 and at L = 8 with ilv = 1 (test_ul_perf[perf_target_l1], [perf_target_l8] and [perf_target_ilv]), the uplink decode cycles per N at L = 1 (test_ul_perf[perf_decode_by_length]) and the core's decode cycles per codeword (test_core_perf).
 
-The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is asserted in lmt_tree_seq_chk, so every simulation of the core checks it. The checker takes the three conditions at the drop from the sequencer's inputs for the next job: rate recovery's token (``rr_seq_prep_valid``), the other schedule half claimed with its first leaf written, and the free message half that the next job takes. The result writer frees that half at the end of its traceback, a little before the record's last beat leaves the core, so the checker bounds a few more drops than the specification does. Two cover points of the core (``c_early_drop_next_ready`` and ``c_early_drop_at_bound``) must be hit by ``make coverage``. The bound is tight: the shortest path from a drop to the next first step is eight cycles (drain, end, start grant, start, two cycles of schedule read, leaf load, issue), and every prepared drop we have seen takes exactly eight. With ``+define+LMT_DROP_LOG`` the checker prints one line per drop with its latency and conditions. No test has a drop while decisions are still queued in the PM unit, which would add cycles, or while the result queue is full.
+The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is asserted in lmt_tree_seq_chk, so every simulation of the core checks it. The checker takes the three conditions at the drop from the sequencer's inputs for the next job: rate recovery's token (``rr_seq_prep_valid``), the other schedule half claimed with its first leaf written, and the free message half that the next job takes. The result writer frees that half at the end of its traceback, a little before the record's last beat leaves the core, so the checker bounds a few more drops than the specification does. Two cover points of the core (``c_early_drop_next_ready`` and ``c_early_drop_at_bound``) must be hit by ``make coverage``. The bound is tight: the shortest path from a drop to the next first step is eight cycles (drain, end, start grant, start, two cycles of schedule read, leaf load, issue), and every prepared drop takes exactly eight (in the coverage data of ``bash .ci/run``, 461 drops, 363 of them prepared, all 363 at eight cycles). With ``+define+LMT_DROP_LOG`` the checker prints one line per drop with its latency and conditions. No test has a drop while decisions are still queued in the PM unit, which would add cycles, or while the result queue is full.
 
 Soak
 ----
@@ -502,14 +502,14 @@ Results
    :header-rows: 1
    :widths: 40 30 30
 
-   * - make coverage, 118 top-level cases, 73 points excluded
+   * - make coverage, 118 top-level cases, 74 points excluded
      - Lines
      - Branches
    * - Less the exclusions
-     - 880 of 881 (99.9 %)
-     - 1,589 of 1,590 (99.9 %)
+     - 883 of 883 (100 %)
+     - 1,593 of 1,593 (100 %)
 
-These are the figures of the test and coverage stages of ``bash .ci/run`` on this revision. All 118 cover points that are not excluded were hit, and no excluded point was hit. The cases of test_dl_cover and test_ul_cover are the only ones that reach both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
+These are the figures of the test and coverage stages of ``bash .ci/run`` on this revision. All 120 cover points that are not excluded were hit, and no excluded point was hit. The cases of test_dl_cover and test_ul_cover are the only ones that reach both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
 
 The report does not flag an exclusion that matches no point, so a stale exclusion passes silently.
 
@@ -541,7 +541,7 @@ Running
 CI time
 -------
 
-``bash .ci/run`` on a clean clone of this revision (``CI=true``, no HOME), run under ``taskset -c 0-3`` while the other four cores of the machine carried layout and gate-level runs, took 2,931 s, well above the half hour that CI aims at.
+``bash .ci/run`` on a clean clone of this revision (``CI=true``, no HOME), run under ``taskset -c 6,7`` so that it had two cores, while the other six cores of the machine carried layout runs, took 3,668 s. That is 68 s over the target of 60 minutes on a two-core machine, and twice the half hour that CI aims at.
 
 .. list-table::
    :header-rows: 1
@@ -551,19 +551,19 @@ CI time
      - Seconds
      - Note
    * - lint
-     - 23
+     - 27
      -
    * - test, with elab beside it
-     - 2,312
-     - 453 tests, the top-level cases on the coverage builds
+     - 2,976
+     - 454 tests, the top-level cases on the coverage builds
    * - formal
-     - 131
+     - 141
      - two proofs at a time
    * - coverage report
-     - 4
+     - 3
      - the data of the test stage
    * - mutants
-     - 454
-     - 29 killed, M17 and M36 waived
+     - 516
+     - 29 killed, M17 and M36 equivalent, on the coverage builds of the tops
 
-It has not been timed on two cores on this revision. Because the test stage runs the top-level cases once, on the coverage builds, the coverage stage only reports their data. Those cases take about 4 % longer on the coverage builds than on the plain ones.
+Because the test stage runs the top-level cases once, on the coverage builds, the coverage stage only reports their data, and the mutant stage reuses those builds from ccache. The test stage keeps both cores busy throughout, so the time left is simulation. About half of a core simulation's time is in the Verilated model and the rest in the cocotb side, and the core testbench's cases are about 44 % of the summed case times. Each Verilator build writes its wall and processor seconds to ``build_seconds.txt`` in its folder. The model's C++ is compiled at -O1: on the 512 core, -O0 built in 93 s of processor time and simulated list_random_l8 in about 295 s, -O1 in 131 s and about 36 s, and -O2 in 198 s with no faster simulation.

@@ -81,8 +81,8 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | decode cycles at N = 1024, special leaves, L = 2 / 4 | 615 / 697 | none |
 | decode cycles per codeword, bit leaves (`SPECIAL_LEAVES = 0`), N = 32 ... 1024, L = 1 / L = 8 | 156 / 255 / 462 / 828 / 1,664 / 3,144 and 193 / 310 / 559 / 996 / 2,031 / 3,860 | none |
 | fixed-point model against floating-point CA-SCL at L = 8, loss at BLER 1e-2, 10,000 frames a point, (K, E) = (64, 432, puncturing), (140, 240, shortening), (120, 1,600, repetition) (`make bler`) | +0.11 / +0.04 / +0.13 dB with special leaves, +0.06 / +0.01 / +0.08 dB with bit leaves | 0.3 dB |
-| coverage of rtl/ by the 118 top-level cases, line / branch points, 73 points excluded with reasons, none of them hit (`make coverage`, as the test and coverage stages of `bash .ci/run`) | 880 of 881 (99.9 %) / 1,589 of 1,590 (99.9 %) | 90 % |
-| the test plan's cover points, two excluded with their reasons (`make coverage`) | 118 of 118 hit | every point |
+| coverage of rtl/ by the 118 top-level cases, line / branch points, 74 points excluded with reasons, none of them hit (`make coverage`, as the test and coverage stages of `bash .ci/run`) | 883 of 883 (100 %) / 1,593 of 1,593 (100 %) | 90 % |
+| the test plan's cover points, two excluded with their reasons (`make coverage`) | 120 of 120 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 | all pass |
 | full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 733,415 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm², against about 14 to 15 mm² that the architecture expects | none |
 | the same for lmt_ul | 798,138 cells, 47,074 flip-flops, 78 macros of 4.68 mm², 13.81 mm², against about 16 to 18 mm² that the architecture expects | none |
@@ -94,7 +94,7 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | 9 and 16 control outputs, none unknown | all known |
 | one L = 8 search test (low_half_then_bit_zero_list_size_8, 2,031 cycles) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top`) | passes, 590 s of simulation | passes |
 | mutant table, 31 rows (`make mutants`, in CI) | 29 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
-| lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` ({DROP_HITS} prepared drops, all at 8 cycles) | 8 cycles (specification) |
+| lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` (363 of 461 drops with the next candidate prepared, all 363 at 8 cycles) | 8 cycles (specification) |
 
 The decode cycles come from `test_core_perf` in dv/unit/core (uplink codes, one code per N, schedule waits 3 cycles on the first job after reset and none after it). The search-mix and uplink figures come from `test_dl_search[perf_search_mix_target]` and `test_ul_perf[perf_target]`. In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and in the leaf reduction in lmt_ul (register to register).
 
@@ -147,7 +147,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - syn/mutants/run.py takes the nearest match of a row's text without a warning, so rows whose text occurs more than once in their file must be checked by hand after an edit above them.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
 - The lmt_ul top-level cases have not all been run again under initialization seeds 3, 4 and 8 since their checkers' in-reset checks were changed.
-- `bash .ci/run` took 2,931 s on four cores, above the half hour CI aims at, and has not been timed on two cores on this revision (Verification plan, CI time).
+- `bash .ci/run` took 3,668 s on two cores, 68 s over the target of 60 minutes on two cores and twice the half hour CI aims at, because the simulation of the test stage keeps both cores busy for 2,976 s (Verification plan, CI time).
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
 
 ## Test inputs and py3gpp

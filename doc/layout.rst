@@ -664,34 +664,6 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 208 min after the restart
-   * - llr_buffer_dl (16 macros, 918,357 µm²)
-     - earlier
-     - 2,996
-     - 30,097
-     - 1,952,300
-     - 48.6 %
-     - 1.325 / 0
-     - 0.652 / 0
-     - 6.302 / 0
-     - 0.282 / 0
-     - 0
-     - 0
-     - connected
-     - 18 min
-   * - leaf_eval
-     - earlier
-     - 1,924
-     - 16,910
-     - 33,443
-     - 50.6 %
-     - 0.119 / 0
-     - 0.444 / 0
-     - 1.907 / 0
-     - 0.180 / 0
-     - 0
-     - 0
-     - connected
-     - 26 min
    * - child_sort
      - earlier
      - 5,350
@@ -706,14 +678,84 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 37 min
+   * - axi_mgr
+     - this one
+     - 21,603
+     - 272,848
+     - 602,934
+     - 45.3 %
+     - 0.837 / 0
+     - 0.407 / 0
+     - 2.206 / 0
+     - 0.190 / 0
+     - 0
+     - 0
+     - connected
+     - 147 min
+   * - core_idle
+     - this one
+     - 51
+     - 639
+     - 11,583
+     - 5.5 %
+     - 7.293 / 0
+     - 0.506 / 0
+     - 8.100 / 0
+     - 0.206 / 0
+     - 0
+     - 0
+     - connected
+     - 8 min
+   * - leaf_eval
+     - this one
+     - 1,788
+     - 15,007
+     - 33,443
+     - 44.9 %
+     - 5.557 / 0
+     - 1.041 / 0
+     - 7.948 / 0
+     - 0.767 / 0
+     - 0
+     - 0
+     - connected
+     - 39 min
+   * - llr_buffer_dl (16 macros, 918,357 µm²)
+     - this one
+     - 2,996
+     - 30,097
+     - 1,952,300
+     - 48.6 %
+     - 1.325 / 0
+     - 0.652 / 0
+     - 6.302 / 0
+     - 0.282 / 0
+     - 0
+     - 0
+     - connected
+     - 20 min
+   * - pm_ctrl
+     - this one
+     - 1,387
+     - 12,839
+     - 39,249
+     - 32.7 %
+     - 2.267 / 0
+     - 0.316 / 0
+     - 2.889 / 0
+     - 0.200 / 0
+     - 0
+     - 0
+     - connected
+     - 34 min
 
-The three builds marked earlier were routed on earlier revisions, before port budgets, with the constraints' own port delays on every port, and have not been routed on this one. Their RTL is unchanged since, but leaf_eval and child_sort now take a port budget, so their figures are not those of their current definition. So ten of the 45 builds pass on this revision, and the routed builds are far from covering the block.
+child_sort, marked earlier, was routed on an earlier revision, before port budgets, with the constraints' own port delays on every port. Its RTL is unchanged since, but it now takes a port budget, so its figures are not those of its current definition. So 15 of the 45 builds pass on this revision, and the routed builds do not cover the block. The wall times of the builds routed with this revision's budget files were taken with six to seven builds sharing six cores.
 
-The lmt_dl builds that pass (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram) took their port budgets from the ``make synth`` netlist of an intermediate revision. This revision's budget files are at most 0.23 ns tighter for them on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
+The lmt_dl builds that passed before this revision's budget files were written (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram) took their port budgets from the ``make synth`` netlist of an intermediate revision. This revision's budget files are at most 0.23 ns tighter for them on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
 
-llr_buffer_dl is the build that checks the macro power grid. Every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of its 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected. Every port of the LLR buffers drives an SRAM pin directly and gets only 0.3 ns of earliest input change, so their hold repair needs the raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``), with 613 hold buffers in llr_buffer_dl.
+llr_buffer_dl is the build that checks the macro power grid. Every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of its 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected. Every port of the LLR buffers drives an SRAM pin directly and gets only 0.3 ns of earliest input change, so their hold repair needs the raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``).
 
-The other 35 builds have no pass on this revision. A build that was stopped before the end of its flow counts as neither a pass nor a miss, and the slack of a stopped build is the last one the flow reported.
+The other 30 builds have no pass on this revision. A build that was stopped before the end of its flow counts as neither a pass nor a miss, and the slack of a stopped build is the last one the flow reported (slow corner). No build has missed on its second attempt on this revision.
 
 .. list-table:: Builds without a pass on this revision
    :header-rows: 1
@@ -723,36 +765,39 @@ The other 35 builds have no pass on this revision. A build that was stopped befo
      - state
      - best figures and reason
    * - csr_dl
-     - second attempt stopped in detailed routing
-     - The first attempt (37,580 cells) stopped in global routing with 1,821 overflows, 1,005 of them on Metal4 and 429 on Metal2, while Metal4 as a whole was 2.6 % used, so the overflow sits around the result queue macro. The second attempt gives the macro a 70 µm halo and the cells 30 % utilization.
-   * - search_cand, axi_mgr, code_ctor_dl
-     - stopped in detailed routing
-     - 9,000 to 19,000 violations in the detailed router's first passes, as in csr_dl's second attempt
-   * - crc_unit
-     - stopped after clock tree synthesis
-     - On an earlier revision, with the constraints' own port delays, −2.56 ns setup after global routing (24,117 cells, 46 % utilization), on output ports that the unit computes from its pm_crc_dec input port. crc_pm_dec_ready depends on the number of information bits in the decision through a population count, so the path has 5.3 ns of logic against the 3.125 ns that those delays leave a port-to-port path. The port budget gives that path the time the top leaves it.
-   * - pe_array
-     - stopped after clock tree synthesis
-     - +0.89 ns setup after global routing on an earlier revision, with a port budget
-   * - psum_ptr, result_writer_dl
-     - stopped after clock tree synthesis
-     - none yet
-   * - leaf_reduce, result_writer, rate_recovery, ch_slice, psum_slot
-     - stopped in placement or clock tree synthesis
-     - none yet
+     - second attempt stopped after detailed routing
+     - The first attempt (37,580 cells) stopped in global routing with 1,821 overflows, 1,005 of them on Metal4 and 429 on Metal2, around the result queue macro. The second attempt gives the macro a 70 µm halo and the cells 30 % utilization. It routed to 0 violations after seven iterations of the detailed router (2 h 16 min) and was stopped in the router's antenna repair. After global routing it had 40,783 instances at 28.4 % utilization and +0.079 ns setup and +0.200 ns hold at the slow corner.
+   * - code_ctor, code_ctor_dl
+     - first attempt stopped in detailed routing
+     - After global routing +6.194 / +0.200 ns (code_ctor, 37,661 instances, 44.8 %) and +6.070 / +0.203 ns (code_ctor_dl, 39,232 instances, 45.0 %) slow setup / hold.
+   * - crc_cols_ctrl
+     - first attempt stopped in detailed routing
+     - After global routing +5.829 / +0.207 ns slow setup / hold, 10,603 instances at 44.1 %. The detailed router still had 14,714 violations after its first pass.
+   * - search_cand
+     - first attempt stopped in detailed routing
+     - After global routing +4.774 / +0.724 ns slow setup / hold, 24,192 instances at 39.7 %.
    * - path_mgr
-     - not run on this revision
-     - On an earlier revision, with the constraints' own port delays, −2.71 ns setup after global routing (4,026 cells, 49 % utilization) on the set_slot output ports, which the unit computes from its set_child input port with about 5.8 ns of logic. With a port budget the same revision reached +0.53 ns after global routing and was stopped.
+     - stopped in detailed routing
+     - The first attempt, on an earlier revision with the constraints' own port delays, missed setup by 2.71 ns on the set_slot output ports, which the unit computes from its set_child input port with about 5.8 ns of logic. With this revision's port budget this run had +2.417 / +0.210 ns slow setup / hold after global routing (3,358 instances, 40.3 %), and the detailed router was down to 1,703 violations when it was stopped.
+   * - leaf_reduce
+     - first attempt stopped in global routing
+     - Stopped to give the machine to smaller builds. After clock tree synthesis +0.514 / +0.200 ns slow setup / hold, 40,243 instances at 32.1 %.
+   * - child_sort
+     - first attempt on this revision stopped in placement
+     - It passed on an earlier revision before port budgets (table above). After global placement +1.800 / +0.187 ns slow setup / hold, 4,489 instances.
+   * - crc_unit
+     - not run to the end on this revision
+     - The first attempt, on an earlier revision with the constraints' own port delays, missed setup by 2.56 ns after global routing (24,117 cells, 46 % utilization) on output ports that the unit computes from its pm_crc_dec input port. crc_pm_dec_ready depends on the number of information bits in the decision through a population count, so the path has 5.3 ns of logic against the 3.125 ns that those delays leave a port-to-port path. The port budget gives that path the time the top leaves it.
    * - msg_rows
      - not run on this revision
-     - On an earlier revision, stopped after 20 of 30 extra iterations of global routing with overflow in the 80 µm channels between its 16 macros, which the macro placer stacked in two columns, and −0.29 ns setup after clock tree synthesis from a macro's read port (5.26 ns clock to output at the slow corner) to an rd_bits output port. The build now gives the macros a 70 µm halo above and below, which has not been run.
-   * - survivor_sel, tree_seq
-     - not run on this revision
-     - +2.68 ns and +1.89 ns setup after global routing on an earlier revision, with a port budget, stopped
-   * - llr_buffer_dl, leaf_eval, child_sort
-     - not run on this revision
-     - passed on earlier revisions (above)
-   * - code_ctor, crc_unit_dl, psum_log, llr_bank_even, llr_bank_odd_ul, llr_bank_odd_dl, pm_ctrl, pm_lane, pm_commit, llr_slice, llr_ctrl, llr_ctrl_dl, ch_pack, core_idle, crc_cols_ctrl
+     - The first attempt, on an earlier revision, was stopped after 20 of 30 extra iterations of global routing with overflow in the 80 µm channels between its 16 macros, which the macro placer stacked in two columns, at −0.29 ns setup after clock tree synthesis from a macro's read port (5.26 ns clock to output at the slow corner) to an rd_bits output port. The build now gives the macros a 70 µm halo above and below.
+   * - pe_array, survivor_sel, tree_seq
+     - not run to the end on this revision
+     - +0.89, +2.68 and +1.89 ns setup after global routing on an earlier revision, with a port budget, stopped
+   * - psum_ptr, result_writer_dl, result_writer, rate_recovery, ch_slice, psum_slot
+     - not run to the end on this revision
+     - stopped in placement or after clock tree synthesis in an earlier run on this revision, no figures kept
+   * - crc_unit_dl, psum_log, llr_bank_even, llr_bank_odd_ul, llr_bank_odd_dl, pm_lane, pm_commit, llr_slice, llr_ctrl, llr_ctrl_dl, ch_pack
      - not run on this revision
      - none yet
 

@@ -55,7 +55,7 @@ Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar co
 
 ## Status
 
-Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test but one, whose LLRs the specification leaves undefined. Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements. The four SymbiYosys proofs pass, coverage is above its target and every listed cover point is hit. The full-size synthesis of both tops has no failing path at the slow corner before placement. The layout is routed unit by unit, and only ten of its 45 builds pass on this revision, so there is no release version yet (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1). With 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
+Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly against the model in every record. A trace monitor also compares every leaf LLR, selection, leaf metric and the CRC state of every list position with the model's trace, in the core testbench and in every job of every top-level test but one, whose LLRs the specification leaves undefined. Both cycle targets are met in simulation, and the fixed-point model meets the BLER target at the three (K, E) pairs of the requirements. The four SymbiYosys proofs pass, coverage is above its target and every listed cover point is hit. The full-size synthesis of both tops has no failing path at the slow corner before placement. The layout is routed unit by unit, and 15 of its 45 builds pass on this revision, so there is no release version yet (see the known issues). `lmt_core` keeps a build parameter `SPECIAL_LEAVES` (default 1). With 0 it decodes with bit leaves only, which the core testbench uses as a second configuration. Its parameter `CRC_ILV` is 1 in lmt_dl, whose jobs all have the interleaved CRC-24C, and 0 in lmt_ul.
 
 ## Running the checks
 
@@ -89,7 +89,7 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | largest units, lmt_dl / lmt_ul (`make synth`, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.48 mm² (of which the channel memory 1.55 / 2.69 mm²), partial sums and message rows 2.09 / 2.76 mm², PM unit with survivor selection 1.00 / 1.00 mm², code construction with the downlink column table 1.18 / 0.76 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +4.55 / +6.31 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +4.45 / +4.45 / +7.18 / +6.75 ns, no failing endpoint, no input-to-output path | no negative slack |
-| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 10 of 45 on this revision | all 45 |
+| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 15 of 45 on this revision | all 45 |
 | synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | 30 of the 30 builds with a reset and a control output | all |
 | the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | 9 and 16 control outputs, none unknown | all known |
 | one L = 8 search test (low_half_then_bit_zero_list_size_8, 2,031 cycles) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top`) | passes, 590 s of simulation | passes |
@@ -110,12 +110,12 @@ The payload check of each frame is the model's own (CRC and payload against the 
 
 ## Known issues
 
-- Layout (`make pnr`): only 10 of the 45 builds pass on this revision, so the routed builds do not cover the block and there is no release version (Layout, Results, gives every build's state).
+- Layout (`make pnr`): 15 of the 45 builds pass on this revision, so the routed builds do not cover the block and there is no release version (Layout, Results, gives every build's state).
 - The lmt_dl builds that pass took their port budgets from the netlist of an intermediate revision and have not been timed again with this revision's, which are at most 0.23 ns tighter, less than each build's slack.
-- llr_buffer_dl, leaf_eval and child_sort passed on earlier revisions, before port budgets, and have not been routed again on this one.
-- csr_dl, search_cand, axi_mgr, code_ctor_dl, crc_unit and eight other builds were stopped before their layout finished, so they count as neither a pass nor a miss.
+- child_sort passed on an earlier revision, before port budgets, and its run on this revision was stopped in placement.
+- csr_dl (second attempt, stopped after its detailed routing reached 0 violations), code_ctor, code_ctor_dl, crc_cols_ctrl, search_cand, path_mgr and leaf_reduce were stopped before their flow finished, so they count as neither a pass nor a miss.
 - crc_unit, path_mgr and msg_rows missed on earlier revisions, the first two on setup at port-to-port paths that the port budgets now relax, and msg_rows on routing overflow between its macros, which the wider halo of its build is meant to cure.
-- 22 builds, path_mgr, msg_rows and the other parts of the PM unit among them, have not yet had a layout run on this revision.
+- 22 builds, msg_rows, crc_unit and the PM unit's lanes, commit and survivor selection among them, have not yet had a layout run to its end on this revision.
 - Both tops are routed only unit by unit, because each is well over 40,000 cells and has no N_MAX parameter for a reduced build, so the wires between units are routed by no build.
 - leaf_reduce (43,320 cells) is a little over the 40,000-cell build size and is built whole, because it is one module.
 - psum_ptr has a reset but no control output, so the gate-level reset check has nothing to look at in it.

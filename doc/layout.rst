@@ -927,7 +927,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 12
      - 0
    * - axi_mgr
-     - synthesized, this revision
+     - routed, this revision
      - 17
      - 0
    * - search_rec

@@ -357,7 +357,11 @@ PNR_BUILDS += pm_commit
 pm_commit_TOP = lmt_pm_commit
 pm_commit_FLIST = rtl/lmt_core.f
 pm_commit_PARAMS =
-pm_commit_LAYOUT = PNR_UTILIZATION=40
+# Its pm_dp_commit outputs need 0.976 ns of hold from the port budget. On the
+# first attempt the repair after global routing saw +0.235 ns at the fast
+# corner and the routed build -0.060 ns: with extracted parasitics the path
+# is 0.30 ns faster, 0.20 ns of it in the clock tree. The margin is 0.4 ns.
+pm_commit_LAYOUT = PNR_UTILIZATION=40 PNR_HOLD_SLACK_MARGIN=0.4
 pm_commit_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += leaf_eval

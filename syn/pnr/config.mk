@@ -33,5 +33,13 @@ export PRE_CTS_TCL = $(LMT_ROOT)/syn/pnr/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(LMT_ROOT)/syn/pnr/hold_buffers.tcl
 endif
 
+# A build whose output ports need more hold than the flow's margin covers
+# raises the margin (PNR_HOLD_SLACK_MARGIN): the repair after global routing
+# sees the clock tree through estimated parasitics, which put it later than
+# the extracted ones do, and an output port's hold check sees that in full.
+ifneq ($(PNR_HOLD_SLACK_MARGIN),)
+export HOLD_SLACK_MARGIN = $(PNR_HOLD_SLACK_MARGIN)
+endif
+
 # per-corner slack and unrouted nets, written after the final report
 export POST_FINAL_REPORT_TCL = $(LMT_ROOT)/syn/pnr/final_checks.tcl

@@ -13,6 +13,11 @@
 
 #define LMT_ID_DL                 0x4C4D5444u
 #define LMT_ID_UL                 0x4C4D5455u
+#define LMT_VERSION_MAJOR_SHIFT   16
+#define LMT_VERSION_MAJOR_MASK    0xFFFF0000u
+#define LMT_VERSION_MINOR_MASK    0x0000FFFFu
+#define LMT_CAPS_DL               0x00000089u
+#define LMT_CAPS_UL               0x0000018Au
 #define LMT_CAPS_NMAX_MASK        0x0000000Fu
 #define LMT_CAPS_LMAX_SHIFT       4
 #define LMT_CAPS_LMAX_MASK        0x000000F0u
@@ -52,6 +57,7 @@
 #define LMT_DL_CFG_GAP_SHIFT      16
 #define LMT_DL_CFG_GAP_MASK       0x03FF0000u
 #define LMT_DL_PKT_TIMEOUT_MASK   0x0000FFFFu
+#define LMT_DL_PKT_TIMEOUT_RESET  0x000000FFu
 #define LMT_DL_DROP_COUNT_MASK    0x0000FFFFu
 
 #define LMT_DL_SD_ID_TAG_MASK     0x000000FFu
@@ -111,6 +117,12 @@
 #define LMT_UL_STATUS_CAUSE_MASK  0x000000F0u
 #define LMT_UL_STATUS_INDEX_SHIFT 16
 #define LMT_UL_STATUS_INDEX_MASK  0xFFFF0000u
+
+/* halt causes in STATUS */
+#define LMT_UL_CAUSE_NONE         0u
+#define LMT_UL_CAUSE_DESC_READ    1u
+#define LMT_UL_CAUSE_RESULT_WRITE 2u
+#define LMT_UL_CAUSE_STATUS_WRITE 3u
 
 #define LMT_UL_RING_BASE_MASK     0xFFFFFFE0u
 #define LMT_UL_IDX_MASK           0x0000FFFFu

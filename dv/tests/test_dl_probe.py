@@ -9,7 +9,7 @@ from lmt_model import search as search_model
 
 from axil import OKAY, SLVERR, AxilManager
 from axis import Packet
-from dl_env import CLOCK_PS, LEAVES, TIMEOUT_UNIT, DlEnv, SearchEntry
+from dl_env import CLOCK_PS, LEAVES, MISSING_SUMMARY_CYCLES, TIMEOUT_UNIT, DlEnv, SearchEntry
 from dl_stimulus import Transmission, aggregation_spans, make_search
 from regs import REGS, get_field
 from top_cases import marked, run_case
@@ -510,6 +510,329 @@ async def timeout_pauses_for_packets(dut):
     assert await env.error_bits() == REGS.LMT_DL_ERR_ORPHAN | REGS.LMT_DL_ERR_MISSING
 
 
+# search cycles and summary bound at the ports
+class PortLog:
+    """Cycles of stream beats, register writes and queued records, as seen at the ports.
+
+    Cycle t is the one that ends at rising edge t. The nets are sampled once they have settled after each edge,
+    so what is seen there belongs to the cycle that ends at the next edge. irq rises in the cycle after the one
+    in which its record was queued, and irq_rises keeps the cycle of the record.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.presented = []
+        self.first_beats = []
+        self.last_beats = []
+        self.writes = []
+        self.irq_rises = []
+        self.merged = []
+        # cycles in which a packet is presented or in progress
+        self.stream_busy = set()
+        self._task = cocotb.start_soon(self._run())
+
+    def stop(self):
+        self._task.cancel()
+
+    async def _run(self):
+        dut = self.env.dut
+        starting = True
+        in_packet = False
+        irq = 0
+        address = address_cycle = data_cycle = None
+        while True:
+            await RisingEdge(dut.clk)
+            await cocotb.triggers.ReadOnly()
+            cycle = self.env.cycle + 1
+            if int(dut.irq.value) and not irq:
+                self.irq_rises.append(cycle - 1)
+            irq = int(dut.irq.value)
+
+            # stream
+            valid = int(dut.s_axis_tvalid.value)
+            if valid and starting and not in_packet:
+                self.presented.append(cycle)
+                in_packet = True
+            if in_packet:
+                self.stream_busy.add(cycle)
+            if valid and int(dut.s_axis_tready.value):
+                if starting:
+                    self.first_beats.append(cycle)
+                starting = bool(int(dut.s_axis_tlast.value))
+                if starting:
+                    self.last_beats.append(cycle)
+                    in_packet = False
+
+            # register writes, one at a time
+            if int(dut.s_axil_awvalid.value) and int(dut.s_axil_awready.value):
+                address, address_cycle = int(dut.s_axil_awaddr.value) & ~3, cycle
+            if int(dut.s_axil_wvalid.value) and int(dut.s_axil_wready.value):
+                data_cycle = cycle
+            if address_cycle is not None and data_cycle is not None:
+                self.writes.append((address, max(address_cycle, data_cycle)))
+                address_cycle = data_cycle = None
+
+    def submits(self):
+        return [cycle for address, cycle in self.writes if address == REGS.LMT_DL_SD_SUBMIT]
+
+    def close_cycle(self, start, limit):
+        """Cycle in which a search that may count from cycle start on reaches limit, with the LLR buffer free
+        throughout and the count paused while a packet is presented or in progress."""
+        count = 0
+        cycle = start
+        while True:
+            if cycle not in self.stream_busy:
+                count += 1
+                if count == limit:
+                    return cycle
+            cycle += 1
+
+
+async def clear_irq(env, log, bits):
+    """Clears the enabled IRQ_STATUS bits after every rise of irq. An event that lands while irq is still high
+    raises it only once, so log.merged keeps the latest cycle in which such an event can have come."""
+    dut = env.dut
+    while True:
+        await RisingEdge(dut.irq)
+        while True:
+            assert await env.write(REGS.LMT_IRQ_STATUS, bits) == OKAY
+            cleared = env.cycle
+            await RisingEdge(dut.clk)
+            await cocotb.triggers.ReadOnly()
+            if not int(dut.irq.value):
+                break
+            log.merged.append(cleared)
+            await RisingEdge(dut.clk)
+
+
+async def watch_summaries(env):
+    log = PortLog(env)
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, REGS.LMT_DL_IRQ_SUMMARY)
+    clearer = cocotb.start_soon(clear_irq(env, log, REGS.LMT_DL_IRQ_SUMMARY))
+    return log, clearer
+
+
+def summaries_queued(log, count):
+    """Cycle in which each summary was queued, with only SUMMARY enabled."""
+    cycles = sorted(log.irq_rises + log.merged)
+    assert len(cycles) == count, f"irq rose for {len(cycles)} summaries, expected {count}: {cycles}"
+    return cycles
+
+
+def search_cycles(start, done):
+    """Search cycles from the cycle of the first beat's acceptance or of the submit to the first cycle in which
+    the search is the oldest and done.
+
+    A packet has ended from the cycle after its last beat is accepted, and a search leaves the job queue in the
+    cycle after its summary is queued. A search closed without a packet is closed in the counted cycle that
+    reaches the timeout or in the cycle in which a younger search's packet is first presented, and is done from
+    that cycle on.
+    """
+    return done - start
+
+
+def check_missing_bound(tag, queued, close, ahead):
+    start = max(close, ahead)
+    cocotb.log.info(f"search {tag}: closed by cycle {close}, summary ahead in {ahead}, own summary in {queued}")
+    assert ahead < queued <= start + MISSING_SUMMARY_CYCLES, \
+        f"search {tag}: summary queued in cycle {queued}, {queued - start} cycles after the later of its close " \
+        f"by {close} and the summary ahead in {ahead}"
+
+
+def check_search_cycles(entry, expected):
+    tag = entry.case.descriptor.tag
+    observed = entry.observed[-1][2]
+    cocotb.log.info(f"search {tag}: search cycles {observed}, expected {expected}")
+    assert observed == expected, f"search {tag}: search cycles {observed}, expected {expected}"
+
+
+@cocotb.test()
+async def missing_closed_behind_decoding_search(dut):
+    """The search behind a decoding one never gets its packet and times out while the last candidate ahead still
+    decodes: its summary follows the one ahead within 64 cycles, and its search cycles run from its submit to the
+    cycle after the summary ahead, when it becomes the oldest search."""
+    env = DlEnv(dut, seed=72, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(72)
+    config = search_model.Config(list_size=8)
+    await env.configure(config)
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 0)
+    log, clearer = await watch_summaries(env)
+
+    ahead = await env.search(small_search(generator, 1, levels=(1, 16), config=config))
+    lost = await env.submit(small_search(generator, 2, config=config), packet=False)
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+
+    ahead_summary, lost_summary = summaries_queued(log, 2)
+    submit = log.submits()[-1]
+    # The last candidate ahead has read its LLRs by its first decode step, which is its decode cycles or more
+    # before the summary ahead, so the close comes no later than the timeout after that step.
+    last_hit = ahead.observed[-2]
+    assert last_hit[0] & REGS.LMT_DL_REC_CAND_MASK == 1, "the AL16 candidate ahead gave no hit"
+    assert last_hit[2] > TIMEOUT_UNIT, f"the last candidate ahead decodes in {last_hit[2]} cycles, too few to " \
+                                       "close the search behind it before the summary ahead"
+    latest_close = ahead_summary - last_hit[2] + TIMEOUT_UNIT
+    check_missing_bound(2, lost_summary, latest_close, ahead_summary)
+    check_search_cycles(lost, search_cycles(submit, ahead_summary + 1))
+
+
+@cocotb.test()
+async def missing_closed_behind_invalid_header(dut):
+    """The search ahead has an invalid header, so its packet is dropped without using the LLR buffer, and the
+    search behind it counts from the cycle after the packet's last beat: its summary comes within 64 cycles of
+    its close, and its search cycles run from its submit to the close."""
+    env = DlEnv(dut, seed=73, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(73)
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 0)
+    log, clearer = await watch_summaries(env)
+
+    invalid = small_search(generator, 1, levels=(16, 16, 16))
+    invalid.descriptor.k_size = 35
+    ahead = await env.submit(invalid)
+    lost = await env.submit(small_search(generator, 2), packet=False)
+    env.send_packet(invalid, ahead)
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+
+    ahead_summary, lost_summary = summaries_queued(log, 2)
+    submit = log.submits()[-1]
+    close = log.close_cycle(log.last_beats[-1] + 1, TIMEOUT_UNIT)
+    assert close > ahead_summary, f"the search was closed in cycle {close}, before the summary ahead"
+    check_missing_bound(2, lost_summary, close, ahead_summary)
+    check_search_cycles(lost, search_cycles(submit, close))
+
+
+@cocotb.test()
+async def two_missing_packets_in_a_row(dut):
+    """Two searches in a row never get their packets. The second one counts from the cycle after the first is
+    closed, because a closed search no longer waits for its packet, so it is closed one timeout later and
+    summarized within 64 cycles of that."""
+    env = DlEnv(dut, seed=74, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(74)
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 0)
+    log, clearer = await watch_summaries(env)
+
+    first = await env.submit(small_search(generator, 1), packet=False)
+    second = await env.submit(small_search(generator, 2), packet=False)
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+
+    first_summary, second_summary = summaries_queued(log, 2)
+    first_submit, second_submit = log.submits()[-2:]
+    first_close = log.close_cycle(first_submit + 1, TIMEOUT_UNIT)
+    second_close = log.close_cycle(first_close + 1, TIMEOUT_UNIT)
+    check_missing_bound(1, first_summary, first_close, 0)
+    check_missing_bound(2, second_summary, second_close, first_summary)
+    check_search_cycles(first, search_cycles(first_submit, first_close))
+    check_search_cycles(second, search_cycles(second_submit, max(second_close, first_summary + 1)))
+
+
+@cocotb.test()
+async def missing_closed_by_packet_behind_missing(dut):
+    """A search without its packet follows one that timed out, and the packet of the search submitted after it
+    closes it at once: its summary comes within 64 cycles of the cycle in which that packet is first presented,
+    and its search cycles end in that cycle."""
+    env = DlEnv(dut, seed=75, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(75)
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 1)
+    log, clearer = await watch_summaries(env)
+
+    first = await env.submit(small_search(generator, 1), packet=False)
+    second = await env.submit(small_search(generator, 2), packet=False)
+    while not log.irq_rises:
+        await RisingEdge(dut.clk)
+    await env.search(small_search(generator, 3))
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+
+    first_summary, second_summary, _ = summaries_queued(log, 3)
+    first_submit, second_submit = log.submits()[:2]
+    limit = 2 * TIMEOUT_UNIT
+    first_close = log.close_cycle(first_submit + 1, limit)
+    bind = log.presented[-1]
+    assert bind < log.close_cycle(first_close + 1, limit), "the packet came after the second search timed out"
+    check_missing_bound(1, first_summary, first_close, 0)
+    check_missing_bound(2, second_summary, bind, first_summary)
+    check_search_cycles(first, search_cycles(first_submit, first_close))
+    check_search_cycles(second, search_cycles(second_submit, max(bind, first_summary + 1)))
+
+
+async def held_search(env, log, case, hold):
+    """Runs one search alone with the packet's last beats held back for hold cycles once every span has been
+    sent. Returns the entry and the cycles of its first and last beat."""
+    marks = len(log.first_beats), len(log.last_beats), len(log.irq_rises)
+    tag = case.descriptor.tag
+    entry = await env.search(case)
+    spans = max(cand.llr_offset + cand.e_size for cand in case.descriptor.candidates)
+    while entry.packet.accepted < -(-spans // 8):
+        await RisingEdge(env.dut.clk)
+    env.stream.gap_percent = 100
+    await env.cycles(hold)
+    env.stream.gap_percent = 0
+    await env.wait_idle()
+
+    # Hits come in dispatch order, so a hit of the last candidate dispatched before the last beat shows that
+    # every result was in by then.
+    first, last = log.first_beats[marks[0]], log.last_beats[marks[1]]
+    hits = log.irq_rises[marks[2]:]
+    records = entry.expected[:-1]
+    assert not log.merged, f"search {tag}: two hits raised irq once, by cycle {log.merged}"
+    assert len(hits) == len(records), f"search {tag}: irq rose {len(hits)} times for {len(records)} hits"
+    assert records and records[-1][0] & REGS.LMT_DL_REC_CAND_MASK == case.descriptor.dispatch_order()[-1], \
+        f"search {tag}: the last candidate dispatched gives no hit"
+    assert hits[-1] < last, f"search {tag}: last hit queued in cycle {hits[-1]}, after the last beat in {last}"
+    return entry, first, last
+
+
+@cocotb.test()
+async def summary_cycles_exact(dut):
+    """Search cycles of searches alone in the block, one candidate, four candidates and two early-terminated
+    candidates before a hit, each with the packet's last beat held back until every result is in, and searches
+    without a packet at two timeouts."""
+    env = DlEnv(dut, seed=76, watchdog_cycles=200_000)
+    await env.start()
+    generator = np.random.default_rng(76)
+    log = PortLog(env)
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, REGS.LMT_DL_IRQ_HIT)
+    clearer = cocotb.start_soon(clear_irq(env, log, REGS.LMT_DL_IRQ_HIT))
+
+    # The end of a candidate's result is not seen at the ports, because a hit record becomes visible only when
+    # it is complete and other results leave no record, so every packet here ends after its last result.
+    early = search_model.Config(list_size=4, early_stop=True)
+    spans = aggregation_spans((2, 1, 4))
+    searches = [
+        (small_search(generator, 1, levels=(2,), length=216 + 32), 2000),
+        (small_search(generator, 2, levels=(1, 2, 4, 8), config=search_model.Config(list_size=4),
+                      length=15 * 108 + 32), 3000),
+        (make_search(generator, tag=3, rnti=RNTI, k_size=64, spans=spans, transmissions=hits(2), config=early,
+                     length=7 * 108 + 32), 3000),
+    ]
+    for case, hold in searches:
+        await env.configure(case.descriptor.config)
+        entry, first, last = await held_search(env, log, case, hold)
+        if case.descriptor.config.early_stop:
+            assert get_field(entry.expected[-1][3], REGS.LMT_DL_SUM_EARLY_MASK) == 2, "two candidates must end early"
+        check_search_cycles(entry, search_cycles(first, last + 1))
+
+    for tag, timeout in ((4, 0), (5, 1)):
+        await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, timeout)
+        entry = await env.submit(small_search(generator, tag), packet=False)
+        await env.wait_idle()
+        submit = log.submits()[-1]
+        check_search_cycles(entry, search_cycles(submit, log.close_cycle(submit + 1, (timeout + 1) * TIMEOUT_UNIT)))
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+
+
 CASES = [
     "first_register_transfer_after_reset",
     "low_address_bits_and_prot",
@@ -523,6 +846,11 @@ CASES = [
     "first_candidate_never_reuses",
     "missing_packet_with_invalid_header",
     "timeout_pauses_for_packets",
+    "missing_closed_behind_decoding_search",
+    "missing_closed_behind_invalid_header",
+    "two_missing_packets_in_a_row",
+    "missing_closed_by_packet_behind_missing",
+    "summary_cycles_exact",
 ]
 
 # failing cases stay in the suite, each with its reason

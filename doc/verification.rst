@@ -107,7 +107,7 @@ Every result record must carry the model's status, PM gap and payload, and the c
 Top-level tests
 ---------------
 
-Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The eleven modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_dl_probe.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py, test_ul_stress.py and test_ul_probe.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak). The two probe modules hold short directed cases, written from the interface specification alone, for promises that the other modules leave unchecked: when the register port first takes a transfer after reset, the low address bits and the protection signals, interrupt edges and masks, staging registers, packet binding and the pausing packet timeout, ring registers at their limits, long stalls on every manager channel, and what a halt shows and how it restarts.
+Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The eleven modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_dl_probe.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py, test_ul_stress.py and test_ul_probe.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak). The two probe modules hold short directed cases, written from the interface specification alone, for promises that the other modules leave unchecked: when the register port first takes a transfer after reset, the low address bits and the protection signals, interrupt edges and masks, staging registers, packet binding and the pausing packet timeout, ring registers at their limits, long stalls on every manager channel, what a halt shows and how it restarts, the summary bound of searches closed without a packet behind another search, and exact search cycles.
 
 test_tb_cycles.py checks the testbench itself on both tops. The environments wait with ``cycles(n)``, which must return at the n-th rising edge after the call from any point in the clock period, because the polling intervals and the waits before a register check are counted in it. Each case calls it for n = 1 to 12 and 100 at seven points of the period, among them a rising and a falling edge, and counts the edges it took.
 
@@ -534,7 +534,7 @@ Invariants
    * - Renormalization never reorders metrics.
      - The model checks it under its debug flag, and dv/unit/survivor_sel checks every output list in key order after renormalization.
    * - Exactly one summary per descriptor (or one result per uplink descriptor), within the stated cycle bound.
-     - rtl/chk/lmt_dl_chk.sv counts one summary per queued search, and the testbench scoreboards count records per descriptor and check each cycle count against its bound, with a watchdog on every test. The lmt_dl scoreboard takes the cycle in which each summary is queued from the job queue's pop, and counts the bound from the latest of the cycle the submit write was issued, the last beat and the queuing of the summary ahead, without slack. On a gate-level netlist, which has no pop to watch, it counts from the reader's sight of the summary with 200 cycles of slack and leaves out the summary ahead. The 64-cycle bound of a search closed for a missing packet is checked only by test_dl_control[missing_packet_timeout], [timeout_lowered_mid_count] and [timeout_raised_mid_count], with no search ahead.
+     - rtl/chk/lmt_dl_chk.sv counts one summary per queued search, and the testbench scoreboards count records per descriptor and check each cycle count against its bound, with a watchdog on every test. The lmt_dl scoreboard takes the cycle in which each summary is queued from the job queue's pop, and counts the bound from the latest of the cycle the submit write was issued, the last beat and the queuing of the summary ahead, without slack. On a gate-level netlist, which has no pop to watch, it counts from the reader's sight of the summary with 200 cycles of slack and leaves out the summary ahead. The 64-cycle bound of a search closed for a missing packet is checked by test_dl_control[missing_packet_timeout], [timeout_lowered_mid_count] and [timeout_raised_mid_count] with no search ahead, and by four test_dl_probe cases from irq and the stream and register handshakes alone: behind a search that is still decoding, behind a search with an invalid header, behind another search without a packet, and closed by a younger search's packet.
 
 Running
 -------

@@ -154,8 +154,8 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - Coverage may count evaluations of the random initial state before reset: with the public signal list, test_dl_search[list_size_8] hits the pass-through branch of the PE array, which it did not before, and the cause was not confirmed.
 - A descriptor read that answers OKAY in the drain after a halt still has its job's LLRs fetched and decoded before the job is dropped, which lengthens the drain.
 - No test checks that no descriptor after a failed one is read before the halt shows; the specification does not forbid such a prefetch.
-- The 64-cycle summary bound of a search closed for a missing packet is checked only by three test_dl_control cases, none with a search ahead.
-- Search cycles in the summary are checked within a range of a few cycles, not exactly.
+- The 64-cycle summary bound of a search closed for a missing packet is not checked where the timeout ends after the summary of a search ahead that held the LLR buffer, because the cycle in which that search freed the buffer is not seen at the ports.
+- Search cycles in the summary are checked exactly only for searches that end with their packet's last beat and for searches closed without a packet (test_dl_probe). Where the last result comes after the last beat, the end that the specification names is not seen at the ports, because a hit record becomes visible only when it is complete and other results leave no record, so the scoreboard checks a range there.
 - The model's uplink run() defaults to ilv_supported=False and then returns a status 0x12, which the specification does not have. The testbench always passes True.
 
 ## Test inputs and py3gpp

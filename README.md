@@ -215,8 +215,8 @@ Verification:
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
 - A descriptor read that answers OKAY in the drain after a halt still has its job's LLRs fetched and decoded before the job is dropped, which lengthens the drain.
 - No test checks that no descriptor after a failed one is read before the halt shows, because the specification does not forbid such a prefetch.
-- The 64-cycle summary bound of a search closed for a missing packet is checked only by three test_dl_control cases, none with a search ahead.
-- No test checks the search cycles of a summary exactly. They are checked against the cycles since the packet's first beat, and within an 80-cycle window in the closed-search cases of test_dl_control.
+- The 64-cycle summary bound of a search closed for a missing packet is not checked where the timeout ends after the summary of a search ahead that held the LLR buffer, because the cycle in which that search freed the buffer is not seen at the ports.
+- Search cycles in the summary are checked exactly only for searches that end with their packet's last beat and for searches closed without a packet (test_dl_probe). Where the last result comes after the last beat, the end that the specification names is not seen at the ports, so the scoreboard checks a range there.
 - The model's uplink run() defaults to ilv_supported=False and then returns a status 0x12, which the specification does not have. The testbench always passes True.
 
 Proofs and mutants:

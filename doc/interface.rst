@@ -310,7 +310,8 @@ Missing packets
 Packets arrive in the order of their searches. When a packet binds to a search
 behind an older search that has no packet yet, each such older search is closed
 at once with a summary whose missing-packet flag is set, in queue order. A
-search that is the oldest one without a packet counts the cycles in which the
+search that is the oldest one still waiting for its packet (a search closed
+as missing no longer waits, even before its summary) counts the cycles in which the
 LLR buffer is free and no packet is presented or in progress. The count pauses
 in other cycles and restarts from zero for each search. When it reaches
 (``PKT_TIMEOUT.T`` + 1) x 256 the search is closed with a missing-packet
@@ -485,10 +486,13 @@ Summary record
      - [31:0]
      - Search cycles, from the acceptance of the first beat of the packet (or
        the submit, when the search was closed without one) to the first cycle
-       in which the search is the oldest in the job queue and is done. A
-       search is done when its packet has ended and every candidate that it
-       decodes has returned its result, or when it was closed without a
-       packet. Waits for room in the result queue after that cycle are not
+       in which the search is the oldest in the job queue and is done,
+       counted as the difference of the two cycles. A search is done when its
+       packet has ended and every candidate that it decodes has returned its
+       result, or when it was closed without a packet. A packet has ended from
+       the cycle after the acceptance of its last beat, and a closed search is
+       done from the cycle in which it is closed (a search closed after 256
+       counted cycles that began with its submit shows 256). Waits for room in the result queue after that cycle are not
        counted. A 32-bit count that wraps.
    * - 3
      - [6:0]

@@ -492,8 +492,9 @@ Summary record
        result, or when it was closed without a packet. A packet has ended from
        the cycle after the acceptance of its last beat, and a closed search is
        done from the cycle in which it is closed (a search that counts 256
-       cycles straight after its submit and is closed shows 256). Waits for room in the result queue after that cycle are not
-       counted. A 32-bit count that wraps.
+       cycles straight after its submit and is closed shows 256). Waits for
+       room in the result queue after that cycle are not counted. A 32-bit
+       count that wraps.
    * - 3
      - [6:0]
      - Candidates decoded

@@ -42,7 +42,6 @@ class UlJob:
     llrs: list
     payload: np.ndarray = None
     read_error: bool = False
-    ilv_supported: bool = True
     tail: list = None
     name: str = ""
     sequence: int = None
@@ -63,8 +62,7 @@ class UlJob:
         if self.expected is None or (trace and self.decode is None and self.expected.decoded):
             decodes = []
             self.expected = uplink.run(self.seen_descriptor, self.llrs[: max(self.seen_descriptor.e_size, 0)],
-                                       ilv_supported=self.ilv_supported, read_error=self.read_error, leaves=LEAVES,
-                                       trace=trace, decodes=decodes)
+                                       read_error=self.read_error, leaves=LEAVES, trace=trace, decodes=decodes)
             self.decode = decodes[0] if decodes else None
         return self.expected
 

@@ -653,12 +653,7 @@ async def reset_mid_ilv_list_size_8(dut):
     generator = np.random.default_rng(42)
 
     def ilv_jobs(count):
-        jobs = []
-        for _ in range(count):
-            work = job(generator, 120, 1600, ilv=True, list_size=8)
-            work.ilv_supported = True
-            jobs.append(work)
-        return jobs
+        return [job(generator, 120, 1600, ilv=True, list_size=8) for _ in range(count)]
 
     def llr_in_flight(jobs):
         return any(burst.done_cycle is None for burst in env.llr_reads(jobs[0]))

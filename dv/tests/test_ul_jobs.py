@@ -179,8 +179,7 @@ HANDOVER_GROUPS = [
     [(200, 600, {}), (25, 100, {})],
     [(120, 1600, {}), (370, 1600, {}), (18, 60, {}), (512, 1060, {}), (24, 40, {}), (1000, 1087, {"ebn0_db": 7.0}),
      (64, 3000, {}), (31, 64, {})],
-    [(370, 1600, {"ilv": True, "ilv_supported": True}), (120, 1600, {"ilv": True, "ilv_supported": True}),
-     (21, 200, {"ilv": True, "ilv_supported": True})],
+    [(370, 1600, {"ilv": True}), (120, 1600, {"ilv": True}), (21, 200, {"ilv": True})],
 ]
 
 
@@ -193,11 +192,8 @@ async def column_handover(dut, list_size):
         jobs = []
         for k_size, e_size, options in group:
             options = dict(options)
-            supported = options.pop("ilv_supported", False)
             options.setdefault("ebn0_db", 5.0)
-            work = job(generator, k_size, e_size, list_size=list_size, **options)
-            work.ilv_supported = supported
-            jobs.append(work)
+            jobs.append(job(generator, k_size, e_size, list_size=list_size, **options))
         await run_jobs(env, jobs)
 
         # a wrong column makes a correct codeword fail its CRC, so every job must pass in the model
@@ -271,18 +267,15 @@ async def decode_with(dut, seed, specs):
     jobs = []
     for spec in specs:
         k_size, e_size = spec[:2]
-        options = dict(spec[2]) if len(spec) > 2 else {}
-        supported = options.pop("ilv_supported", False)
-        work = job(generator, k_size, e_size, **options)
-        work.ilv_supported = supported
-        jobs.append(work)
+        options = spec[2] if len(spec) > 2 else {}
+        jobs.append(job(generator, k_size, e_size, **options))
     await run_jobs(env, jobs)
 
 
 @cocotb.test()
 async def ilv_decode(dut):
     """ilv = 1 decodes at E = 8,192, 7,801 and small E, and with six copies a position at E = 3,000."""
-    ilv = {"ilv": True, "ilv_supported": True, "ebn0_db": 3.0}
+    ilv = {"ilv": True, "ebn0_db": 3.0}
     await decode_with(dut, 11, [(40, 8192, ilv), (300, 7801, ilv), (200, 1000, ilv), (18, 25, ilv),
                                 (31, 32, ilv), (64, 91, ilv), (120, 1600, ilv), (64, 3000, ilv)])
 
@@ -309,10 +302,8 @@ async def ilv_mixed_list_sizes(dut):
     for list_size in (1, 2, 4, 8):
         for index, (k_size, e_size) in enumerate(codes):
             ilv = (index + list_size) % 2 == 0
-            work = job(generator, k_size, e_size, ilv=ilv, list_size=list_size,
-                       ebn0_db=float(generator.uniform(0.5, 4.0)))
-            work.ilv_supported = True
-            jobs.append(work)
+            jobs.append(job(generator, k_size, e_size, ilv=ilv, list_size=list_size,
+                            ebn0_db=float(generator.uniform(0.5, 4.0))))
     await run_jobs(env, jobs)
 
 
@@ -352,7 +343,6 @@ async def interleaver_reference(dut):
     jobs = []
     for k_size, e_size in INTERLEAVER_CODES:
         work = job(generator, k_size, e_size, ilv=True, kind="ideal")
-        work.ilv_supported = True
         plain, _ = encode.uci_encode(work.payload, e_size, work.descriptor.crc_length, False)
         sent = coded_bit_interleave([int(bit) for bit in plain[0]])
         model, _ = encode.uci_encode(work.payload, e_size, work.descriptor.crc_length, True)
@@ -408,10 +398,8 @@ async def measure(dut, seed, specs, label):
     rows = []
     for spec in specs:
         k_size, e_size, crc_length = spec[:3]
-        options = dict(spec[3]) if len(spec) > 3 else {}
-        supported = options.pop("ilv_supported", False)
+        options = spec[3] if len(spec) > 3 else {}
         work = job(generator, k_size, e_size, crc_length=crc_length, ebn0_db=4.0, **options)
-        work.ilv_supported = supported
         await run_jobs(env, [work])
         rows.append({"k": k_size, "e": e_size, "n": mother_length(k_size, e_size),
                      "list": work.descriptor.list_size, "ilv": int(work.descriptor.ilv),
@@ -441,13 +429,13 @@ async def perf_target_l8(dut):
 
 @cocotb.test()
 async def perf_target_ilv(dut):
-    specs = [(*spec, {"list_size": 8, "ilv": True, "ilv_supported": True}) for spec in TARGET_JOBS]
+    specs = [(*spec, {"list_size": 8, "ilv": True}) for spec in TARGET_JOBS]
     rows = await measure(dut, 22, specs, "target_l8_ilv")
     late = [row for row in rows if row["latency"] is None or row["latency"] > LATENCY_TARGET]
     assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
 
 
-STATED_JOBS = [(120, 1600, 11, {"ilv": True, "ilv_supported": True}), (370, 1600, 11, {}), (512, 1060, 11, {})]
+STATED_JOBS = [(120, 1600, 11, {"ilv": True}), (370, 1600, 11, {}), (512, 1060, 11, {})]
 
 
 @cocotb.test()
@@ -459,14 +447,8 @@ async def perf_target(dut):
     generator = np.random.default_rng(24)
 
     def stated_jobs():
-        jobs = []
-        for k_size, e_size, crc_length, options in STATED_JOBS:
-            options = dict(options)
-            supported = options.pop("ilv_supported", False)
-            work = job(generator, k_size, e_size, crc_length=crc_length, ebn0_db=4.0, list_size=8, **options)
-            work.ilv_supported = supported
-            jobs.append(work)
-        return jobs
+        return [job(generator, k_size, e_size, crc_length=crc_length, ebn0_db=4.0, list_size=8, **options)
+                for k_size, e_size, crc_length, options in STATED_JOBS]
 
     alone = stated_jobs()
     for work in alone:

@@ -12,7 +12,6 @@ STATUS_OK = 0x00
 STATUS_CRC_FAIL = 0x01
 STATUS_INVALID = 0x10
 STATUS_SEGMENTED = 0x11
-STATUS_ILV_UNSUPPORTED = 0x12
 STATUS_READ_ERROR = 0x20
 
 
@@ -92,14 +91,11 @@ def check(descriptor):
     return None
 
 
-def run(descriptor, llr, ilv_supported=False, read_error=False, leaves="bit", trace=False, debug=False,
-        decodes=None):
+def run(descriptor, llr, read_error=False, leaves="bit", trace=False, debug=False, decodes=None):
     """Result of one uplink job from its E LLR bytes. decodes, when a list, receives the JobResult of a decode."""
     status = check(descriptor)
     if status is not None:
         return UlResult(status=status)
-    if descriptor.ilv and not ilv_supported:
-        return UlResult(status=STATUS_ILV_UNSUPPORTED)
     if read_error:
         return UlResult(status=STATUS_READ_ERROR)
 

@@ -40,15 +40,18 @@ def test_decode_and_words(k_size, e_size, crc_length, ilv, list_size):
     descriptor = job(k_size, e_size, crc_length, ilv=ilv, list_size=list_size, user_tag=0xBEEF)
     assert uplink.UlDescriptor.from_words(descriptor.to_words()) == descriptor
 
-    result = uplink.run(descriptor, llr, ilv_supported=True)
+    result = uplink.run(descriptor, llr)
     assert result.status == uplink.STATUS_OK
     assert np.array_equal(result.payload, payload[0])
     words = result.to_words()
     assert len(words) == 1 + -(-(k_size - crc_length) // 64)
     assert (words[0] >> 48) & 0x3FF == k_size - crc_length
     assert result.status_word(5, 0xBEEF) == 1 | (5 << 16) | (0xBEEF << 48)
-    if ilv:
-        assert uplink.run(descriptor, llr).status == uplink.STATUS_ILV_UNSUPPORTED
+
+
+def test_status_codes():
+    codes = {name: value for name, value in vars(uplink).items() if name.startswith("STATUS_")}
+    assert sorted(codes.values()) == [0x00, 0x01, 0x10, 0x11, 0x20], codes
 
 
 def test_crc_failure_and_errors():

@@ -156,7 +156,6 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - No test checks that no descriptor after a failed one is read before the halt shows; the specification does not forbid such a prefetch.
 - The 64-cycle summary bound of a search closed for a missing packet is checked only by three test_dl_control cases, none with a search ahead.
 - Search cycles in the summary are checked within a range of a few cycles, not exactly.
-- The model's uplink run() defaults to ilv_supported=False and then returns a status 0x12, which the specification does not have. The testbench always passes True.
 
 ## Test inputs and py3gpp
 

@@ -4,9 +4,10 @@ import os
 from collections import deque
 from dataclasses import dataclass, field
 
+import numpy as np
+
 import cocotb
 from cocotb.triggers import Event, First, ReadOnly, RisingEdge, Timer
-from cocotb.utils import get_sim_time
 from lmt_model import job
 from lmt_model import search as search_model
 
@@ -14,11 +15,11 @@ from axil import OKAY, SLVERR, AxilManager, AxilMonitor
 from axis import AxisMonitor, AxisSource, Packet
 from core_trace import TopTrace
 from dl_stimulus import clean_transmissions
-from power_on import clock_cycles, start_clock_and_reset
+from power_on import start_clock_and_reset
 from regs import REGS, get_field, put_field
+from top_env import CLOCK_PS, ScoreboardError, TopEnv
 from watchdog import Watchdog
 
-CLOCK_PS = 15625
 RECORD_WORDS = REGS.LMT_DL_RES_WORDS
 SUMMARY_PER_CANDIDATE = 4096
 MISSING_SUMMARY_CYCLES = 64
@@ -30,10 +31,6 @@ LEAVES = "special"
 # a record is seen by the poller some cycles after it is queued
 POLL_CYCLES = 32
 READER_SLACK = 200
-
-
-class ScoreboardError(AssertionError):
-    pass
 
 
 @dataclass
@@ -55,7 +52,7 @@ def describe(words):
     return f"{kind} [" + " ".join(f"{word:08x}" for word in words) + "]"
 
 
-class DlEnv:
+class DlEnv(TopEnv):
     def __init__(self, dut, seed=1, axil_gaps=0, stream_gaps=0, watchdog_cycles=400_000, features=None, trace=True):
         self.dut = dut
         self.clock = dut.clk
@@ -88,13 +85,6 @@ class DlEnv:
         if not gate_level:
             cocotb.start_soon(self._watch_summaries(dut.csr_fe_jobq_pop))
 
-    @property
-    def cycle(self):
-        return int(get_sim_time("ps")) // CLOCK_PS
-
-    async def cycles(self, count):
-        await clock_cycles(self.clock, CLOCK_PS, count)
-
     # reset
     async def reset(self, low_cycles=4, settle=True):
         """Resets the block and its peers; everything in flight is discarded."""
@@ -119,23 +109,6 @@ class DlEnv:
             self.start_reader(irq=irq)
 
     # registers
-    async def write(self, offset, value, **options):
-        return await self.axil.write(offset, value, **options)
-
-    async def read(self, offset, **options):
-        return await self.axil.read(offset, **options)
-
-    async def read_value(self, offset):
-        value, response = await self.axil.read(offset)
-        if response != OKAY:
-            raise ScoreboardError(f"read of {offset:#05x} answered {response}")
-        return value
-
-    async def write_ok(self, offset, value):
-        response = await self.axil.write(offset, value)
-        if response != OKAY:
-            raise ScoreboardError(f"write of {value:#x} to {offset:#05x} answered {response}")
-
     async def configure(self, config):
         word = put_field(config.list_size.bit_length() - 1, REGS.LMT_DL_CFG_LIST_LOG2_MASK)
         word |= REGS.LMT_DL_CFG_EARLY_STOP if config.early_stop else 0
@@ -398,8 +371,9 @@ class DlEnv:
             "packet": bool(value & REGS.LMT_DL_STATUS_PKT_ACTIVE),
         }
 
-    async def error_bits(self, clear=True):
-        value = await self.read_value(REGS.LMT_ERR)
-        if clear and value:
-            await self.write_ok(REGS.LMT_ERR, value)
-        return value
+
+async def start_env(dut, seed, reader=True, irq=False, **options):
+    """A started DlEnv and a generator for the test's own draws, both from seed."""
+    env = DlEnv(dut, seed=seed, **options)
+    await env.start(reader=reader, irq=irq)
+    return env, np.random.default_rng(seed)

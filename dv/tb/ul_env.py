@@ -5,18 +5,17 @@ from dataclasses import dataclass
 import numpy as np
 
 import cocotb
-from cocotb.utils import get_sim_time
 from lmt_model import channel, construct, encode, uplink
 
 from axi4_mem import (DESCRIPTOR_ID, LLR_ID, Axi4ManagerChecker, Axi4Memory, JobWindow, MemoryTiming,
                       OrderingMonitor)
-from axil import OKAY, AxilManager, AxilMonitor
+from axil import AxilManager, AxilMonitor
 from core_trace import TopTrace
-from power_on import clock_cycles, start_clock_and_reset
+from power_on import start_clock_and_reset
 from regs import REGS, get_field
+from top_env import CLOCK_PS, ScoreboardError, TopEnv
 from watchdog import Watchdog
 
-CLOCK_PS = 15625
 DESCRIPTOR_BYTES = REGS.LMT_UL_DESC_BYTES
 RESULT_WINDOW = 256
 POISON = 0xA5
@@ -30,10 +29,6 @@ STATUS_BASE = 0x0300_0000
 
 # the tops are built with SPECIAL_LEAVES = 1
 LEAVES = "special"
-
-
-class ScoreboardError(AssertionError):
-    pass
 
 
 @dataclass
@@ -116,7 +111,13 @@ def make_job(generator, k_size, e_size, crc_length=11, ilv=False, list_size=1, e
                  tail=[int(value) for value in generator.integers(-128, 128, size=8)])
 
 
-class UlEnv:
+def short_jobs(generator, count, e_range=(100, 900)):
+    """CRC-11 jobs with K from 31 to 89 and E drawn from e_range, at 4 dB."""
+    return [make_job(generator, int(k), int(e), crc_length=11, ebn0_db=4.0) for k, e in
+            zip(generator.integers(31, 90, size=count), generator.integers(*e_range, size=count))]
+
+
+class UlEnv(TopEnv):
     def __init__(self, dut, seed=1, timing=None, axil_gaps=0, watchdog_cycles=300_000, trace=True):
         self.dut = dut
         self.clock = dut.clk
@@ -147,13 +148,6 @@ class UlEnv:
         # trace compares every selection, leaf PM, leaf LLR and CRC state of the core with the model
         self.trace = TopTrace(dut, LEAVES, CLOCK_PS, buffer=True) if trace else None
 
-    @property
-    def cycle(self):
-        return int(get_sim_time("ps")) // CLOCK_PS
-
-    async def cycles(self, count):
-        await clock_cycles(self.clock, CLOCK_PS, count)
-
     # reset
     async def reset(self, low_cycles=4, settle=True):
         """Resets the block and its AXI peers; jobs not yet consumed are dropped."""
@@ -174,23 +168,6 @@ class UlEnv:
         await self.setup_ring(ring_size, irq=irq, enable=enable)
 
     # registers
-    async def write(self, offset, value, **options):
-        return await self.axil.write(offset, value, **options)
-
-    async def read(self, offset, **options):
-        return await self.axil.read(offset, **options)
-
-    async def read_value(self, offset):
-        value, response = await self.axil.read(offset)
-        if response != OKAY:
-            raise ScoreboardError(f"read of {offset:#05x} answered {response}")
-        return value
-
-    async def write_ok(self, offset, value):
-        response = await self.axil.write(offset, value)
-        if response != OKAY:
-            raise ScoreboardError(f"write of {value:#x} to {offset:#05x} answered {response}")
-
     async def setup_ring(self, size, base=None, irq=False, enable=True):
         self.ring_base = self.ring_base if base is None else base
         self.ring_size = size
@@ -236,12 +213,6 @@ class UlEnv:
             "index": value >> REGS.LMT_UL_STATUS_INDEX_SHIFT,
             "raw": value,
         }
-
-    async def error_bits(self, clear=True):
-        value = await self.read_value(REGS.LMT_ERR)
-        if clear and value:
-            await self.write_ok(REGS.LMT_ERR, value)
-        return value
 
     async def irq_bits(self, clear=True):
         value = await self.read_value(REGS.LMT_IRQ_STATUS)
@@ -476,5 +447,24 @@ class UlEnv:
                 if burst.overlaps(job.window.result_start, job.window.result_start + RESULT_WINDOW)]
 
 
-__all__ = ["UlEnv", "UlJob", "make_job", "MemoryTiming", "ScoreboardError", "mother_length", "mode",
-           "CLOCK_PS", "POISON_WORD", "RESULT_WINDOW"]
+async def start_env(dut, seed, ring_size=16, irq=False, enable=True, **options):
+    """A started UlEnv and a generator for the test's own draws, both from seed."""
+    env = UlEnv(dut, seed=seed, **options)
+    await env.start(ring_size=ring_size, irq=irq, enable=enable)
+    return env, np.random.default_rng(seed)
+
+
+async def wait_status(env, condition, what, timeout=40_000):
+    """Polls CONS_IDX and STATUS until condition holds for the decoded STATUS, and returns it."""
+    start = env.cycle
+    while env.cycle - start < timeout:
+        await env.poll()
+        status = await env.status()
+        if condition(status):
+            return status
+        await env.cycles(32)
+    raise AssertionError(f"{what} not reached after {timeout} cycles, STATUS {status['raw']:#010x}")
+
+
+__all__ = ["UlEnv", "UlJob", "make_job", "short_jobs", "start_env", "wait_status", "MemoryTiming", "ScoreboardError",
+           "mother_length", "mode", "CLOCK_PS", "POISON_WORD", "RESULT_WINDOW"]

@@ -1,18 +1,17 @@
 """lmt_dl top level: registers, queues, packet binding, errors and resets."""
 
-import numpy as np
 import pytest
 
 import cocotb
 from cocotb.triggers import RisingEdge, with_timeout
 from lmt_model.search import Config, Features
 
-import build
-from core_trace import print_report
 from axil import ADDRESS_FIRST, DATA_FIRST, OKAY, SLVERR, TOGETHER
-from dl_env import CLOCK_PS, MISSING_SUMMARY_CYCLES, TIMEOUT_UNIT, DlEnv
+from dl_env import CLOCK_PS, MISSING_SUMMARY_CYCLES, TIMEOUT_UNIT, DlEnv, start_env
 from dl_stimulus import Transmission, aggregation_spans, make_search
 from regs import REGS
+from top_cases import run_case
+from top_env import expect_read, handshake_cycles
 
 TOP = "lmt_dl"
 BUILD = "tb_dl_control"
@@ -57,11 +56,11 @@ def simple_search(generator, tag, levels=(1, 2, 4), k_size=64, sent=None, **opti
     return make_search(generator, tag=tag, rnti=RNTI, k_size=k_size, spans=spans, transmissions=sent, **options)
 
 
-async def expect_read(env, offset, value, mask=0xFFFFFFFF, what=""):
-    data, response = await env.read(offset)
-    assert response == OKAY, f"read {offset:#05x} {what}: response {response}"
-    assert (data ^ value) & mask == 0, f"read {offset:#05x} {what}: got {data:#010x}, expected {value:#010x}"
-    return data
+async def search_and_finish(env, generator, tag, errors):
+    """A normal search after the case, then the end checks with ERR equal to errors."""
+    await env.search(simple_search(generator, tag))
+    await env.finish()
+    await env.expect_error_bits(errors)
 
 
 async def wait_status(env, key, value, timeout=20000):
@@ -146,15 +145,6 @@ async def write_orders(dut):
     env.check()
 
 
-async def handshake_cycles(env, accepted):
-    dut = env.dut
-    while True:
-        await RisingEdge(dut.clk)
-        for name in ("aw", "w", "ar"):
-            if int(getattr(dut, f"s_axil_{name}valid").value) and int(getattr(dut, f"s_axil_{name}ready").value):
-                accepted[name].append(env.cycle)
-
-
 @cocotb.test()
 async def read_and_write_same_cycle(dut):
     """A read accepted with a write returns the value before the write."""
@@ -206,9 +196,7 @@ async def access_in_first_cycle_after_reset(dut):
 @cocotb.test()
 async def command_strobes(dut):
     """SD_SUBMIT and RES_POP act on any strobe bit and never without one; HIT and SUMMARY are raised."""
-    env = DlEnv(dut, seed=51)
-    await env.start(reader=False)
-    generator = np.random.default_rng(51)
+    env, generator = await start_env(dut, 51, reader=False)
     case = simple_search(generator, 1, levels=(1, 2))
     await env.program(case.descriptor)
     assert await env.write(REGS.LMT_DL_SD_SUBMIT, 1, strobe=0) == OKAY
@@ -230,9 +218,7 @@ async def command_strobes(dut):
 # normal flow through the result queue
 @cocotb.test()
 async def irq_driven_reader(dut):
-    env = DlEnv(dut, seed=33)
-    await env.start(irq=True)
-    generator = np.random.default_rng(33)
+    env, generator = await start_env(dut, 33, irq=True)
     for tag in range(3):
         await env.search(simple_search(generator, tag, levels=(1, 2, 4, 8)))
     await env.finish()
@@ -242,10 +228,8 @@ async def irq_driven_reader(dut):
 @cocotb.test()
 async def result_backpressure(dut):
     """The reader stops while searches produce more than 16 records; the decoder stalls and loses nothing."""
-    env = DlEnv(dut, seed=34)
-    await env.start()
+    env, generator = await start_env(dut, 34)
     env.pause_reader()
-    generator = np.random.default_rng(34)
     first = simple_search(generator, 1, levels=(1,) * 12 + (2,) * 6)
     second = simple_search(generator, 2, levels=(1,) * 10)
     entries = [await env.search(first), await env.search(second)]
@@ -269,9 +253,7 @@ async def table_reuse_under_backpressure(dut):
     late, after c3 has been prepared, so a half released by c0's result would be
     overwritten under it.
     """
-    env = DlEnv(dut, seed=41)
-    await env.start()
-    generator = np.random.default_rng(41)
+    env, generator = await start_env(dut, 41)
     env.pause_reader()
     first = simple_search(generator, 0, levels=(1,) * 14)
     reuse = make_search(generator, tag=1, rnti=RNTI, k_size=64,
@@ -290,9 +272,7 @@ async def table_reuse_under_backpressure(dut):
 # descriptor errors
 @cocotb.test()
 async def invalid_header_and_candidates(dut):
-    env = DlEnv(dut, seed=35)
-    await env.start()
-    generator = np.random.default_rng(35)
+    env, generator = await start_env(dut, 35)
     bad = [
         dict(k_size=35),
         dict(k_size=165),
@@ -322,9 +302,7 @@ async def invalid_header_and_candidates(dut):
 @cocotb.test()
 async def submit_to_full_queue(dut):
     """A refused submit's orphan packet is dropped, and later searches decode their own LLRs."""
-    env = DlEnv(dut, seed=36)
-    await env.start()
-    generator = np.random.default_rng(36)
+    env, generator = await start_env(dut, 36)
     first, second, refused = (simple_search(generator, tag) for tag in (1, 2, 3))
     entries = [await env.submit(first), await env.submit(second)]
     assert (await env.status())["jobs"] == 2
@@ -340,17 +318,14 @@ async def submit_to_full_queue(dut):
         await env.search(simple_search(generator, tag))
     await env.finish()
     assert await env.read_value(REGS.LMT_DL_DROP_COUNT) == 1
-    errors = await env.error_bits()
-    assert errors == REGS.LMT_DL_ERR_SUBMIT_FULL | REGS.LMT_DL_ERR_ORPHAN, f"ERR {errors:#x}"
+    await env.expect_error_bits(REGS.LMT_DL_ERR_SUBMIT_FULL | REGS.LMT_DL_ERR_ORPHAN)
 
 
 # packet length
 @cocotb.test()
 async def overflow_packet(dut):
     """A packet longer than 1,024 beats whose candidates finish early; the summary waits for tlast."""
-    env = DlEnv(dut, seed=37)
-    await env.start()
-    generator = np.random.default_rng(37)
+    env, generator = await start_env(dut, 37)
     case = simple_search(generator, 1, levels=(1, 2, 1), beats=1100)
     entry = await env.search(case)
     await env.wait_idle()
@@ -359,17 +334,12 @@ async def overflow_packet(dut):
     assert summary_cycle >= entry.packet.last_cycle, "summary queued before the packet's last beat"
     case = simple_search(generator, 2, levels=(1, 16, 16, 16, 16), beats=2000)
     await env.search(case)
-    await env.search(simple_search(generator, 3))
-    await env.finish()
-    errors = await env.error_bits()
-    assert errors == REGS.LMT_DL_ERR_OVERFLOW, f"ERR {errors:#x}"
+    await search_and_finish(env, generator, 3, REGS.LMT_DL_ERR_OVERFLOW)
 
 
 @cocotb.test()
 async def span_error(dut):
-    env = DlEnv(dut, seed=38)
-    await env.start()
-    generator = np.random.default_rng(38)
+    env, generator = await start_env(dut, 38)
     case = simple_search(generator, 1, levels=(1, 2, 4, 8), beats=60)
     await env.search(case)
     case = simple_search(generator, 2, levels=(1, 2), beats=1)
@@ -382,9 +352,7 @@ async def span_error(dut):
 @cocotb.test()
 async def cfg_follows_submit(dut):
     """CFG written between queued submits and during a search applies to later submits only."""
-    env = DlEnv(dut, seed=39)
-    await env.start()
-    generator = np.random.default_rng(39)
+    env, generator = await start_env(dut, 39)
     settings = [Config(pm_gap_min=0), Config(pm_gap_min=8, list_size=8), Config(pm_gap_min=1000, early_stop=True),
                 Config(list_size=2, pm_gap_min=5)]
     for pair in (settings[:2], settings[2:]):
@@ -403,9 +371,7 @@ async def cfg_follows_submit(dut):
 
 @cocotb.test()
 async def cfg_list_size_follows_submit(dut):
-    env = DlEnv(dut, seed=40, features=Features(cfg_applied=True, dup_check=True))
-    await env.start()
-    generator = np.random.default_rng(40)
+    env, generator = await start_env(dut, 40, features=Features(cfg_applied=True, dup_check=True))
     settings = [Config(list_size=8, pm_gap_min=10), Config(list_size=1), Config(list_size=4, early_stop=True)]
     for tag, config in enumerate(settings):
         await env.configure(config)
@@ -419,9 +385,7 @@ async def cfg_list_size_follows_submit(dut):
 # searches that share state
 @cocotb.test()
 async def identical_first_candidates(dut):
-    env = DlEnv(dut, seed=41)
-    await env.start()
-    generator = np.random.default_rng(41)
+    env, generator = await start_env(dut, 41)
     for tag in (1, 2, 3):
         await env.search(simple_search(generator, tag, levels=(2, 2, 4)))
     await env.finish()
@@ -431,9 +395,7 @@ async def identical_first_candidates(dut):
 
 @cocotb.test()
 async def new_length_mid_search(dut):
-    env = DlEnv(dut, seed=42)
-    await env.start()
-    generator = np.random.default_rng(42)
+    env, generator = await start_env(dut, 42)
     first = make_search(generator, tag=1, rnti=RNTI, k_size=140, spans=aggregation_spans([16, 16, 8, 8, 4]),
                         transmissions=hits(0, 1, 2, 3, 4))
     await env.search(first)
@@ -453,9 +415,7 @@ async def normal_searches(env, generator, first_tag):
 
 @cocotb.test()
 async def reset_mid_search(dut):
-    env = DlEnv(dut, seed=43)
-    await env.start()
-    generator = np.random.default_rng(43)
+    env, generator = await start_env(dut, 43)
     await env.search(simple_search(generator, 1, levels=(16, 16, 8, 8, 4, 4)))
     await env.search(simple_search(generator, 2))
     await env.cycles(2500)
@@ -467,17 +427,21 @@ async def reset_mid_search(dut):
     await normal_searches(env, generator, 10)
 
 
-@cocotb.test()
-async def reset_mid_search_list_size_8(dut):
-    """Reset while an L = 8 search decodes; STATUS is read in the first cycle after reset, then another N decodes."""
-    env = DlEnv(dut, seed=47, features=Features(cfg_applied=True, dup_check=True))
-    await env.start()
+async def list_size_8_search(dut, seed):
+    """Starts the environment and an L = 8 search of three K = 140 candidates."""
+    env, generator = await start_env(dut, seed, features=Features(cfg_applied=True, dup_check=True))
     config = Config(list_size=8, pm_gap_min=24)
     await env.configure(config)
-    generator = np.random.default_rng(47)
     first = make_search(generator, tag=1, rnti=RNTI, k_size=140, spans=aggregation_spans([16, 8, 4]),
                         transmissions=hits(0, 1, 2), config=config)
     await env.search(first)
+    return env, generator, config
+
+
+@cocotb.test()
+async def reset_mid_search_list_size_8(dut):
+    """Reset while an L = 8 search decodes; STATUS is read in the first cycle after reset, then another N decodes."""
+    env, generator, config = await list_size_8_search(dut, 47)
     while int(dut.u_core.u_tree_seq.run_state_q.value) == 0:
         await RisingEdge(dut.clk)
     await env.cycles(400)
@@ -496,14 +460,7 @@ async def reset_mid_search_list_size_8(dut):
 @cocotb.test()
 async def new_length_queued_list_size_8(dut):
     """A search with another N is submitted while an L = 8 search decodes; it queues and decodes, with shared LLRs."""
-    env = DlEnv(dut, seed=48, features=Features(cfg_applied=True, dup_check=True))
-    await env.start()
-    config = Config(list_size=8, pm_gap_min=24)
-    await env.configure(config)
-    generator = np.random.default_rng(48)
-    first = make_search(generator, tag=1, rnti=RNTI, k_size=140, spans=aggregation_spans([16, 8, 4]),
-                        transmissions=hits(0, 1, 2), config=config)
-    await env.search(first)
+    env, generator, config = await list_size_8_search(dut, 48)
     await env.cycles(300)
     second = make_search(generator, tag=2, rnti=RNTI, k_size=40, spans=[(216, 0), (216, 0), (108, 216)],
                          transmissions=hits(0, 2), config=config)
@@ -513,9 +470,7 @@ async def new_length_queued_list_size_8(dut):
 
 @cocotb.test()
 async def reset_mid_packet(dut):
-    env = DlEnv(dut, seed=44)
-    await env.start()
-    generator = np.random.default_rng(44)
+    env, generator = await start_env(dut, 44)
     env.stream.gap_percent = 50
     entry = await env.search(simple_search(generator, 1, levels=(16, 16, 16, 16)))
     while entry.packet.accepted < 300:
@@ -529,10 +484,8 @@ async def reset_mid_packet(dut):
 
 @cocotb.test()
 async def reset_with_full_result_queue(dut):
-    env = DlEnv(dut, seed=45)
-    await env.start()
+    env, generator = await start_env(dut, 45)
     env.pause_reader()
-    generator = np.random.default_rng(45)
     await env.search(simple_search(generator, 1, levels=(1,) * 20))
     await wait_status(env, "results", 16, timeout=100_000)
     await env.reset()
@@ -543,23 +496,16 @@ async def reset_with_full_result_queue(dut):
 # packets that do not match their search
 @cocotb.test()
 async def missing_packet_closed_by_next(dut):
-    env = DlEnv(dut, seed=46)
-    await env.start()
-    generator = np.random.default_rng(46)
+    env, generator = await start_env(dut, 46)
     lost = simple_search(generator, 1)
     await env.submit(lost, packet=False)
     await env.search(simple_search(generator, 2))
-    await env.search(simple_search(generator, 3))
-    await env.finish()
-    errors = await env.error_bits()
-    assert errors == REGS.LMT_DL_ERR_MISSING, f"ERR {errors:#x}"
+    await search_and_finish(env, generator, 3, REGS.LMT_DL_ERR_MISSING)
 
 
 @cocotb.test()
 async def missing_packet_timeout(dut):
-    env = DlEnv(dut, seed=47)
-    await env.start()
-    generator = np.random.default_rng(47)
+    env, generator = await start_env(dut, 47)
     for timeout in (0, 3):
         assert await env.write(REGS.LMT_DL_PKT_TIMEOUT, timeout) == OKAY
         entry = await env.submit(simple_search(generator, 1 + timeout), packet=False)
@@ -569,10 +515,7 @@ async def missing_packet_timeout(dut):
         seen = entry.summary_cycle - entry.submit_cycle
         assert limit <= words[2] <= limit + MISSING_SUMMARY_CYCLES + 16, f"timeout {timeout}: summary cycles {words[2]}, close at {limit}"
         assert seen >= limit, f"summary seen {seen} cycles after submit, before the timeout of {limit}"
-    await env.search(simple_search(generator, 9))
-    await env.finish()
-    errors = await env.error_bits()
-    assert errors == REGS.LMT_DL_ERR_MISSING, f"ERR {errors:#x}"
+    await search_and_finish(env, generator, 9, REGS.LMT_DL_ERR_MISSING)
 
 
 async def close_after_write(env, generator, first, second, wait):
@@ -592,41 +535,29 @@ async def close_after_write(env, generator, first, second, wait):
 @cocotb.test()
 async def timeout_lowered_mid_count(dut):
     """PKT_TIMEOUT drops from 0xFF to 0 at a count of about 600, so the search is closed at once."""
-    env = DlEnv(dut, seed=52)
-    await env.start()
-    generator = np.random.default_rng(52)
+    env, generator = await start_env(dut, 52)
     entry, written = await close_after_write(env, generator, 0xFF, 0, 600)
     late = entry.summary_queued - written
     assert late <= MISSING_SUMMARY_CYCLES + 2, f"summary queued {late} cycles after the write"
     words = entry.observed[-1]
     assert 600 <= words[2] <= written - entry.submit_issued + 2, f"summary cycles {words[2]}"
-    await env.search(simple_search(generator, 2))
-    await env.finish()
-    errors = await env.error_bits()
-    assert errors == REGS.LMT_DL_ERR_MISSING, f"ERR {errors:#x}"
+    await search_and_finish(env, generator, 2, REGS.LMT_DL_ERR_MISSING)
 
 
 @cocotb.test()
 async def timeout_raised_mid_count(dut):
     """PKT_TIMEOUT rises from 0 to 3 at a count of 100, so the search waits for 1,024 cycles, not 256."""
-    env = DlEnv(dut, seed=53)
-    await env.start()
-    generator = np.random.default_rng(53)
+    env, generator = await start_env(dut, 53)
     entry, _ = await close_after_write(env, generator, 0, 3, 100)
     words = entry.observed[-1]
     limit = 4 * TIMEOUT_UNIT
     assert limit <= words[2] <= limit + MISSING_SUMMARY_CYCLES + 16, f"summary cycles {words[2]}, close at {limit}"
-    await env.search(simple_search(generator, 2))
-    await env.finish()
-    errors = await env.error_bits()
-    assert errors == REGS.LMT_DL_ERR_MISSING, f"ERR {errors:#x}"
+    await search_and_finish(env, generator, 2, REGS.LMT_DL_ERR_MISSING)
 
 
 @cocotb.test()
 async def packet_before_submit(dut):
-    env = DlEnv(dut, seed=48)
-    await env.start()
-    generator = np.random.default_rng(48)
+    env, generator = await start_env(dut, 48)
     assert await env.write(REGS.LMT_DL_PKT_TIMEOUT, 1) == OKAY
     early = simple_search(generator, 7)
     packet = env.send_packet(early)
@@ -636,17 +567,12 @@ async def packet_before_submit(dut):
     await env.submit(early, packet=False)
     await env.wait_idle()
     await env.submit(simple_search(generator, 8), packet=False)
-    await env.search(simple_search(generator, 9))
-    await env.finish()
-    errors = await env.error_bits()
-    assert errors == REGS.LMT_DL_ERR_ORPHAN | REGS.LMT_DL_ERR_MISSING, f"ERR {errors:#x}"
+    await search_and_finish(env, generator, 9, REGS.LMT_DL_ERR_ORPHAN | REGS.LMT_DL_ERR_MISSING)
 
 
 @cocotb.test()
 async def swapped_packets(dut):
-    env = DlEnv(dut, seed=49)
-    await env.start()
-    generator = np.random.default_rng(49)
+    env, generator = await start_env(dut, 49)
     first, second = simple_search(generator, 1), simple_search(generator, 2)
     await env.submit(first, packet=False)
     entry = await env.submit(second)
@@ -656,16 +582,13 @@ async def swapped_packets(dut):
     await env.search(simple_search(generator, 3))
     await env.finish()
     assert await env.read_value(REGS.LMT_DL_DROP_COUNT) == 1
-    errors = await env.error_bits()
-    assert errors == REGS.LMT_DL_ERR_MISSING | REGS.LMT_DL_ERR_ORPHAN, f"ERR {errors:#x}"
+    await env.expect_error_bits(REGS.LMT_DL_ERR_MISSING | REGS.LMT_DL_ERR_ORPHAN)
 
 
 @cocotb.test()
 async def random_traffic(dut):
     """Random searches with random register and stream gaps."""
-    env = DlEnv(dut, seed=50, axil_gaps=50, stream_gaps=40)
-    await env.start()
-    generator = np.random.default_rng(50)
+    env, generator = await start_env(dut, 50, axil_gaps=50, stream_gaps=40)
     for tag in range(6):
         count = int(generator.integers(1, 13))
         levels = [int(level) for level in generator.choice([1, 2, 4, 8, 16], size=count)]
@@ -715,7 +638,4 @@ CASES = [
 
 @pytest.mark.parametrize("case", CASES)
 def test_dl_control(top_runner, case):
-    try:
-        build.run(top_runner, TOP, BUILD, MODULE, case)
-    finally:
-        print_report(BUILD, case)
+    run_case(top_runner, TOP, BUILD, MODULE, case)

@@ -1,17 +1,15 @@
 """lmt_dl top level: cases aimed at the cover points and coverage holes that the other modules leave."""
 
-import numpy as np
 import pytest
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 from lmt_model.search import Config, Features
 
 import build
-from axil import OKAY
-from dl_env import DlEnv
+from dl_env import start_env
 from dl_stimulus import Transmission, aggregation_spans, make_search
-from regs import REGS
+from top_env import core_busy_conditions, reset_in_busy_state
 
 TOP = "lmt_dl"
 BUILD = "tb_dl_cover"
@@ -23,19 +21,6 @@ HIGH_SNR = 8.0
 
 def hits(*indices, snr_db=HIGH_SNR):
     return [Transmission(candidate=index, rnti=RNTI, snr_db=snr_db) for index in indices]
-
-
-async def wait_edge_where(dut, condition, what, timeout=60_000):
-    """Returns in the cycle after one whose updated state met condition, at its falling edge, so that a reset
-    started there is seen at the next rising edge and the busy state at the one before."""
-    for _ in range(timeout):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if condition():
-            await RisingEdge(dut.clk)
-            await FallingEdge(dut.clk)
-            return
-    raise AssertionError(f"{what} not seen within {timeout} cycles")
 
 
 class Peak:
@@ -60,37 +45,24 @@ class Peak:
 
 # a reset in the busy state of every unit
 def busy_conditions(dut):
-    core = dut.u_core
     return [
         ("job queue", lambda: int(dut.csr_fe_jobq_valid.value) != 0),
         ("ingest", lambda: int(dut.ing_csr_pkt_active.value) == 1),
         ("search controller", lambda: int(dut.u_search_ctrl.u_rec.run_q.value) == 1),
-        ("code construction", lambda: int(core.u_code_ctor.state_q.value) != 0),
-        ("rate recovery", lambda: int(core.rr_ch_wr_en.value) != 0),
-        ("tree sequencer", lambda: int(core.u_tree_seq.run_state_q.value) != 0),
-        ("datapath", lambda: int(core.seq_dp_step_valid_s1.value) == 1),
-        ("PM unit", lambda: int(core.u_pm_unit.running_q.value) == 1),
-        ("CRC unit", lambda: int(core.u_crc_unit.state_q.value) != 0),
-        ("result writer", lambda: int(core.u_result_writer.state_q.value) != 0),
-    ]
+    ] + core_busy_conditions(dut.u_core)
 
 
 @cocotb.test()
 async def reset_in_busy_states(dut):
     """Each unit is reset while busy, STATUS reads 0 in the first cycle after reset, and a new search decodes."""
-    env = DlEnv(dut, seed=70, watchdog_cycles=900_000)
-    await env.start()
+    env, generator = await start_env(dut, 70, watchdog_cycles=900_000)
     config = Config(list_size=8, early_stop=True, pm_gap_min=8)
-    generator = np.random.default_rng(70)
     for tag, (what, condition) in enumerate(busy_conditions(dut), start=1):
         await env.configure(config)
         case = make_search(generator, tag=tag, rnti=RNTI, k_size=140, spans=aggregation_spans([16, 8, 4, 2, 2]),
                            transmissions=hits(0, 1, 3), config=config)
         await env.search(case)
-        await wait_edge_where(dut, condition, what)
-        await env.reset(settle=False)
-        data, response = await env.read(REGS.LMT_STATUS, delay=0)
-        assert (data, response) == (0, OKAY), f"STATUS after a reset in the busy {what}: {data:#x}, {response}"
+        await reset_in_busy_state(env, condition, what)
         env.start_reader()
     await env.configure(config)
     case = make_search(generator, tag=99, rnti=RNTI, k_size=64, spans=aggregation_spans([4, 2, 1]),
@@ -105,9 +77,8 @@ async def reset_in_busy_states(dut):
 async def table_reuse_with_full_result_queue(dut):
     """Candidates of one code share the table half of the first, and a full result queue holds them in flight.
     The peak number of jobs on one half is logged, because code construction stops adding users at seven."""
-    env = DlEnv(dut, seed=71, features=Features(cfg_applied=True, dup_check=True), watchdog_cycles=900_000)
-    await env.start()
-    generator = np.random.default_rng(71)
+    env, generator = await start_env(dut, 71, features=Features(cfg_applied=True, dup_check=True),
+                                     watchdog_cycles=900_000)
     users = Peak(dut, lambda: max(int(dut.u_core.u_code_ctor.users_q.value) & 7,
                                   int(dut.u_core.u_code_ctor.users_q.value) >> 3))
     for tag, (list_size, shared) in enumerate([(1, False), (1, True), (8, False)], start=1):
@@ -172,9 +143,7 @@ async def early_stop_during_schedule_build(dut):
     being built, and early_stop = 1 ends most of them at their first CRC check. With special leaves the builder
     always finishes first, so its stop on early termination cannot be reached from lmt_dl. The case checks that
     such jobs occur and decode as the model does, and logs how close the end of a job came to its build."""
-    env = DlEnv(dut, seed=72, watchdog_cycles=900_000)
-    await env.start()
-    generator = np.random.default_rng(72)
+    env, generator = await start_env(dut, 72, watchdog_cycles=900_000)
     race = BuildRace(dut)
     # (73, 73) and (87, 87) come closest: a long schedule whose first CRC check is in its first leaves
     codes = [(164, 170), (164, 200), (164, 256), (140, 150), (100, 101), (160, 511), (120, 128), (60, 64),

@@ -13,6 +13,7 @@ from dl_env import CLOCK_PS, LEAVES, TIMEOUT_UNIT, DlEnv, SearchEntry
 from dl_stimulus import Transmission, aggregation_spans, make_search
 from regs import REGS, get_field
 from top_cases import marked, run_case
+from top_env import expect_read, handshake_cycles
 
 TOP = "lmt_dl"
 BUILD = "tb_dl_probe"
@@ -48,13 +49,6 @@ def small_search(generator, tag, levels=(1, 2), k_size=64, **options):
                        transmissions=hits(*range(len(spans))), **options)
 
 
-async def expect_read(env, offset, value, mask=0xFFFFFFFF, what=""):
-    data, response = await env.read(offset)
-    assert response == OKAY, f"read {offset:#05x} {what}: response {response}"
-    assert (data ^ value) & mask == 0, f"read {offset:#05x} {what}: got {data:#010x}, expected {value:#010x}"
-    return data
-
-
 def expect_search(env, case, issued):
     """Scores a search submitted by a register write of the test's own, issued in cycle issued, as DlEnv.submit does after its write."""
     llrs = case.packet_llrs()
@@ -75,15 +69,6 @@ async def wait_results(env, count, timeout=60_000):
     while (await env.status())["results"] < count:
         assert env.cycle - start < timeout, f"fewer than {count} records queued after {timeout} cycles"
         await env.cycles(32)
-
-
-async def handshake_cycles(env, accepted):
-    dut = env.dut
-    while True:
-        await RisingEdge(dut.clk)
-        for name in accepted:
-            if int(getattr(dut, f"s_axil_{name}valid").value) and int(getattr(dut, f"s_axil_{name}ready").value):
-                accepted[name].append(env.cycle)
 
 
 async def first_handshakes(dut, edges):

@@ -10,7 +10,7 @@ from lmt_model.search import Config, Features
 import build
 from core_trace import print_report
 from regs import REGS
-from dl_env import DlEnv
+from dl_env import start_env
 from dl_stimulus import (Transmission, aggregation_spans, codes_by_length_and_mode, make_search,
                          mother_length, mode)
 
@@ -36,9 +36,7 @@ def clean_snr(k_size, e_size):
 # smoke
 @cocotb.test()
 async def smoke(dut):
-    env = DlEnv(dut, seed=1)
-    await env.start()
-    generator = np.random.default_rng(1)
+    env, generator = await start_env(dut, 1)
     case = make_search(generator, tag=1, rnti=RNTI, k_size=64, spans=[(216, 0)], transmissions=hits(0))
     await env.search(case)
     await env.finish()
@@ -48,9 +46,7 @@ async def smoke(dut):
 # candidate counts, K, E and overlap
 @cocotb.test()
 async def candidate_sweep(dut):
-    env = DlEnv(dut, seed=2)
-    await env.start()
-    generator = np.random.default_rng(2)
+    env, generator = await start_env(dut, 2)
     plans = [
         (1, 36, [(36, 0)]),
         (2, 40, [(108, 0), (216, 108)]),
@@ -89,9 +85,7 @@ def length_cases():
 @cocotb.test()
 async def mother_lengths_and_modes(dut):
     """One search per K, with a candidate for every E of that K, on spans back to back."""
-    env = DlEnv(dut, seed=3)
-    await env.start()
-    generator = np.random.default_rng(3)
+    env, generator = await start_env(dut, 3)
     cases = length_cases()
     seen = {(mother_length(k, e), mode(k, e)) for k, e in cases}
     dut._log.info("codes: %d, (N, mode) pairs: %s", len(cases), sorted(seen))
@@ -111,9 +105,7 @@ async def mother_lengths_and_modes(dut):
 @cocotb.test()
 async def saturated_llrs(dut):
     """Noise-free DCIs, and spans of one constant value, including bytes outside [-31, 31]."""
-    env = DlEnv(dut, seed=4)
-    await env.start()
-    generator = np.random.default_rng(4)
+    env, generator = await start_env(dut, 4)
     constants = (31, -31, 127, -128, 0)
     for tag, (k_size, e_size) in enumerate(((64, 108), (64, 216), (164, 170), (100, 512), (140, 1728), (36, 36))):
         count = min(2 + len(constants), 8192 // e_size)
@@ -129,9 +121,7 @@ async def saturated_llrs(dut):
 # stream timing
 @cocotb.test()
 async def stream_gaps(dut):
-    env = DlEnv(dut, seed=5, stream_gaps=60, axil_gaps=30)
-    await env.start()
-    generator = np.random.default_rng(5)
+    env, generator = await start_env(dut, 5, stream_gaps=60, axil_gaps=30)
     for tag in range(4):
         spans = aggregation_spans([1, 2, 4, 8, 16, 1, 2, 4])
         case = make_search(generator, tag=tag, rnti=RNTI, k_size=64, spans=spans, transmissions=hits(0, 2, 4, 7))
@@ -141,9 +131,7 @@ async def stream_gaps(dut):
 
 @cocotb.test()
 async def fast_and_slow_streams_match(dut):
-    env = DlEnv(dut, seed=6)
-    await env.start()
-    generator = np.random.default_rng(6)
+    env, generator = await start_env(dut, 6)
     spans = aggregation_spans([1, 1, 2, 2, 4, 4, 8, 16])
     case = make_search(generator, tag=6, rnti=RNTI, k_size=80, spans=spans, transmissions=hits(1, 3, 5, 6, 7))
 
@@ -174,11 +162,9 @@ async def fast_and_slow_streams_match(dut):
 
 # job back to back
 async def back_to_back_low_half(dut, config=None):
-    env = DlEnv(dut, seed=7)
-    await env.start()
+    env, generator = await start_env(dut, 7)
     if config is not None:
         await env.configure(config)
-    generator = np.random.default_rng(7)
     case = make_search(generator, tag=7, rnti=RNTI, k_size=64, spans=[(108, 0), (216, 108)],
                        transmissions=hits(0, 1), config=config)
     await env.search(case)
@@ -207,9 +193,7 @@ async def low_half_then_bit_zero_list_size_8(dut):
 @cocotb.test()
 async def awgn_mix(dut):
     """A CORESET search mix near the decoding threshold, so some candidates miss on noise."""
-    env = DlEnv(dut, seed=8)
-    await env.start()
-    generator = np.random.default_rng(8)
+    env, generator = await start_env(dut, 8)
     for tag, snr in enumerate((2.0, 0.0, -1.0)):
         spans = aggregation_spans([1] * 4 + [2] * 4 + [4] * 2 + [8] + [16])
         sent = [Transmission(index, RNTI, snr) for index in range(len(spans))]
@@ -221,9 +205,7 @@ async def awgn_mix(dut):
 # decode cycles
 @cocotb.test()
 async def perf_cycles(dut):
-    env = DlEnv(dut, seed=9)
-    await env.start()
-    generator = np.random.default_rng(9)
+    env, generator = await start_env(dut, 9)
     codes = [(64, 108), (64, 216), (64, 432), (64, 864), (140, 240), (164, 1728)]
     for tag, (k_size, e_size) in enumerate(codes):
         case = make_search(generator, tag=tag, rnti=RNTI, k_size=k_size, spans=[(e_size, index * e_size) for index in range(4)],
@@ -310,9 +292,7 @@ async def measure_mix(env, generator, config, tag, activity=None):
 @cocotb.test()
 async def perf_search_mix(dut):
     """Measures the mix at L = 1."""
-    env = DlEnv(dut, seed=10)
-    await env.start()
-    generator = np.random.default_rng(10)
+    env, generator = await start_env(dut, 10)
     cycles, decode = await measure_mix(env, generator, Config(), 1)
     await env.finish()
     report = (f"lmt_dl search mix (36 candidates, K = 64) at L = 1: {cycles} cycles from the first beat to the "
@@ -324,11 +304,9 @@ async def perf_search_mix(dut):
 @cocotb.test()
 async def perf_search_mix_target(dut):
     """The stated target: the mix at L = 8 within 32,000 cycles, with early_stop = 1 and with early_stop = 0."""
-    env = DlEnv(dut, seed=11, features=Features())
-    await env.start()
+    env, generator = await start_env(dut, 11, features=Features())
     activity = DecoderActivity(dut)
     activity.start()
-    generator = np.random.default_rng(11)
     figures = {}
     for tag, early_stop in ((1, True), (2, False)):
         config = Config(list_size=8, early_stop=early_stop, pm_gap_min=24)
@@ -347,10 +325,8 @@ async def perf_search_mix_target(dut):
 
 # features not built yet: expectations at the requested settings
 async def feature_search(dut, config, features, transmissions, spans, seed, k_size=64):
-    env = DlEnv(dut, seed=seed, features=features)
-    await env.start()
+    env, generator = await start_env(dut, seed, features=features)
     await env.configure(config)
-    generator = np.random.default_rng(seed)
     for tag in range(3):
         case = make_search(generator, tag=tag, rnti=RNTI, k_size=k_size, spans=spans, transmissions=transmissions,
                            config=config)
@@ -400,9 +376,7 @@ async def early_termination(dut):
 @cocotb.test()
 async def duplicate_hits(dut):
     """Candidates over the same LLRs decode to the same DCI, and more than eight hits mark the rest unchecked."""
-    env = DlEnv(dut, seed=24, features=Features(cfg_applied=False, dup_check=True))
-    await env.start()
-    generator = np.random.default_rng(24)
+    env, generator = await start_env(dut, 24, features=Features(cfg_applied=False, dup_check=True))
     spans = [(216, 0)] * 3 + [(432, 216)] + aggregation_spans([1] * 10, base=648)
     sent = hits(0, *range(3, 14))
     case = make_search(generator, tag=1, rnti=RNTI, k_size=64, spans=spans, transmissions=sent)
@@ -413,10 +387,8 @@ async def duplicate_hits(dut):
 @cocotb.test()
 async def shared_llr_reuse(dut):
     """Candidates with the same span and code reuse one rate recovery; records must not change."""
-    env = DlEnv(dut, seed=25, features=Features(cfg_applied=True, dup_check=True))
-    await env.start()
+    env, generator = await start_env(dut, 25, features=Features(cfg_applied=True, dup_check=True))
     await env.configure(Config(list_size=8, early_stop=True))
-    generator = np.random.default_rng(25)
     spans = [(432, 0)] * 4 + [(216, 432)] * 4
     case = make_search(generator, tag=2, rnti=RNTI, k_size=64, spans=spans, transmissions=hits(0, 4),
                        config=Config(list_size=8, early_stop=True))
@@ -427,9 +399,7 @@ async def shared_llr_reuse(dut):
 @cocotb.test()
 async def noise_only_list_size_8(dut):
     """Noise and another RNTI's DCI on every candidate at L = 8; the hit count must be the model's."""
-    env = DlEnv(dut, seed=26, features=Features())
-    await env.start()
-    generator = np.random.default_rng(26)
+    env, generator = await start_env(dut, 26, features=Features())
     spans = aggregation_spans([1, 1, 1, 1, 2, 2, 2, 4, 4, 8])
     for tag, early_stop in ((1, False), (2, True), (3, False), (4, True)):
         config = Config(list_size=8, early_stop=early_stop, pm_gap_min=24)

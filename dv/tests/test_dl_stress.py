@@ -12,10 +12,11 @@ from lmt_model.search import Config
 
 from axil import OKAY, SLVERR
 from axis import Packet
-from dl_env import DlEnv, ScoreboardError
+from dl_env import ScoreboardError, start_env
 from dl_stimulus import Transmission, make_search, mother_length
 from regs import REGS
 from top_cases import marked, run_case
+from top_env import handshake_cycles
 
 TOP = "lmt_dl"
 BUILD = "tb_dl_stress"
@@ -199,9 +200,7 @@ async def boundary_codes(dut, part):
     The twelve (K, list size) pairs are split over three cases, each with every K and every list size.
     """
     seed = 201 + part
-    env = DlEnv(dut, seed=seed, watchdog_cycles=900_000)
-    await env.start()
-    generator = np.random.default_rng(seed)
+    env, generator = await start_env(dut, seed, watchdog_cycles=900_000)
     cases = []
     tag = 0
     pairs = [(k_size, list_size, (k_index + l_index) % 3) for l_index, list_size in enumerate(LIST_SIZES)
@@ -253,9 +252,7 @@ async def boundary_codes_set_3(dut):
 async def random_mix_with_stalls(dut):
     """Random searches over K, E, list size, early termination, pm_gap_min and RNTI, both job queue entries
     taken, a refused submit, and the result queue left full for a while, under register and stream gaps."""
-    env = DlEnv(dut, seed=202, axil_gaps=40, stream_gaps=40, watchdog_cycles=1_500_000)
-    await env.start()
-    generator = np.random.default_rng(202)
+    env, generator = await start_env(dut, 202, axil_gaps=40, stream_gaps=40, watchdog_cycles=1_500_000)
     cases = []
     refused = 0
     for round_index in range(4):
@@ -287,11 +284,9 @@ async def random_mix_with_stalls(dut):
             env.resume_reader()
     log_cases(cases)
     await env.finish()
-    errors = await env.error_bits()
     overflow = any(case.beats and case.beats > PACKET_BEATS for case in cases)
     want = REGS.LMT_DL_ERR_SUBMIT_FULL | (REGS.LMT_DL_ERR_OVERFLOW if overflow else 0)
-    if errors != want:
-        raise ScoreboardError(f"ERR {errors:#x}, expected {want:#x} after {refused} refused submits")
+    await env.expect_error_bits(want, f" after {refused} refused submits")
 
 
 async def register_traffic(env, generator, lock, stop, counts):
@@ -303,15 +298,9 @@ async def register_traffic(env, generator, lock, stop, counts):
     while not stop():
         draw = generator.random()
         if draw < 0.5:
-            name = list(CONSTANT_REGISTERS)[int(generator.integers(len(CONSTANT_REGISTERS)))]
-            data, response = await env.read(getattr(REGS, name))
-            if (data, response) != (CONSTANT_REGISTERS[name], OKAY):
-                env._error(f"{name} read {data:#x} ({response}) during decoding")
+            await env.read_constant(generator, CONSTANT_REGISTERS)
         elif draw < 0.75:
-            offset = readable[int(generator.integers(len(readable)))]
-            _, response = await env.read(offset)
-            if response != OKAY:
-                env._error(f"read of {offset:#05x} answered {response} during decoding")
+            await env.read_any(generator, readable)
         elif draw < 0.8:
             offset = int(generator.choice([0x028, 0x064, 0x0FC, 0x200]))
             data, response = await env.read(offset)
@@ -340,9 +329,7 @@ async def register_traffic(env, generator, lock, stop, counts):
 @cocotb.test()
 async def registers_during_decoding(dut):
     """Register reads and writes of every kind while searches decode; CFG and staging writes between submits."""
-    env = DlEnv(dut, seed=203, axil_gaps=20, stream_gaps=10, watchdog_cycles=1_000_000)
-    await env.start()
-    generator = np.random.default_rng(203)
+    env, generator = await start_env(dut, 203, axil_gaps=20, stream_gaps=10, watchdog_cycles=1_000_000)
     lock = Lock()
     done = []
     counts = {"accesses": 0, "unmapped": 0, "staging": 0}
@@ -359,11 +346,9 @@ async def registers_during_decoding(dut):
     cocotb.log.info(f"register traffic: {counts}")
     await env.write_ok(REGS.LMT_IRQ_ENABLE, 0)
     await env.finish()
-    errors = await env.error_bits()
     overflow = any(case.beats and case.beats > PACKET_BEATS for case in cases)
     want = (REGS.LMT_DL_ERR_UNMAPPED if counts["unmapped"] else 0) | (REGS.LMT_DL_ERR_OVERFLOW if overflow else 0)
-    if errors != want:
-        raise ScoreboardError(f"ERR {errors:#x}, expected {want:#x}")
+    await env.expect_error_bits(want)
 
 
 async def first_cycle_accesses(env, generator, tag):
@@ -386,9 +371,7 @@ async def first_cycle_accesses(env, generator, tag):
 async def resets_in_traffic(dut):
     """Resets at random points of random traffic, each followed by accesses in the first cycle after reset,
     and a last round that must drain."""
-    env = DlEnv(dut, seed=204, axil_gaps=20, stream_gaps=20, watchdog_cycles=1_500_000)
-    await env.start()
-    generator = np.random.default_rng(204)
+    env, generator = await start_env(dut, 204, axil_gaps=20, stream_gaps=20, watchdog_cycles=1_500_000)
     cases = []
     tag = 0
     for round_index in range(5):
@@ -437,9 +420,7 @@ async def packets_while_search_decodes(dut):
     """Packets that need no LLR buffer while a long search holds it: a header-invalid search's packet (also
     past 1,024 beats), a second packet with the running search's tag, and a search without a packet closed
     by the timeout once the buffer is free. Each is followed by a search that decodes."""
-    env = DlEnv(dut, seed=205, watchdog_cycles=1_500_000)
-    await env.start()
-    generator = np.random.default_rng(205)
+    env, generator = await start_env(dut, 205, watchdog_cycles=1_500_000)
     config = Config(list_size=8, early_stop=True)
     await env.configure(config)
     rnti = 0x3C5A
@@ -498,9 +479,7 @@ async def packets_while_search_decodes(dut):
 async def reset_with_packet_held(dut):
     """Reset while the next search's first beat waits for the LLR buffer (s_axis_tready low), then a stream
     beat and a register read in the first cycle after reset, then searches of another K and list size."""
-    env = DlEnv(dut, seed=206, watchdog_cycles=1_000_000)
-    await env.start()
-    generator = np.random.default_rng(206)
+    env, generator = await start_env(dut, 206, watchdog_cycles=1_000_000)
     config = Config(list_size=8)
     await env.configure(config)
     for round_index in range(2):
@@ -527,9 +506,7 @@ async def reset_with_packet_held(dut):
 async def largest_spans_and_full_counts(dut):
     """Spans that end at LLR 8,192 in a packet of exactly 1,024 beats, and searches of 64 candidates that are
     all invalid, all past the packet's end, or all on one span."""
-    env = DlEnv(dut, seed=207, watchdog_cycles=1_500_000)
-    await env.start()
-    generator = np.random.default_rng(207)
+    env, generator = await start_env(dut, 207, watchdog_cycles=1_500_000)
     rnti = 0xFFFF
     for list_size in (1, 4):
         config = Config(list_size=list_size)
@@ -552,15 +529,6 @@ async def largest_spans_and_full_counts(dut):
     await env.finish()
 
 
-async def handshakes(env, accepted):
-    dut = env.dut
-    while True:
-        await RisingEdge(dut.clk)
-        for name in ("aw", "w", "ar"):
-            if int(getattr(dut, f"s_axil_{name}valid").value) and int(getattr(dut, f"s_axil_{name}ready").value):
-                accepted[name].append(env.cycle)
-
-
 def taken_together(accepted):
     """Whether the read was taken in the cycle in which the write had both of its channels, or before it."""
     write_cycle = max(accepted["aw"][0], accepted["w"][0])
@@ -571,11 +539,9 @@ def taken_together(accepted):
 async def pop_and_submit_with_reads(dut):
     """RES_POP with a RES_WORD read, and SD_SUBMIT with a STATUS read, presented in the same cycle: a read taken
     with the write returns the value before it. Every popped record is scored as the reader would."""
-    env = DlEnv(dut, seed=208, watchdog_cycles=1_000_000)
-    await env.start(reader=False)
-    generator = np.random.default_rng(208)
+    env, generator = await start_env(dut, 208, watchdog_cycles=1_000_000, reader=False)
     accepted = {"aw": [], "w": [], "ar": []}
-    watcher = cocotb.start_soon(handshakes(env, accepted))
+    watcher = cocotb.start_soon(handshake_cycles(env, accepted))
     config = Config(list_size=4)
     await env.configure(config)
     same_cycle = {"pop": 0, "submit": 0}
@@ -627,9 +593,7 @@ async def pop_and_submit_with_reads(dut):
 async def drop_count_saturates(dut):
     """65,540 one-beat packets that match no search: DROP_COUNT stops at 65,535, and a search still binds and
     decodes after them."""
-    env = DlEnv(dut, seed=209, watchdog_cycles=1_000_000)
-    await env.start()
-    generator = np.random.default_rng(209)
+    env, generator = await start_env(dut, 209, watchdog_cycles=1_000_000)
     total = 65_540
     last = None
     for index in range(total):
@@ -655,9 +619,7 @@ async def duplicates_in_dispatch_order(dut):
     """The same DCI on candidates whose dispatch order is not their index order, in two searches queued back
     to back with the same K and RNTI, and more than eight hits of one DCI. DUP names the earliest hit in
     dispatch order, and the table starts empty for every search."""
-    env = DlEnv(dut, seed=210, watchdog_cycles=1_000_000)
-    await env.start()
-    generator = np.random.default_rng(210)
+    env, generator = await start_env(dut, 210, watchdog_cycles=1_000_000)
     rnti = 0x5EED
     payload = channel.random_payloads(generator, 1, 64 - 24)[0]
     other = channel.random_payloads(generator, 1, 64 - 24)[0]
@@ -707,9 +669,7 @@ async def short_codes_alternating(dut):
     """Searches of 64 short candidates (K = 36, N = 64) whose code changes in patterns (A A B A C C B ...), with
     early termination, at every list size, and the reader stopped now and then, so that table halves are
     reused, rebuilt and held behind a full result queue."""
-    env = DlEnv(dut, seed=211, stream_gaps=10, watchdog_cycles=1_500_000)
-    await env.start()
-    generator = np.random.default_rng(211)
+    env, generator = await start_env(dut, 211, stream_gaps=10, watchdog_cycles=1_500_000)
     codes = [36, 40, 48, 63, 64, 65, 72]
     for tag, list_size in enumerate((1, 2, 4, 8)):
         config = Config(list_size=list_size, early_stop=tag % 3 != 2)
@@ -730,10 +690,8 @@ async def short_codes_alternating(dut):
 
 # soak, outside CI
 async def soak(dut, seed, searches):
-    env = DlEnv(dut, seed=seed, axil_gaps=int(seed % 3) * 20, stream_gaps=int(seed % 5) * 10,
-                watchdog_cycles=200_000_000)
-    await env.start()
-    generator = np.random.default_rng(seed)
+    env, generator = await start_env(dut, seed, axil_gaps=int(seed % 3) * 20, stream_gaps=int(seed % 5) * 10,
+                                     watchdog_cycles=200_000_000)
     # searches left without a packet are closed within about 8,000 cycles
     await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, SOAK_TIMEOUT)
     cases = []

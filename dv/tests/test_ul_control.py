@@ -6,14 +6,13 @@ import pytest
 import cocotb
 from cocotb.triggers import RisingEdge
 
-import build
-from core_trace import print_report
 from axi4_mem import DECERR, DESCRIPTOR_ID, EXOKAY, LLR_ID, SLVERR
 from axil import DATA_FIRST, OKAY
 from axil import SLVERR as AXIL_SLVERR
 from regs import REGS
-from top_cases import marked
-from ul_env import POISON_WORD, MemoryTiming, UlEnv, make_job
+from top_cases import marked, run_case
+from top_env import expect_read
+from ul_env import POISON_WORD, MemoryTiming, UlEnv, make_job, short_jobs, start_env, wait_status
 
 TOP = "lmt_ul"
 BUILD = "tb_ul_control"
@@ -42,29 +41,6 @@ CAUSE_STATUS = 3
 def job(generator, k_size, e_size, crc_length=11, **options):
     options.setdefault("ebn0_db", 4.0)
     return make_job(generator, k_size, e_size, crc_length=crc_length, **options)
-
-
-def short_jobs(generator, count, e_range=(100, 900)):
-    return [job(generator, int(k), int(e)) for k, e in
-            zip(generator.integers(31, 90, size=count), generator.integers(*e_range, size=count))]
-
-
-async def expect_read(env, offset, value, mask=0xFFFFFFFF, what=""):
-    data, response = await env.read(offset)
-    assert response == OKAY, f"read {offset:#05x} {what}: response {response}"
-    assert (data ^ value) & mask == 0, f"read {offset:#05x} {what}: got {data:#010x}, expected {value:#010x}"
-    return data
-
-
-async def wait_status(env, condition, what, timeout=40_000):
-    start = env.cycle
-    while env.cycle - start < timeout:
-        await env.poll()
-        status = await env.status()
-        if condition(status):
-            return status
-        await env.cycles(32)
-    raise AssertionError(f"{what} not reached after {timeout} cycles, STATUS {status['raw']:#010x}")
 
 
 async def check_halt(env, cause, index):
@@ -180,9 +156,7 @@ async def access_in_first_cycle_after_reset(dut):
 @cocotb.test()
 async def descriptor_validation(dut):
     """Descriptor checks around the segmentation limits, CRC lengths, E and the LLR address."""
-    env = UlEnv(dut, seed=32)
-    await env.start(ring_size=8)
-    generator = np.random.default_rng(32)
+    env, generator = await start_env(dut, 32, ring_size=8)
     decoded = None
     cases = [
         (370, 1087, 11, decoded), (370, 1088, 11, decoded), (371, 1087, 11, decoded), (371, 1088, 11, 0x11),
@@ -214,9 +188,7 @@ async def descriptor_validation(dut):
 @cocotb.test()
 async def reserved_bits_ignored(dut):
     """Reserved descriptor bits set everywhere change nothing."""
-    env = UlEnv(dut, seed=33)
-    await env.start()
-    generator = np.random.default_rng(33)
+    env, generator = await start_env(dut, 33)
     jobs = short_jobs(generator, 4) + [job(generator, 18, 60, crc_length=6)]
     await env.submit(jobs)
     reserved_word0 = (0x1F << 11) | (0x3 << 30) | (0x7 << 37) | (0x3F << 42)
@@ -231,9 +203,8 @@ async def reserved_bits_ignored(dut):
 @cocotb.test()
 async def llr_read_errors(dut):
     """SLVERR and DECERR on LLR reads, whole burst or one beat: status 0x20 and the ring goes on."""
-    env = UlEnv(dut, seed=34, timing=MemoryTiming.random(latency=(1, 10), stall=20, gap=10))
-    await env.start(ring_size=8)
-    generator = np.random.default_rng(34)
+    env, generator = await start_env(dut, 34, timing=MemoryTiming.random(latency=(1, 10), stall=20, gap=10),
+                                     ring_size=8)
     jobs = short_jobs(generator, 7, e_range=(300, 2000))
     for work in jobs:
         env.place(work)
@@ -259,9 +230,7 @@ async def llr_read_errors(dut):
 @cocotb.test()
 async def descriptor_read_error(dut):
     """An error on a descriptor read halts at its index with cause 1; RESTART fetches it again."""
-    env = UlEnv(dut, seed=35)
-    await env.start(ring_size=8, irq=True)
-    generator = np.random.default_rng(35)
+    env, generator = await start_env(dut, 35, ring_size=8, irq=True)
     for response, index, per_beat in [(DECERR, 2, False), (SLVERR, 0, True)]:
         jobs = short_jobs(generator, 4)
         for work in jobs:
@@ -285,9 +254,8 @@ async def descriptor_read_error(dut):
 @cocotb.test()
 async def result_write_error(dut):
     """An error on a result write halts with cause 2 and leaves that job's status word unwritten."""
-    env = UlEnv(dut, seed=36, timing=MemoryTiming.random(latency=(1, 8), stall=15, gap=10))
-    await env.start(ring_size=8, irq=True)
-    generator = np.random.default_rng(36)
+    env, generator = await start_env(dut, 36, timing=MemoryTiming.random(latency=(1, 8), stall=15, gap=10), ring_size=8,
+                                     irq=True)
     for response, index, second_burst in [(SLVERR, 1, False), (DECERR, 0, True), (SLVERR, 3, False)]:
         jobs = short_jobs(generator, 4)
         if second_burst:
@@ -314,9 +282,8 @@ async def result_write_error(dut):
 @cocotb.test()
 async def status_write_error(dut):
     """An error on a status write halts with cause 3 and CONS_IDX stays; RESTART replays the job."""
-    env = UlEnv(dut, seed=37, timing=MemoryTiming.random(latency=(1, 8), stall=15, gap=10))
-    await env.start(ring_size=8, irq=True)
-    generator = np.random.default_rng(37)
+    env, generator = await start_env(dut, 37, timing=MemoryTiming.random(latency=(1, 8), stall=15, gap=10), ring_size=8,
+                                     irq=True)
     for response, index in [(DECERR, 1), (SLVERR, 0), (SLVERR, 3)]:
         jobs = short_jobs(generator, 4)
         for work in jobs:
@@ -334,9 +301,8 @@ async def status_write_error(dut):
 @cocotb.test()
 async def errors_under_random_memory(dut):
     """Read and write errors on random jobs with a slow, reordering memory, restarted after each halt."""
-    env = UlEnv(dut, seed=38, timing=MemoryTiming.random(), watchdog_cycles=800_000)
-    await env.start(ring_size=5, irq=True)
-    generator = np.random.default_rng(38)
+    env, generator = await start_env(dut, 38, timing=MemoryTiming.random(), watchdog_cycles=800_000, ring_size=5,
+                                     irq=True)
     for _ in range(6):
         jobs = short_jobs(generator, 4, e_range=(60, 1500))
         for work in jobs:
@@ -367,9 +333,7 @@ async def errors_under_random_memory(dut):
 @cocotb.test()
 async def status_priority_and_exokay(dut):
     """The first of 0x10, 0x11 and 0x20 that applies wins; EXOKAY counts as OKAY on every phase."""
-    env = UlEnv(dut, seed=42)
-    await env.start(ring_size=12)
-    generator = np.random.default_rng(42)
+    env, generator = await start_env(dut, 42, ring_size=12)
     jobs = [
         make_job(generator, 120, 1600, ilv=True, name="ilv with LLR error"),
         make_job(generator, 30, 100, ilv=True, name="invalid with ilv"),
@@ -397,9 +361,7 @@ async def status_priority_and_exokay(dut):
 @cocotb.test()
 async def restart_needs_byte0(dut):
     """RESTART acts only with byte 0 written, and clears the halt cause and index."""
-    env = UlEnv(dut, seed=43, timing=MemoryTiming(read_latency=(2, 6)))
-    await env.start(ring_size=8, irq=True)
-    generator = np.random.default_rng(43)
+    env, generator = await start_env(dut, 43, timing=MemoryTiming(read_latency=(2, 6)), ring_size=8, irq=True)
     jobs = short_jobs(generator, 3)
     for work in jobs:
         env.place(work)
@@ -418,19 +380,53 @@ async def restart_needs_byte0(dut):
     await env.finish()
 
 
+def fail_status_write(env, work):
+    env.memory.inject("write", DECERR, start=work.window.status_address, end=work.window.status_address + 8,
+                      count=1)
+
+
+async def wait_halt(env):
+    return await wait_status(env, lambda status: status["halted"], "halt", timeout=20_000)
+
+
+async def wait_replay(env, first):
+    await wait_status(env, lambda status: len(env.descriptor_reads(first)) >= 2,
+                      "the replay's descriptor read of ring index 0", timeout=10_000)
+
+
+async def jobs_behind_status_error(dut, seed, slow_id):
+    """Three short jobs on a ring of 8 whose first status write fails, with reads of slow_id answered after 800
+    cycles. The test adds its own fault behind the halt."""
+    timing = MemoryTiming(read_latency=(1, 3), id_latency={slow_id: (800, 800)})
+    env, generator = await start_env(dut, seed, timing=timing, ring_size=8, irq=True)
+    jobs = short_jobs(generator, 3, e_range=(200, 400))
+    for work in jobs:
+        env.place(work)
+    fail_status_write(env, jobs[0])
+    return env, jobs
+
+
+async def restart_while_outstanding(env, bursts, what):
+    """Rings the doorbell and waits for the halt, then writes RESTART while the last of bursts() is still out."""
+    await env.doorbell()
+    await wait_halt(env)
+    outstanding = bursts()
+    assert outstanding and outstanding[-1].done_cycle is None, f"{what} behind the halt was not outstanding"
+    await env.restart()
+    assert outstanding[-1].done_cycle is None, f"{what} behind the halt ended before RESTART"
+    return outstanding
+
+
 @cocotb.test()
 async def restart_during_drain(dut):
     """RESTART written while jobs fetched behind the halt still drain acts when the drain ends."""
-    env = UlEnv(dut, seed=44, timing=MemoryTiming(read_latency=(2, 6)))
-    await env.start(ring_size=8, irq=True)
-    generator = np.random.default_rng(44)
+    env, generator = await start_env(dut, 44, timing=MemoryTiming(read_latency=(2, 6)), ring_size=8, irq=True)
     jobs = [job(generator, 60, 300), job(generator, 1000, 1024, name="long decode"), job(generator, 60, 300)]
     for work in jobs:
         env.place(work)
-    env.memory.inject("write", DECERR, start=jobs[0].window.status_address,
-                      end=jobs[0].window.status_address + 8, count=1)
+    fail_status_write(env, jobs[0])
     await env.doorbell()
-    status = await wait_status(env, lambda status: status["halted"], "halt", timeout=20_000)
+    status = await wait_halt(env)
     if not status["busy"]:
         cocotb.log.warning("the halt had drained before RESTART could be written")
     await env.restart()
@@ -442,24 +438,11 @@ async def restart_during_drain(dut):
 async def restart_before_discarded_descriptor_error(dut):
     """RESTART written while a descriptor read behind the halt is still out, which then fails: the read is
     discarded with its job, and the engine replays from CONS_IDX."""
-    env = UlEnv(dut, seed=46, timing=MemoryTiming(read_latency=(1, 3), id_latency={DESCRIPTOR_ID: (800, 800)}))
-    await env.start(ring_size=8, irq=True)
-    generator = np.random.default_rng(46)
-    jobs = short_jobs(generator, 3, e_range=(200, 400))
-    for work in jobs:
-        env.place(work)
-    env.memory.inject("write", DECERR, start=jobs[0].window.status_address,
-                      end=jobs[0].window.status_address + 8, count=1)
+    env, jobs = await jobs_behind_status_error(dut, 46, DESCRIPTOR_ID)
     env.memory.inject("read", SLVERR, start=jobs[1].window.descriptor_address,
                       end=jobs[1].window.descriptor_address + 32, ids=[DESCRIPTOR_ID], count=1)
-    await env.doorbell()
-    await wait_status(env, lambda status: status["halted"], "halt", timeout=20_000)
-    reads = env.descriptor_reads(jobs[1])
-    assert reads and reads[-1].done_cycle is None, "the descriptor read behind the halt was not outstanding"
-    await env.restart()
-    assert reads[-1].done_cycle is None, "the descriptor read behind the halt ended before RESTART"
-    await wait_status(env, lambda status: len(env.descriptor_reads(jobs[0])) >= 2,
-                      "the replay's descriptor read of ring index 0", timeout=10_000)
+    await restart_while_outstanding(env, lambda: env.descriptor_reads(jobs[1]), "the descriptor read")
+    await wait_replay(env, jobs[0])
     await env.finish()
     assert (await env.error_bits()) == REGS.LMT_UL_ERR_HALT
 
@@ -468,25 +451,14 @@ async def restart_before_discarded_descriptor_error(dut):
 async def restart_before_discarded_llr_error(dut):
     """RESTART written while an LLR read of a job behind the halt is still out, which then fails: the error goes
     with the discarded job, and the replay decodes that job from clean LLRs."""
-    env = UlEnv(dut, seed=47, timing=MemoryTiming(read_latency=(1, 3), id_latency={LLR_ID: (800, 800)}))
-    await env.start(ring_size=8, irq=True)
-    generator = np.random.default_rng(47)
-    jobs = short_jobs(generator, 3, e_range=(200, 400))
-    for work in jobs:
-        env.place(work)
-    env.memory.inject("write", DECERR, start=jobs[0].window.status_address,
-                      end=jobs[0].window.status_address + 8, count=1)
+    env, jobs = await jobs_behind_status_error(dut, 47, LLR_ID)
     # the last beat fails, so every earlier burst of the job is already out and its buffer is whole
     last_beat = jobs[1].window.llr_end - 8
     env.memory.inject("read", SLVERR, start=last_beat, end=last_beat + 8, per_beat=True, ids=[LLR_ID], count=1)
-    await env.doorbell()
-    await wait_status(env, lambda status: status["halted"], "halt", timeout=20_000)
-    failing = [burst for burst in env.llr_reads(jobs[1]) if burst.overlaps(last_beat, last_beat + 8)]
-    assert failing and failing[-1].done_cycle is None, "the failing LLR read behind the halt was not outstanding"
-    await env.restart()
-    assert failing[-1].done_cycle is None, "the failing LLR read behind the halt ended before RESTART"
-    await wait_status(env, lambda status: len(env.descriptor_reads(jobs[0])) >= 2,
-                      "the replay's descriptor read of ring index 0", timeout=10_000)
+    failing = await restart_while_outstanding(
+        env, lambda: [burst for burst in env.llr_reads(jobs[1]) if burst.overlaps(last_beat, last_beat + 8)],
+        "the failing LLR read")
+    await wait_replay(env, jobs[0])
     await env.finish()
     assert failing[-1].responses[-1] == SLVERR
     assert (await env.error_bits()) == REGS.LMT_UL_ERR_HALT
@@ -496,9 +468,8 @@ async def restart_before_discarded_llr_error(dut):
 async def restart_before_discarded_write_error(dut):
     """RESTART written while the record of a job behind the halt waits for its write response, which then fails:
     the error goes with the discarded job, and the replay writes both jobs again."""
-    env = UlEnv(dut, seed=48, timing=MemoryTiming(read_latency=(1, 3), write_latency=(1500, 1500)))
-    await env.start(ring_size=8, irq=True)
-    generator = np.random.default_rng(48)
+    env, generator = await start_env(dut, 48, timing=MemoryTiming(read_latency=(1, 3), write_latency=(1500, 1500)),
+                                     ring_size=8, irq=True)
     jobs = [job(generator, 60, 300), job(generator, 120, 900), job(generator, 60, 300)]
     for work in jobs:
         env.place(work)
@@ -507,7 +478,7 @@ async def restart_before_discarded_write_error(dut):
     env.memory.inject("write", DECERR, start=jobs[1].window.result_start, end=jobs[1].window.result_start + 8,
                       count=1)
     await env.doorbell()
-    await wait_status(env, lambda status: status["halted"], "halt", timeout=20_000)
+    await wait_halt(env)
     records = env.result_writes(jobs[1])
     assert records and records[-1].done_cycle is None, "the record behind the halt was not waiting for its response"
     await env.restart()
@@ -521,9 +492,7 @@ async def restart_before_discarded_write_error(dut):
 @cocotb.test()
 async def doorbell_during_fetch(dut):
     """PROD_IDX written while a descriptor and while LLRs are being fetched."""
-    env = UlEnv(dut, seed=39, timing=MemoryTiming(read_latency=(40, 60)))
-    await env.start()
-    generator = np.random.default_rng(39)
+    env, generator = await start_env(dut, 39, timing=MemoryTiming(read_latency=(40, 60)))
     first, second, third = short_jobs(generator, 3, e_range=(800, 1600))
     await env.submit([first])
     await env.wait_for(lambda: env.descriptor_reads(first) and env.descriptor_reads(first)[0].done_cycle is None,
@@ -542,9 +511,7 @@ async def doorbell_during_fetch(dut):
 @cocotb.test()
 async def reordered_reads(dut):
     """Slow LLR reads and fast descriptor reads, each doorbell rung during the previous LLR fetch, then beats interleaved."""
-    env = UlEnv(dut, seed=45)
-    await env.start()
-    generator = np.random.default_rng(45)
+    env, generator = await start_env(dut, 45)
     # with interleaving, LLR bursts start at once and stream slowly, so a descriptor read becomes ready mid-burst
     for interleave in (False, True):
         llr_latency, gap = ((1, 3), 60) if interleave else ((50, 90), 10)
@@ -567,9 +534,7 @@ async def reordered_reads(dut):
 @cocotb.test()
 async def enable_cleared(dut):
     """Clearing ENABLE stops new fetches, fetched jobs still write back, and ring registers stay locked while busy."""
-    env = UlEnv(dut, seed=40, timing=MemoryTiming(read_latency=(20, 30)))
-    await env.start()
-    generator = np.random.default_rng(40)
+    env, generator = await start_env(dut, 40, timing=MemoryTiming(read_latency=(20, 30)))
     jobs = [job(generator, 400, 1024, name="long")] + short_jobs(generator, 4)
     await env.submit(jobs)
     await env.wait_for(lambda: bool(env.llr_reads(jobs[0])), what="first LLR fetch", step=1)
@@ -613,12 +578,10 @@ async def reset_then_ring(env, generator, when, what):
 @cocotb.test()
 async def reset_mid_traffic(dut):
     """Reset during a descriptor fetch, an LLR fetch, a decode and a write-back, each followed by a clean ring."""
-    env = UlEnv(dut, seed=41, timing=MemoryTiming.random(latency=(4, 30), stall=20, gap=10),
-                watchdog_cycles=600_000)
-    await env.start()
+    env, generator = await start_env(dut, 41, timing=MemoryTiming.random(latency=(4, 30), stall=20, gap=10),
+                                     watchdog_cycles=600_000)
     # the first reset has no falling edge when rst_n starts low from random state
     resets_before = env.memory.resets
-    generator = np.random.default_rng(41)
 
     def descriptor_in_flight(jobs):
         return any(burst.done_cycle is None for burst in env.descriptor_reads(jobs[0]))
@@ -647,10 +610,8 @@ async def reset_mid_traffic(dut):
 async def reset_mid_ilv_list_size_8(dut):
     """Reset in an ilv = 1, L = 8 job's LLR fetch and in its write-back; a register read and a doorbell are
     presented in the first cycle after reset ends, then a new ring decodes."""
-    env = UlEnv(dut, seed=42, timing=MemoryTiming.random(latency=(4, 30), stall=20, gap=10),
-                watchdog_cycles=600_000)
-    await env.start()
-    generator = np.random.default_rng(42)
+    env, generator = await start_env(dut, 42, timing=MemoryTiming.random(latency=(4, 30), stall=20, gap=10),
+                                     watchdog_cycles=600_000)
 
     def ilv_jobs(count):
         return [job(generator, 120, 1600, ilv=True, list_size=8) for _ in range(count)]
@@ -709,7 +670,4 @@ XFAIL = {}
 
 @pytest.mark.parametrize("case", marked(CASES, XFAIL))
 def test_ul_control(top_runner, case):
-    try:
-        build.run(top_runner, TOP, BUILD, MODULE, case)
-    finally:
-        print_report(BUILD, case)
+    run_case(top_runner, TOP, BUILD, MODULE, case)

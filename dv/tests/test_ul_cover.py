@@ -1,17 +1,15 @@
 """lmt_ul top level: cases aimed at the cover points and coverage holes that the other modules leave."""
 
-import numpy as np
 import pytest
 
 import cocotb
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from lmt_model import construct
 
 import build
 from axi4_mem import SLVERR
-from axil import OKAY
 from regs import REGS
-from ul_env import MemoryTiming, UlEnv, make_job, mode, mother_length
+from top_env import core_busy_conditions, reset_in_busy_state
+from ul_env import MemoryTiming, make_job, mode, mother_length, start_env
 
 TOP = "lmt_ul"
 BUILD = "tb_ul_cover"
@@ -35,26 +33,11 @@ def leaf_classes(k_size, e_size):
     return {CLASS_NAMES[leaf[0]] for leaf in code.schedule("special")}
 
 
-async def wait_edge_where(dut, condition, what, timeout=60_000):
-    """Returns in the cycle after one whose updated state met condition, at its falling edge, so that a reset
-    started there is seen at the next rising edge and the busy state at the one before."""
-    for _ in range(timeout):
-        await RisingEdge(dut.clk)
-        await ReadOnly()
-        if condition():
-            await RisingEdge(dut.clk)
-            await FallingEdge(dut.clk)
-            return
-    raise AssertionError(f"{what} not seen within {timeout} cycles")
-
-
 # every leaf class at every list size, E around N at N = 1024, and a rate-1 root
 @cocotb.test()
 async def codes_at_every_list_size(dut):
     """(25, 31) has all five leaf classes. Noise-free jobs force equal metrics among the children."""
-    env = UlEnv(dut, seed=60, watchdog_cycles=800_000)
-    await env.start(ring_size=16)
-    generator = np.random.default_rng(60)
+    env, generator = await start_env(dut, 60, watchdog_cycles=800_000, ring_size=16)
     assert leaf_classes(25, 31) == set(CLASS_NAMES.values()), "stimulus: (25, 31) lost a leaf class"
     assert (mother_length(200, 1023), mode(200, 1023)) == (1024, "puncturing")
     assert (mother_length(32, 32), mode(32, 32)) == (32, "repetition")
@@ -73,38 +56,24 @@ async def codes_at_every_list_size(dut):
 
 # a reset in the busy state of every unit
 def busy_conditions(dut):
-    core = dut.u_core
-    return [
-        ("registers", lambda: int(dut.u_csr.enable_q.value) == 1
-         and int(dut.u_csr.prod_idx_q.value) != int(dut.u_csr.cons_idx_q.value)),
-        ("fetch", lambda: int(dut.u_axi_mgr.fetch_busy.value) == 1),
-        ("code construction", lambda: int(core.u_code_ctor.state_q.value) != 0),
-        ("rate recovery", lambda: int(core.rr_ch_wr_en.value) != 0),
-        ("tree sequencer", lambda: int(core.u_tree_seq.run_state_q.value) != 0),
-        ("datapath", lambda: int(core.seq_dp_step_valid_s1.value) == 1),
-        ("PM unit", lambda: int(core.u_pm_unit.running_q.value) == 1),
-        ("CRC unit", lambda: int(core.u_crc_unit.state_q.value) != 0),
-        ("result writer", lambda: int(core.u_result_writer.state_q.value) != 0),
-        ("writeback", lambda: int(dut.u_axi_mgr.wb_busy.value) == 1
-         and int(dut.u_axi_mgr.fetch_busy.value) == 0),
-    ]
+    registers = ("registers", lambda: int(dut.u_csr.enable_q.value) == 1
+                 and int(dut.u_csr.prod_idx_q.value) != int(dut.u_csr.cons_idx_q.value))
+    fetch = ("fetch", lambda: int(dut.u_axi_mgr.fetch_busy.value) == 1)
+    writeback = ("writeback", lambda: int(dut.u_axi_mgr.wb_busy.value) == 1
+                 and int(dut.u_axi_mgr.fetch_busy.value) == 0)
+    return [registers, fetch] + core_busy_conditions(dut.u_core) + [writeback]
 
 
 @cocotb.test()
 async def reset_in_busy_states(dut):
     """Each unit is reset while busy, the registers read their reset values, and a new ring decodes."""
-    env = UlEnv(dut, seed=61, timing=MemoryTiming.random(latency=(2, 20), stall=10, gap=5),
-                watchdog_cycles=900_000)
-    await env.start(ring_size=8)
-    generator = np.random.default_rng(61)
+    env, generator = await start_env(dut, 61, timing=MemoryTiming.random(latency=(2, 20), stall=10, gap=5),
+                                     watchdog_cycles=900_000, ring_size=8)
     for what, condition in busy_conditions(dut):
         jobs = [job(generator, 120, 1600, list_size=8, ebn0_db=1.0), job(generator, 40, 200, list_size=4),
                 job(generator, 500, 1000, list_size=2, ebn0_db=4.0)]
         await env.submit(jobs)
-        await wait_edge_where(dut, condition, what)
-        await env.reset(settle=False)
-        data, response = await env.read(REGS.LMT_STATUS, delay=0)
-        assert (data, response) == (0, OKAY), f"STATUS after a reset in the busy {what}: {data:#x}, {response}"
+        await reset_in_busy_state(env, condition, what)
         await env.setup_ring(8)
         await env.submit([job(generator, 60, 300, list_size=4), job(generator, 25, 31, list_size=8)])
         await env.finish()
@@ -115,9 +84,7 @@ async def reset_in_busy_states(dut):
 async def writeback_queue_full(dut):
     """Rejected descriptors are queued faster than slow writes drain them."""
     timing = MemoryTiming(read_latency=(1, 2), write_latency=(60, 120), aw_stall=40, w_stall=20, b_gap=30)
-    env = UlEnv(dut, seed=62, timing=timing, watchdog_cycles=600_000)
-    await env.start(ring_size=16)
-    generator = np.random.default_rng(62)
+    env, generator = await start_env(dut, 62, timing=timing, watchdog_cycles=600_000, ring_size=16)
     jobs = [job(generator, 60, 300, list_size=1)]
     jobs += [make_job(generator, 100, 99, crc_length=11, name="E below K") for _ in range(10)]
     jobs += [job(generator, 40, 200)]
@@ -137,26 +104,28 @@ async def check_halted(env, cause, index):
     assert await env.error_bits() == REGS.LMT_UL_ERR_HALT
 
 
+async def halt_on_result_write(env, jobs, target):
+    """Places jobs with a failing result write for target, and waits for the halt at its index to drain."""
+    for work in jobs:
+        env.place(work)
+    env.memory.inject("write", SLVERR, start=target.window.result_start, end=target.window.result_start + 8,
+                      count=1)
+    await env.doorbell()
+    await check_halted(env, 2, target.ring_index)
+
+
 @cocotb.test()
 async def halt_flushes_rejected_jobs(dut):
     """A result write error halts the ring while the rejected jobs behind it wait in the writeback, which drops
     them without a record; RESTART replays them."""
-    env = UlEnv(dut, seed=63, watchdog_cycles=900_000)
-    await env.start(ring_size=16, irq=True)
-    generator = np.random.default_rng(63)
+    env, generator = await start_env(dut, 63, watchdog_cycles=900_000, ring_size=16, irq=True)
     for write_latency, aw_stall in [((30, 60), 30), ((1, 4), 0), ((60, 120), 60), ((10, 40), 80)]:
         env.memory.timing = MemoryTiming(read_latency=(1, 3), write_latency=write_latency, aw_stall=aw_stall,
                                          b_gap=20)
         jobs = [job(generator, 40, 100, list_size=1, name="failing result write")]
         jobs += [make_job(generator, 100, 99, crc_length=11, name="rejected") for _ in range(6)]
         jobs += [job(generator, 60, 300, list_size=2)]
-        for work in jobs:
-            env.place(work)
-        target = jobs[0]
-        env.memory.inject("write", SLVERR, start=target.window.result_start, end=target.window.result_start + 8,
-                          count=1)
-        await env.doorbell()
-        await check_halted(env, 2, target.ring_index)
+        await halt_on_result_write(env, jobs, jobs[0])
         await env.restart()
         await env.finish()
 
@@ -167,13 +136,7 @@ async def halt_flushes_rejected_jobs(dut):
     jobs = [job(generator, 40, 100, list_size=1, name="decoded"),
             job(generator, 40, 100, list_size=1, name="failing result write")]
     jobs += [make_job(generator, 100, 99, crc_length=11, name="rejected") for _ in range(4)]
-    for work in jobs:
-        env.place(work)
-    target = jobs[1]
-    env.memory.inject("write", SLVERR, start=target.window.result_start, end=target.window.result_start + 8,
-                      count=1)
-    await env.doorbell()
-    await check_halted(env, 2, target.ring_index)
+    await halt_on_result_write(env, jobs, jobs[1])
     env.memory.timing = MemoryTiming()
     await env.restart()
     await env.finish()

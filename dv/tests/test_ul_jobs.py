@@ -13,7 +13,7 @@ from lmt_model import channel, construct, encode
 import build
 from core_trace import print_report
 from regs import REGS
-from ul_env import MemoryTiming, UlEnv, make_job, mode, mother_length
+from ul_env import MemoryTiming, make_job, mode, mother_length, start_env
 
 TOP = "lmt_ul"
 BUILD = "tb_ul_jobs"
@@ -53,9 +53,7 @@ async def run_jobs(env, jobs, **placement):
 @cocotb.test()
 async def firmware_example(dut):
     """K = 120, E = 1,600, CRC-11, ilv = 0 at L = 1, clean and noisy."""
-    env = UlEnv(dut, seed=1)
-    await env.start(irq=True)
-    generator = np.random.default_rng(1)
+    env, generator = await start_env(dut, 1, irq=True)
     jobs = [job(generator, 120, 1600, kind="ideal", name="noise-free"),
             job(generator, 120, 1600, ebn0_db=3.0, name="awgn"),
             job(generator, 120, 1600, ebn0_db=-3.0, name="low snr")]
@@ -74,9 +72,7 @@ async def firmware_example(dut):
 @cocotb.test()
 async def code_range(dut):
     """Every (N, mode) of the uplink range, E just above and below N, K near N."""
-    env = UlEnv(dut, seed=2, watchdog_cycles=600_000)
-    await env.start(ring_size=8)
-    generator = np.random.default_rng(2)
+    env, generator = await start_env(dut, 2, watchdog_cycles=600_000, ring_size=8)
     jobs = []
     for k_size, e_size in RANGE_CODES:
         ebn0 = float(generator.choice([1.0, 3.0, 6.0]))
@@ -88,9 +84,7 @@ async def code_range(dut):
 @cocotb.test()
 async def crc6_jobs(dut):
     """CRC-6 codes for every A from 12 to 19."""
-    env = UlEnv(dut, seed=3)
-    await env.start()
-    generator = np.random.default_rng(3)
+    env, generator = await start_env(dut, 3)
     jobs = [job(generator, a_size + 6, int(e_size), crc_length=6, ebn0_db=2.0)
             for a_size, e_size in zip(range(12, 20), generator.integers(25, 600, size=8))]
     jobs.append(job(generator, 25, 1025, crc_length=6, ebn0_db=-4.0, name="low snr"))
@@ -100,9 +94,7 @@ async def crc6_jobs(dut):
 @cocotb.test()
 async def saturated_llrs(dut):
     """Equal-magnitude saturated LLRs, all-zero LLRs and bytes outside [-31, 31]."""
-    env = UlEnv(dut, seed=4)
-    await env.start()
-    generator = np.random.default_rng(4)
+    env, generator = await start_env(dut, 4)
     jobs = []
     for k_size, e_size in [(120, 1600), (40, 63), (250, 256), (63, 64), (512, 1023), (25, 127)]:
         jobs.append(job(generator, k_size, e_size, kind="ideal", name="+-31"))
@@ -117,9 +109,8 @@ async def saturated_llrs(dut):
 @cocotb.test()
 async def random_memory(dut):
     """Random jobs with random memory latency, stalls, gaps and read reordering between IDs."""
-    env = UlEnv(dut, seed=5, timing=MemoryTiming.random(), axil_gaps=30, watchdog_cycles=800_000)
-    await env.start(ring_size=6)
-    generator = np.random.default_rng(5)
+    env, generator = await start_env(dut, 5, timing=MemoryTiming.random(), axil_gaps=30, watchdog_cycles=800_000,
+                                     ring_size=6)
     jobs = []
     for _ in range(24):
         crc_length = int(generator.choice([6, 11], p=[0.2, 0.8]))
@@ -136,9 +127,7 @@ async def random_memory(dut):
 async def interleaved_read_data(dut):
     """Read beats of descriptor and LLR bursts interleaved, as AXI4 allows between IDs."""
     timing = MemoryTiming.random(latency=(1, 12), stall=20, gap=10, interleave=True)
-    env = UlEnv(dut, seed=6, timing=timing, watchdog_cycles=400_000)
-    await env.start()
-    generator = np.random.default_rng(6)
+    env, generator = await start_env(dut, 6, timing=timing, watchdog_cycles=400_000)
     jobs = [job(generator, int(k), int(e), ebn0_db=4.0)
             for k, e in zip(generator.integers(31, 200, size=10), generator.integers(400, 3000, size=10))]
     await run_jobs(env, jobs)
@@ -148,9 +137,7 @@ async def interleaved_read_data(dut):
 
 
 async def back_to_back_low_half(dut, list_size):
-    env = UlEnv(dut, seed=7)
-    await env.start()
-    generator = np.random.default_rng(7)
+    env, generator = await start_env(dut, 7)
     pairs = [((250, 256), (31, 600)), ((500, 512), (18, 40)), ((120, 128), (40, 8192)),
              ((1000, 1024), (64, 108)), ((63, 64), (31, 32)), ((1023, 1087), (200, 1024))]
     jobs = []
@@ -184,9 +171,7 @@ HANDOVER_GROUPS = [
 
 
 async def column_handover(dut, list_size):
-    env = UlEnv(dut, seed=16 + list_size, watchdog_cycles=600_000)
-    await env.start()
-    generator = np.random.default_rng(16 + list_size)
+    env, generator = await start_env(dut, 16 + list_size, watchdog_cycles=600_000)
     followed = 0
     for group in HANDOVER_GROUPS:
         jobs = []
@@ -232,9 +217,7 @@ async def column_handover_l8(dut):
 @cocotb.test()
 async def ring_wrap(dut):
     """Small rings that wrap several times, with the doorbell rung per job and in groups."""
-    env = UlEnv(dut, seed=8)
-    generator = np.random.default_rng(8)
-    await env.start(ring_size=3)
+    env, generator = await start_env(dut, 8, ring_size=3)
     jobs = [job(generator, int(k), int(e), ebn0_db=4.0)
             for k, e in zip(generator.integers(31, 100, size=9), generator.integers(100, 700, size=9))]
     await env.submit(jobs, doorbell_each=True)
@@ -250,9 +233,7 @@ async def ring_wrap(dut):
 @cocotb.test()
 async def placement_and_pages(dut):
     """LLR spans and result records across 4 KB boundaries, and result and status address bits [2:0] set."""
-    env = UlEnv(dut, seed=9, timing=MemoryTiming.random(latency=(1, 6), stall=20, gap=10))
-    await env.start()
-    generator = np.random.default_rng(9)
+    env, generator = await start_env(dut, 9, timing=MemoryTiming.random(latency=(1, 6), stall=20, gap=10))
     for llr_offset, result_offset, low_bits in [(8, 16, 0), (16, 8, 5), (120, 64, 7), (128, 136, 3), (4088, 4096, 1)]:
         work = job(generator, 1000, 1024, ebn0_db=5.0) if result_offset > 64 else job(generator, 90, 2000)
         await env.submit([work], llr_page_offset=llr_offset, result_page_offset=result_offset,
@@ -261,9 +242,7 @@ async def placement_and_pages(dut):
 
 
 async def decode_with(dut, seed, specs):
-    env = UlEnv(dut, seed=seed, watchdog_cycles=600_000)
-    await env.start()
-    generator = np.random.default_rng(seed)
+    env, generator = await start_env(dut, seed, watchdog_cycles=600_000)
     jobs = []
     for spec in specs:
         k_size, e_size = spec[:2]
@@ -294,9 +273,7 @@ async def list_sizes(dut):
 async def ilv_mixed_list_sizes(dut):
     """ilv = 1 and ilv = 0 jobs alternating at every list size, with AXI backpressure and read-data gaps."""
     timing = MemoryTiming.random(latency=(1, 24), stall=30, gap=30)
-    env = UlEnv(dut, seed=13, timing=timing, axil_gaps=20, watchdog_cycles=900_000)
-    await env.start(ring_size=6)
-    generator = np.random.default_rng(13)
+    env, generator = await start_env(dut, 13, timing=timing, axil_gaps=20, watchdog_cycles=900_000, ring_size=6)
     codes = [(120, 1600), (40, 300), (370, 1600), (64, 3000), (25, 70), (512, 1060), (200, 8192), (31, 32)]
     jobs = []
     for list_size in (1, 2, 4, 8):
@@ -337,9 +314,7 @@ INTERLEAVER_CODES = [(18, 25), (20, 28), (20, 29), (31, 32), (40, 91), (40, 92),
 @cocotb.test()
 async def interleaver_reference(dut):
     """LLRs interleaved by the testbench's own 38.212 interleaver decode to the payload that was sent."""
-    env = UlEnv(dut, seed=14, watchdog_cycles=900_000)
-    await env.start()
-    generator = np.random.default_rng(14)
+    env, generator = await start_env(dut, 14, watchdog_cycles=900_000)
     jobs = []
     for k_size, e_size in INTERLEAVER_CODES:
         work = job(generator, k_size, e_size, ilv=True, kind="ideal")
@@ -369,9 +344,7 @@ def record_payload(env, work):
 @cocotb.test()
 async def py3gpp_sc_reference(dut):
     """High-SNR repetition jobs at N = 512 and 1024: the block's payloads against py3gpp's own SC decoder."""
-    env = UlEnv(dut, seed=15)
-    await env.start()
-    generator = np.random.default_rng(15)
+    env, generator = await start_env(dut, 15)
     jobs = [job(generator, k_size, e_size, crc_length=11, ebn0_db=6.0, list_size=list_size)
             for list_size in (1, 8) for k_size, e_size in PY3GPP_CODES]
     await run_jobs(env, jobs)
@@ -392,9 +365,7 @@ async def py3gpp_sc_reference(dut):
 async def measure(dut, seed, specs, label):
     """Each job alone on an idle core with a fast memory; writes a report for the pytest side."""
     (REPORT / f"{label}.json").unlink(missing_ok=True)
-    env = UlEnv(dut, seed=seed, watchdog_cycles=600_000)
-    await env.start()
-    generator = np.random.default_rng(seed)
+    env, generator = await start_env(dut, seed, watchdog_cycles=600_000)
     rows = []
     for spec in specs:
         k_size, e_size, crc_length = spec[:3]
@@ -442,9 +413,7 @@ STATED_JOBS = [(120, 1600, 11, {"ilv": True}), (370, 1600, 11, {}), (512, 1060, 
 async def perf_target(dut):
     """The stated target at L = 8 with special leaves, each job on an idle core, then the three back to back."""
     (REPORT / "target.json").unlink(missing_ok=True)
-    env = UlEnv(dut, seed=24, watchdog_cycles=600_000)
-    await env.start()
-    generator = np.random.default_rng(24)
+    env, generator = await start_env(dut, 24, watchdog_cycles=600_000)
 
     def stated_jobs():
         return [job(generator, k_size, e_size, crc_length=crc_length, ebn0_db=4.0, list_size=8, **options)

@@ -10,8 +10,10 @@ from axi4_mem import DECERR, DESCRIPTOR_ID, SLVERR
 from axil import OKAY, AxilManager
 from axil import SLVERR as AXIL_SLVERR
 from regs import REGS
+import ul_env
 from top_cases import marked, run_case
-from ul_env import MemoryTiming, UlEnv, make_job
+from top_env import expect_read
+from ul_env import MemoryTiming, UlEnv, make_job, wait_status
 
 TOP = "lmt_ul"
 BUILD = "tb_ul_probe"
@@ -47,26 +49,7 @@ class ProtManager(AxilManager):
 
 
 def short_jobs(generator, count, e_range=(150, 600)):
-    return [make_job(generator, int(k), int(e), crc_length=11, ebn0_db=4.0) for k, e in
-            zip(generator.integers(31, 90, size=count), generator.integers(*e_range, size=count))]
-
-
-async def expect_read(env, offset, value, mask=0xFFFFFFFF, what=""):
-    data, response = await env.read(offset)
-    assert response == OKAY, f"read {offset:#05x} {what}: response {response}"
-    assert (data ^ value) & mask == 0, f"read {offset:#05x} {what}: got {data:#010x}, expected {value:#010x}"
-    return data
-
-
-async def wait_status(env, condition, what, timeout=40_000):
-    start = env.cycle
-    while True:
-        await env.poll()
-        status = await env.status()
-        if condition(status):
-            return status
-        assert env.cycle - start < timeout, f"{what} not reached after {timeout} cycles, STATUS {status['raw']:#010x}"
-        await env.cycles(32)
+    return ul_env.short_jobs(generator, count, e_range)
 
 
 async def wait_halt_drained(env, cause, index):

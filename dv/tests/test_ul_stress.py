@@ -6,13 +6,12 @@ import numpy as np
 import pytest
 
 import cocotb
-from lmt_model import construct, uplink
 
 from axil import OKAY
 from axil import SLVERR as AXIL_SLVERR
 from regs import REGS
 from top_cases import marked, run_case
-from ul_env import MemoryTiming, ScoreboardError, UlEnv, make_job, mode, mother_length
+from ul_env import MemoryTiming, make_job, mode, mother_length, start_env
 
 TOP = "lmt_ul"
 BUILD = "tb_ul_stress"
@@ -150,9 +149,7 @@ async def boundary_codes(dut, part):
     limit, for CRC-6 and CRC-11 at the edges of A, at every list size with ilv 0 and 1, K changing every job.
     The codes are split over two cases, and the second also has the largest E."""
     seed = 301 + part
-    env = UlEnv(dut, seed=seed, watchdog_cycles=2_000_000)
-    await env.start(ring_size=8)
-    generator = np.random.default_rng(seed)
+    env, generator = await start_env(dut, seed, watchdog_cycles=2_000_000, ring_size=8)
     jobs = []
     index = 0
     for k_size, crc_length in BOUNDARY_SETS[part]:
@@ -186,9 +183,8 @@ async def boundary_codes_set_2(dut):
 async def random_ring_with_stalls(dut):
     """Random jobs, invalid and segmented descriptors among them, on a small ring with random doorbells, with
     the memory timing changed every few jobs and stalls on every channel."""
-    env = UlEnv(dut, seed=302, timing=MemoryTiming.random(), axil_gaps=30, watchdog_cycles=2_000_000)
-    await env.start(ring_size=5)
-    generator = np.random.default_rng(302)
+    env, generator = await start_env(dut, 302, timing=MemoryTiming.random(), axil_gaps=30, watchdog_cycles=2_000_000,
+                                     ring_size=5)
     jobs = []
     for group in range(6):
         env.memory.timing = random_timing(generator)
@@ -208,15 +204,9 @@ async def register_traffic(env, generator, stop, counts):
     while not stop():
         draw = generator.random()
         if draw < 0.4:
-            name = list(CONSTANT_REGISTERS)[int(generator.integers(len(CONSTANT_REGISTERS)))]
-            data, response = await env.read(getattr(REGS, name))
-            if (data, response) != (CONSTANT_REGISTERS[name], OKAY):
-                env._error(f"{name} read {data:#x} ({response}) during decoding")
+            await env.read_constant(generator, CONSTANT_REGISTERS)
         elif draw < 0.6:
-            offset = readable[int(generator.integers(len(readable)))]
-            data, response = await env.read(offset)
-            if response != OKAY:
-                env._error(f"read of {offset:#05x} answered {response} during decoding")
+            offset, data = await env.read_any(generator, readable)
             if offset == REGS.LMT_UL_RING_SIZE and data & 0xFFFF != env.ring_size:
                 env._error(f"RING_SIZE read {data:#x} during decoding, ring of {env.ring_size}")
         elif draw < 0.7:
@@ -253,10 +243,8 @@ async def register_traffic(env, generator, stop, counts):
 async def registers_during_decoding(dut):
     """Register traffic of every kind while random jobs run: refused ring writes, PROD_IDX out of range, the
     doorbell rung again, RESTART while running, interrupt enables, and writes to read-only registers."""
-    env = UlEnv(dut, seed=303, timing=MemoryTiming.random(latency=(1, 20), stall=20, gap=20), axil_gaps=20,
-                watchdog_cycles=2_000_000)
-    await env.start(ring_size=6)
-    generator = np.random.default_rng(303)
+    env, generator = await start_env(dut, 303, timing=MemoryTiming.random(latency=(1, 20), stall=20, gap=20),
+                                     axil_gaps=20, watchdog_cycles=2_000_000, ring_size=6)
     done = []
     counts = {"accesses": 0, "refused": 0, "doorbells": 0, "restarts": 0}
     traffic = cocotb.start_soon(register_traffic(env, np.random.default_rng(3030), lambda: done, counts))
@@ -269,20 +257,15 @@ async def registers_during_decoding(dut):
     cocotb.log.info(f"register traffic: {counts}")
     await env.write_ok(REGS.LMT_IRQ_ENABLE, 0)
     await env.finish()
-    errors = await env.error_bits()
-    want = REGS.LMT_UL_ERR_REG_BUSY if counts["refused"] else 0
-    if errors != want:
-        raise ScoreboardError(f"ERR {errors:#x}, expected {want:#x}")
+    await env.expect_error_bits(REGS.LMT_UL_ERR_REG_BUSY if counts["refused"] else 0)
 
 
 @cocotb.test()
 async def enable_toggled_in_traffic(dut):
     """ENABLE cleared and set again at random points of random traffic; fetched jobs finish, and the ring
     resumes where it stopped."""
-    env = UlEnv(dut, seed=304, timing=MemoryTiming.random(latency=(1, 30), stall=30, gap=20),
-                watchdog_cycles=2_000_000)
-    await env.start(ring_size=7)
-    generator = np.random.default_rng(304)
+    env, generator = await start_env(dut, 304, timing=MemoryTiming.random(latency=(1, 30), stall=30, gap=20),
+                                     watchdog_cycles=2_000_000, ring_size=7)
     jobs = []
     for _ in range(4):
         batch = [random_job(generator, long_percent=0) for _ in range(int(generator.integers(2, 6)))]
@@ -313,10 +296,8 @@ async def first_cycle_accesses(env, generator):
 async def resets_in_traffic(dut):
     """Resets at random points of random traffic under random memory timing, each followed by accesses in the
     first cycle after reset and a new ring, and a last ring that must drain."""
-    env = UlEnv(dut, seed=305, timing=MemoryTiming.random(latency=(1, 30), stall=30, gap=20),
-                watchdog_cycles=2_000_000)
-    await env.start(ring_size=6)
-    generator = np.random.default_rng(305)
+    env, generator = await start_env(dut, 305, timing=MemoryTiming.random(latency=(1, 30), stall=30, gap=20),
+                                     watchdog_cycles=2_000_000, ring_size=6)
     jobs = []
     for _ in range(5):
         env.memory.timing = random_timing(generator)
@@ -340,9 +321,7 @@ async def short_jobs_alternating_codes(dut):
     fast reads and slow write responses, so that decoded jobs queue up for write-back while tables are reused
     and rebuilt."""
     timing = MemoryTiming(read_latency=(1, 3), write_latency=(20, 90), aw_stall=30, w_stall=30, b_gap=50)
-    env = UlEnv(dut, seed=306, timing=timing, watchdog_cycles=2_000_000)
-    await env.start(ring_size=16)
-    generator = np.random.default_rng(306)
+    env, generator = await start_env(dut, 306, timing=timing, watchdog_cycles=2_000_000, ring_size=16)
     codes = [(18, 6, 18), (18, 6, 32), (25, 6, 31), (25, 6, 40), (31, 11, 32), (31, 11, 33), (40, 11, 64),
              (40, 11, 100)]
     jobs = []
@@ -359,10 +338,8 @@ async def short_jobs_alternating_codes(dut):
 
 # soak, outside CI
 async def soak(dut, seed, count):
-    env = UlEnv(dut, seed=seed, timing=MemoryTiming.random(), axil_gaps=int(seed % 3) * 20,
-                watchdog_cycles=400_000_000)
-    await env.start(ring_size=8)
-    generator = np.random.default_rng(seed)
+    env, generator = await start_env(dut, seed, timing=MemoryTiming.random(), axil_gaps=int(seed % 3) * 20,
+                                     watchdog_cycles=400_000_000, ring_size=8)
     jobs = []
     while len(jobs) < count:
         if generator.random() < 0.3:

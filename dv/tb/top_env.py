@@ -15,7 +15,7 @@ class ScoreboardError(AssertionError):
 
 
 class TopEnv:
-    """Base of DlEnv and UlEnv, which set dut, clock and axil."""
+    """Base of DlEnv and UlEnv, which set dut, clock and axil and score through _error."""
 
     @property
     def cycle(self):

@@ -6,11 +6,11 @@ import pytest
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
+import ul_env
 from axi4_mem import DECERR, DESCRIPTOR_ID, SLVERR
 from axil import OKAY, AxilManager
 from axil import SLVERR as AXIL_SLVERR
 from regs import REGS
-import ul_env
 from top_cases import marked, run_case
 from top_env import expect_read
 from ul_env import MemoryTiming, UlEnv, make_job, wait_status

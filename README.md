@@ -217,7 +217,6 @@ Verification:
 - No test checks that no descriptor after a failed one is read before the halt shows, because the specification does not forbid such a prefetch.
 - The 64-cycle summary bound of a search closed for a missing packet is not checked where the timeout ends after the summary of a search ahead that held the LLR buffer, because the cycle in which that search freed the buffer is not seen at the ports.
 - Search cycles in the summary are checked exactly only for searches that end with their packet's last beat and for searches closed without a packet (test_dl_probe). Where the last result comes after the last beat, the end that the specification names is not seen at the ports, so the scoreboard checks a range there.
-- The model's uplink run() defaults to ilv_supported=False and then returns a status 0x12, which the specification does not have. The testbench always passes True.
 
 Proofs and mutants:
 

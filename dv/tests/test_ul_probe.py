@@ -6,7 +6,7 @@ import pytest
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
 
-from axi4_mem import DECERR, DESCRIPTOR_ID, SLVERR
+from axi4_mem import DECERR, DESCRIPTOR_ID, LLR_ID, SLVERR
 from axil import OKAY, AxilManager
 from axil import SLVERR as AXIL_SLVERR
 from regs import REGS
@@ -479,6 +479,278 @@ async def halt_at_last_index_wraps(dut):
     await env.finish()
 
 
+# jobs behind a halt
+def inject_halt(env, cause, target):
+    window = target.window
+    if cause == CAUSE_DESCRIPTOR:
+        address = window.descriptor_address
+        env.memory.inject("read", SLVERR, start=address, end=address + 32, ids=[DESCRIPTOR_ID], count=1)
+    elif cause == CAUSE_RESULT:
+        env.memory.inject("write", DECERR, start=window.result_start, end=window.result_start + 8, count=1)
+    else:
+        env.memory.inject("write", SLVERR, start=window.status_address, end=window.status_address + 8, count=1)
+
+
+async def wait_halt_shown(env, index, timeout=40_000):
+    """Polls STATUS until it shows the halt and returns the cycle after that read; CONS_IDX must be index then."""
+    start = env.cycle
+    while True:
+        status = await env.status()
+        if status["halted"]:
+            shown = env.cycle
+            consumer = await env.poll()
+            assert consumer == index, f"halt shown with CONS_IDX {consumer}, halt index {index}"
+            return status, shown
+        await env.poll()
+        assert env.cycle - start < timeout, f"no halt after {timeout} cycles, STATUS {status['raw']:#010x}"
+        await env.cycles(16)
+
+
+async def wait_drained(env, index, timeout=40_000):
+    """Waits for busy to clear while halted, with CONS_IDX held at the halt index throughout."""
+    start = env.cycle
+    while True:
+        status = await env.status()
+        consumer = await env.poll()
+        assert consumer == index, f"CONS_IDX moved to {consumer} during the drain, halt index {index}"
+        assert status["halted"], f"halt left without RESTART, STATUS {status['raw']:#010x}"
+        if not status["busy"]:
+            return status
+        assert env.cycle - start < timeout, f"drain not ended after {timeout} cycles"
+        await env.cycles(32)
+
+
+def answered_okay(burst):
+    return burst.done_cycle is not None and not {SLVERR, DECERR} & {burst.response, *burst.responses}
+
+
+def bursts_after(log, cycle, ident=None):
+    return [burst for burst in log if burst.accept_cycle > cycle and (ident is None or burst.ident == ident)]
+
+
+async def halt_round(env, generator, cause, position, count):
+    """count jobs pending with an error of cause on the one at position, checked up to the end of the drain and
+    again after RESTART."""
+    jobs = short_jobs(generator, count)
+    for work in jobs:
+        env.place(work)
+    target, later = jobs[position], jobs[position + 1:]
+    index = target.ring_index
+    inject_halt(env, cause, target)
+    rung = env.cycle
+    await env.doorbell()
+
+    status, shown = await wait_halt_shown(env, index)
+    assert (status["cause"], status["index"]) == (cause, index), f"STATUS {status['raw']:#010x}"
+    await wait_drained(env, index)
+    drained = env.cycle
+    assert all(work.checked for work in jobs[:position]), "a job before the halt was not written back"
+    assert not any(work.checked for work in jobs[position:]), "CONS_IDX passed the halt index"
+    assert await env.error_bits() == REGS.LMT_UL_ERR_HALT
+    irq = await env.irq_bits()
+    assert irq & REGS.LMT_UL_IRQ_HALT, f"IRQ_STATUS {irq:#x} without HALT"
+
+    # nothing new after the halt
+    late_fetches = bursts_after(env.memory.read_log, shown, DESCRIPTOR_ID)
+    assert not late_fetches, f"descriptor read after the halt showed: {late_fetches[0]}"
+    late_records = [burst for work in later for burst in env.result_writes(work) if burst.accept_cycle > shown]
+    assert not late_records, f"record of a discarded job written after the halt showed: {late_records[0]}"
+    reads, writes = len(env.memory.read_log), len(env.memory.write_log)
+    await env.cycles(400)
+    assert (len(env.memory.read_log), len(env.memory.write_log)) == (reads, writes), \
+        "manager port active while halted and not busy"
+
+    # write-back of the failing job and the ones behind it
+    if cause == CAUSE_DESCRIPTOR:
+        for work in [target] + later:
+            assert not env.result_writes(work), f"{work.label()}: record written behind a failed descriptor read"
+            assert not env.status_writes(work), f"{work.label()}: status word written behind a failed descriptor read"
+    elif cause == CAUSE_RESULT:
+        assert not env.status_writes(target), "status word written after its record failed"
+        for work in later:
+            assert not env.status_writes(work), f"{work.label()}: status word written behind a failed record"
+    else:
+        assert [burst.response for burst in env.status_writes(target)] == [SLVERR]
+
+    # prefetch behind the failing job, which the specification leaves open
+    later_descriptors = [burst for work in later for burst in env.descriptor_reads(work) if burst.accept_cycle > rung]
+    later_llrs = [burst for work in [target] + later for burst in env.llr_reads(work)
+                  if work is not target or cause == CAUSE_DESCRIPTOR]
+    if cause == CAUSE_DESCRIPTOR:
+        failing = [burst for burst in env.descriptor_reads(target) if burst.accept_cycle > rung]
+    else:
+        failing = env.result_writes(target) if cause == CAUSE_RESULT else env.status_writes(target)
+    answered = min(burst.done_cycle for burst in failing if not answered_okay(burst))
+    ahead = sum(work.window.status_ok_cycle > answered for work in jobs[:position])
+    cocotb.log.info(f"cause {cause} at ring index {index}, job {position} of {count}: error answered at cycle "
+                    f"{answered} with {ahead} job(s) ahead not yet done, halt shown at cycle {shown}, "
+                    f"drained by {drained}; behind it {len(later_descriptors)} descriptor read(s), "
+                    f"{len(later_llrs)} LLR burst(s) ({len(bursts_after(later_llrs, shown))} after the halt showed), "
+                    f"{sum(len(env.result_writes(work)) for work in later)} record burst(s)")
+
+    # restart from the halt index
+    env.memory.clear_errors()
+    restarted = env.cycle
+    await env.restart()
+    await env.wait_for(lambda: bursts_after(env.memory.read_log, restarted, DESCRIPTOR_ID),
+                       what="first descriptor read after RESTART")
+    first = bursts_after(env.memory.read_log, restarted, DESCRIPTOR_ID)[0]
+    assert first.address == target.window.descriptor_address, \
+        f"RESTART fetched {first.address:#x} first, halt index {index} is at {target.window.descriptor_address:#x}"
+    await env.finish()
+    assert await env.read_value(REGS.LMT_UL_CONS_IDX) == (index + count - position) % env.ring_size
+    for work in [target] + later:
+        answered = [burst for burst in env.status_writes(work) if answered_okay(burst)]
+        assert len(answered) == 1, f"{work.label()}: {len(answered)} status words answered OKAY"
+        if cause == CAUSE_DESCRIPTOR:
+            early = [burst for burst in env.result_writes(work) if burst.accept_cycle < restarted]
+            assert not early, f"{work.label()}: record written before RESTART"
+    assert await env.error_bits() == 0
+    assert await env.irq_bits() == REGS.LMT_UL_IRQ_DONE
+
+
+async def halt_positions(dut, cause, seed):
+    """Five jobs pending, the error on the middle one, then on the first (at ring index S - 1), then on the last;
+    the ring wraps in the second and third rounds."""
+    env = UlEnv(dut, seed=seed, timing=MemoryTiming(read_latency=(1, 12), write_latency=(100, 400)),
+                watchdog_cycles=400_000)
+    await env.start(ring_size=6)
+    generator = np.random.default_rng(seed)
+    for position in (2, 0, 4):
+        await halt_round(env, generator, cause, position, 5)
+
+
+@cocotb.test()
+async def descriptor_error_positions(dut):
+    """A descriptor read error on the middle, first and last of five pending jobs: CONS_IDX stays at the halt
+    index, no record or status word is written for the failing job or any after it, no descriptor is read after
+    the halt shows, the drain ends and the port falls quiet, and RESTART fetches the halt index first."""
+    await halt_positions(dut, CAUSE_DESCRIPTOR, 81)
+
+
+@cocotb.test()
+async def result_error_positions(dut):
+    """A result write error on the middle, first and last of five pending jobs: the failing job and those after
+    it get no status word, no record is started after the halt shows, and RESTART replays from the halt index."""
+    await halt_positions(dut, CAUSE_RESULT, 82)
+
+
+@cocotb.test()
+async def status_error_positions(dut):
+    """A status write error on the middle, first and last of five pending jobs: CONS_IDX does not advance, no
+    record is started after the halt shows, and after RESTART every job from the halt index has exactly one status
+    word answered OKAY."""
+    await halt_positions(dut, CAUSE_STATUS, 83)
+
+
+async def discarded_error_phase(env, generator, timing, cause, discarded):
+    """Halts on the first of three jobs, clears ERR and IRQ_STATUS while the error that discarded injects on the
+    second is still out, and checks that the halt cause and index and both registers are unchanged once that
+    error has been answered and the drain has ended."""
+    env.memory.timing = timing
+    jobs = short_jobs(generator, 3, e_range=(200, 400))
+    for work in jobs:
+        env.place(work)
+    target, behind = jobs[0], jobs[1]
+    index = target.ring_index
+    inject_halt(env, cause, target)
+    failed = discarded(env, behind)
+    await env.doorbell()
+    await wait_halt_shown(env, index, timeout=20_000)
+    assert await env.error_bits() == REGS.LMT_UL_ERR_HALT
+    assert (await env.irq_bits()) & REGS.LMT_UL_IRQ_HALT
+    assert not any(burst.done_cycle is not None for burst in failed()), \
+        "testbench: the error behind the halt was answered before ERR and IRQ_STATUS were cleared"
+    await env.wait_for(lambda: any(burst.done_cycle is not None for burst in failed()), timeout=20_000,
+                       what="the error behind the halt")
+    status = await wait_drained(env, index)
+    assert (status["cause"], status["index"]) == (cause, index), f"STATUS {status['raw']:#010x}"
+    assert await env.error_bits() == 0, "an error of a discarded job set ERR"
+    assert await env.irq_bits() == 0, "an error of a discarded job raised an interrupt"
+    assert int(env.dut.irq.value) == 0
+    assert not any(answered_okay(burst) for work in jobs[1:] for burst in env.status_writes(work))
+    env.memory.clear_errors()
+    await env.restart()
+    await env.finish()
+    assert await env.error_bits() == 0
+
+
+@cocotb.test()
+async def discarded_errors_leave_halt(dut):
+    """Errors on a descriptor read, an LLR read and a record write of a job behind a halt, answered after the halt
+    shows and after ERR and IRQ_STATUS were cleared: the halt keeps its cause and index, and neither register
+    nor irq is set again."""
+    env = UlEnv(dut, seed=84, watchdog_cycles=400_000)
+    await env.start(ring_size=8, irq=True)
+    generator = np.random.default_rng(84)
+
+    # each injects its error and returns the bursts that carry it
+    def descriptor(env, work):
+        address = work.window.descriptor_address
+        env.memory.inject("read", SLVERR, start=address, end=address + 32, ids=[DESCRIPTOR_ID], count=1)
+        return lambda: [burst for burst in env.descriptor_reads(work) if SLVERR in burst.responses]
+
+    def last_llr_beat(env, work):
+        address = work.window.llr_end - 8
+        env.memory.inject("read", DECERR, start=address, end=address + 8, per_beat=True, ids=[LLR_ID], count=1)
+        return lambda: [burst for burst in env.llr_reads(work) if DECERR in burst.responses]
+
+    def record(env, work):
+        address = work.window.result_start
+        env.memory.inject("write", SLVERR, start=address, end=address + 8, count=1)
+        return lambda: [burst for burst in env.result_writes(work) if burst.response == SLVERR]
+
+    phases = [
+        (MemoryTiming(read_latency=(1, 3), id_latency={DESCRIPTOR_ID: (800, 800)}), CAUSE_STATUS, descriptor),
+        (MemoryTiming(read_latency=(1, 3), id_latency={LLR_ID: (800, 800)}), CAUSE_STATUS, last_llr_beat),
+        (MemoryTiming(read_latency=(1, 3), write_latency=(1500, 1500)), CAUSE_RESULT, record),
+    ]
+    for timing, cause, discarded in phases:
+        await discarded_error_phase(env, generator, timing, cause, discarded)
+
+
+@cocotb.test()
+async def llr_errors_at_batch_ends(dut):
+    """LLR read errors on the first, middle and last of five pending jobs give records of status 0x20 and the ring
+    goes on without a halt. Then an LLR error just ahead of a descriptor read error: the 0x20 job is written back
+    and counted, and the halt is at the next index."""
+    env = UlEnv(dut, seed=85, timing=MemoryTiming(read_latency=(1, 12), write_latency=(10, 80)),
+                watchdog_cycles=300_000)
+    await env.start(ring_size=8, irq=True)
+    generator = np.random.default_rng(85)
+    jobs = short_jobs(generator, 5)
+    for work in jobs:
+        env.place(work)
+    for position, response, per_beat in [(0, SLVERR, False), (2, DECERR, True), (4, SLVERR, True)]:
+        window = jobs[position].window
+        start = window.llr_end - 8 if per_beat else window.llr_start
+        env.memory.inject("read", response, start=start, end=window.llr_end, per_beat=per_beat, ids=[LLR_ID])
+        env.mark_read_error(jobs[position])
+    await env.doorbell()
+    await env.finish()
+    assert [work.expectation().status for work in jobs[::2]] == [0x20] * 3
+    assert await env.error_bits() == 0
+    env.memory.clear_errors()
+
+    jobs = short_jobs(generator, 4)
+    for work in jobs:
+        env.place(work)
+    env.memory.inject("read", SLVERR, start=jobs[0].window.llr_start, end=jobs[0].window.llr_end, ids=[LLR_ID])
+    env.mark_read_error(jobs[0])
+    inject_halt(env, CAUSE_DESCRIPTOR, jobs[1])
+    await env.doorbell()
+    status, _ = await wait_halt_shown(env, jobs[1].ring_index)
+    assert (status["cause"], status["index"]) == (CAUSE_DESCRIPTOR, jobs[1].ring_index)
+    await wait_drained(env, jobs[1].ring_index)
+    assert jobs[0].checked and not any(work.checked for work in jobs[1:])
+    for work in jobs[1:]:
+        assert not env.result_writes(work) and not env.status_writes(work), f"{work.label()} written behind the halt"
+    assert await env.error_bits() == REGS.LMT_UL_ERR_HALT
+    env.memory.clear_errors()
+    await env.restart()
+    await env.finish()
+
+
 CASES = [
     "register_port_after_reset",
     "ring_base_low_bits_ignored",
@@ -491,6 +763,11 @@ CASES = [
     "reset_while_halted",
     "restart_with_enable_clear",
     "halt_at_last_index_wraps",
+    "descriptor_error_positions",
+    "result_error_positions",
+    "status_error_positions",
+    "discarded_errors_leave_halt",
+    "llr_errors_at_batch_ends",
 ]
 
 # failing cases stay in the suite, each with its reason

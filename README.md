@@ -149,7 +149,6 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - The eqy proof of mutant M17 holds only with lmt_search_rec driving the search start, so it must be run again after a change to that module.
 - syn/mutants/run.py takes the nearest match of a row's text without a warning, so rows whose text occurs more than once in their file must be checked by hand after an edit above them.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
-- The lmt_ul top-level cases have not all been run again under initialization seeds 3, 4 and 8 since their checkers' in-reset checks were changed.
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
 - Coverage may count evaluations of the random initial state before reset: with the public signal list, test_dl_search[list_size_8] hits the pass-through branch of the PE array, which it did not before, and the cause was not confirmed.
 - A descriptor read that answers OKAY in the drain after a halt still has its job's LLRs fetched and decoded before the job is dropped, which lengthens the drain.

@@ -7,7 +7,7 @@ All simulation runs under Verilator with assertions enabled (``--assert``) on fi
 
 The random initial state of a top-level case or a unit run comes from one of two seeds, 1 or 2 (``+verilator+seed``). The rule is fixed: a case runs under seed 1 when the CRC-32 of its name (as ``zlib.crc32`` computes it) is even and under seed 2 when it is odd, which puts about half of the cases of each module under each seed without running any case twice. ``LMT_INIT_SEED=n`` runs every case under seed n instead, for example to run the whole suite under the other seed.
 
-Verilator runs an asynchronous reset only at an edge, so a reset that starts low in the random initial state would never take effect. Both top-level environments therefore drive rst_n high at time 0 and low from 1 ps, and start clk low at 2 ps, and under Verilator the stages of the reset synchronizer start deasserted, which gives the synchronized reset an edge whatever the initial state. The in-reset checks of the checkers wait for the first rising edge in reset, because Verilator's first evaluation of the random initial state can show them a falling clock edge before any flip-flop has been cleared. Every top-level case except the soak cases has been run under seeds 3 to 8 (``LMT_INIT_SEED=n make test-top JOBS=2``). Every lmt_dl case passed under every seed, and every lmt_ul case under seeds 5, 6 and 7. Under seeds 3, 4 and 8, test_ul_jobs[firmware_example] and test_dl_search[list_size_8] pass with the current checkers, and the other lmt_ul cases have not been run again.
+Verilator runs an asynchronous reset only at an edge, so a reset that starts low in the random initial state would never take effect. Both top-level environments therefore drive rst_n high at time 0 and low from 1 ps, and start clk low at 2 ps, and under Verilator the stages of the reset synchronizer start deasserted, which gives the synchronized reset an edge whatever the initial state. The in-reset checks of the checkers wait for the first rising edge in reset, because Verilator's first evaluation of the random initial state can show them a falling clock edge before any flip-flop has been cleared. Every top-level case except the soak cases has been run under seeds 3 to 8 (``LMT_INIT_SEED=n make test-top JOBS=2``). Every lmt_dl case passed under every seed, and every lmt_ul case under seeds 5, 6 and 7. With the current checkers, every lmt_ul case (69, the soak cases left out) has been run again under seeds 3, 4 and 8 with ``LMT_INIT_SEED=n`` and passed.
 
 Model self-tests
 ----------------

@@ -206,7 +206,6 @@ Verification:
 
 - The trace monitor skips ring index 0 of test_ul_control[status_priority_and_exokay], because its failed fetch left buffer entries unwritten, whose LLRs the specification leaves undefined.
 - The trace monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, so it depends on the version that .ci/run pins.
-- The lmt_ul top-level cases have not all been run again under initialization seeds 3, 4 and 8 since their checkers' in-reset checks were changed.
 - The schedule build stop on its own job's early termination (lmt_sched_build) cannot happen with special leaves, so its coverage point is excluded on an argument over every downlink code (`make sweep`) and reached only in the bit-leaf core testbench.
 - Four coverage exclusions are argued from the RTL, not proved.
 - Blocks that end in a function return are excluded from coverage rather than measured, because Verilator 5.052 never counts them.

@@ -105,6 +105,11 @@ public_flat_rd -module "lmt_tree_seq" -var "queue_rd_q"
 public_flat_rd -module "lmt_tree_seq" -var "queue_count_q"
 public_flat_rd -module "lmt_tree_seq" -var "sched_rd_pending_q"
 public_flat_rd -module "lmt_tree_seq" -var "sched_rd_index_q"
+public_flat_rd -module "lmt_tree_seq_chk" -var "drop_ready"
+public_flat_rd -module "lmt_tree_seq_chk" -var "drop_first_step"
+public_flat_rd -module "lmt_tree_seq_chk" -var "drop_age_q"
+public_flat_rd -module "lmt_pm_commit" -var "queue_count"
+public_flat_rd -module "lmt_csr_dl" -var "resq_count_q"
 
 // One public parameter keeps each package with functions in the model.
 // Without it Verilator drops the coverage points of the package functions.

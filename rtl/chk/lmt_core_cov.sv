@@ -18,6 +18,7 @@ module lmt_core_cov
   input logic seq_dp_abort,
   input logic drop_ready,
   input logic drop_at_bound,
+  input logic [2:0] pm_dec_count,
   input logic fe_core_job_valid,
   input logic core_fe_job_ready,
   input logic fe_core_job_share_llr,
@@ -237,6 +238,22 @@ module lmt_core_cov
   c_early_drop_at_bound :
   cover property (drop_at_bound);
 
+  // the same with a decision in the PM unit's queue to the CRC unit
+  logic drop_dec_queued_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_dec_queued_q <= 1'b0;
+    end else if (seq_dp_abort) begin
+      drop_dec_queued_q <= (pm_dec_count != '0);
+    end
+  end
+
+  c_early_drop_dec_queued :
+  cover property (seq_dp_abort && drop_ready && (pm_dec_count != '0));
+  c_early_drop_dec_queued_at_bound :
+  cover property (drop_at_bound && drop_dec_queued_q);
+
   // a job that reuses the channel LLRs of the one before
   c_shared_llr :
   cover property (fe_core_job_valid && core_fe_job_ready && fe_core_job_share_llr);
@@ -303,6 +320,7 @@ bind lmt_core lmt_core_cov u_core_cov (
   .seq_dp_abort(seq_dp_abort),
   .drop_ready(u_tree_seq.u_lmt_tree_seq_chk.drop_ready),
   .drop_at_bound(u_tree_seq.u_lmt_tree_seq_chk.drop_at_bound),
+  .pm_dec_count(u_pm_unit.u_commit.queue_count),
   .fe_core_job_valid(fe_core_job_valid),
   .core_fe_job_ready(core_fe_job_ready),
   .fe_core_job_share_llr(fe_core_job.share_llr),

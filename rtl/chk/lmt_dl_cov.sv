@@ -11,6 +11,9 @@ module lmt_dl_cov
   input logic [RESQ_CNT_W-1:0] resq_count,
   input logic ctrl_csr_rec_valid,
   input logic csr_ctrl_rec_ready,
+  input logic seq_dp_abort,
+  input logic drop_ready,
+  input logic drop_at_bound,
   input logic [1:0][31:0] rec_head,
   input logic dup_check,
   input logic dup_found,
@@ -63,6 +66,26 @@ module lmt_dl_cov
   // result queue full with a record waiting, which stalls the decoder
   c_resq_full :
   cover property (resq_count == RESQ_CNT_W'(RESQ_DEPTH) && ctrl_csr_rec_valid && !csr_ctrl_rec_ready);
+
+  // Early drops while the result queue is full, with the next candidate
+  // prepared, and that candidate's first step at the bound.
+  logic resq_full;
+  logic drop_resq_full_q;
+
+  assign resq_full = (resq_count == RESQ_CNT_W'(RESQ_DEPTH));
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      drop_resq_full_q <= 1'b0;
+    end else if (seq_dp_abort) begin
+      drop_resq_full_q <= resq_full;
+    end
+  end
+
+  c_early_drop_resq_full :
+  cover property (seq_dp_abort && drop_ready && resq_full);
+  c_early_drop_resq_full_at_bound :
+  cover property (drop_at_bound && drop_resq_full_q);
 
   // records
   logic rec_fire;
@@ -140,6 +163,9 @@ bind lmt_dl lmt_dl_cov u_dl_cov (
   .resq_count(u_csr.resq_count_q),
   .ctrl_csr_rec_valid(ctrl_csr_rec_valid),
   .csr_ctrl_rec_ready(csr_ctrl_rec_ready),
+  .seq_dp_abort(u_core.seq_dp_abort),
+  .drop_ready(u_core.u_tree_seq.u_lmt_tree_seq_chk.drop_ready),
+  .drop_at_bound(u_core.u_tree_seq.u_lmt_tree_seq_chk.drop_at_bound),
   .rec_head(ctrl_csr_rec[1:0]),
   .dup_check(u_search_ctrl.u_rec.check_q),
   .dup_found(u_search_ctrl.u_dup.dup_found),

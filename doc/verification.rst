@@ -107,11 +107,11 @@ Every result record must carry the model's status, PM gap and payload, and the c
 Top-level tests
 ---------------
 
-Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The eleven modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_dl_probe.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py, test_ul_stress.py and test_ul_probe.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak). The two probe modules hold short directed cases, written from the interface specification alone, for promises that the other modules leave unchecked: when the register port first takes a transfer after reset, the low address bits and the protection signals, interrupt edges and masks, staging registers, packet binding and the pausing packet timeout, ring registers at their limits, long stalls on every manager channel, what a halt shows and how it restarts, the summary bound of searches closed without a packet behind another search, and exact search cycles.
+Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The twelve modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_dl_probe.py, test_dl_drop.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py, test_ul_stress.py and test_ul_probe.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak). test_dl_drop holds the early drops with a decision queued in the PM unit and with a full result queue (see Targets). The two probe modules hold short directed cases, written from the interface specification alone, for promises that the other modules leave unchecked: when the register port first takes a transfer after reset, the low address bits and the protection signals, interrupt edges and masks, staging registers, packet binding and the pausing packet timeout, ring registers at their limits, long stalls on every manager channel, what a halt shows and how it restarts, the summary bound of searches closed without a packet behind another search, and exact search cycles.
 
 test_tb_cycles.py checks the testbench itself on both tops. The environments wait with ``cycles(n)``, which must return at the n-th rising edge after the call from any point in the clock period, because the polling intervals and the waits before a register check are counted in it. Each case calls it for n = 1 to 12 and 100 at seven points of the period, among them a rising and a falling edge, and counts the edges it took.
 
-Every case of the eleven modules runs the core trace monitor. This is the monitor of the core testbench (dv/tb/core_trace.py), placed on the core instance ``u_core`` of the top, and it compares the leaf LLRs, selections, leaf PMs and CRC state of every job the core decodes with the model's trace, with the same rules as in the core testbench. The environment hands it the model's decode of every job it expects the core to run: on lmt_dl every decoded candidate of a search in dispatch order, with early-dropped candidates checked up to their drop and candidates that reuse shared LLRs checked like any other, and on lmt_ul every decoded job, ilv = 1 included. The monitor pairs them with the job tokens the core accepts, by search tag and candidate on lmt_dl and in ring order on lmt_ul, and checks K, E and L of each token. While the core is idle and no token waits, the monitor sleeps until a token is offered.
+Every case of the twelve modules runs the core trace monitor. This is the monitor of the core testbench (dv/tb/core_trace.py), placed on the core instance ``u_core`` of the top, and it compares the leaf LLRs, selections, leaf PMs and CRC state of every job the core decodes with the model's trace, with the same rules as in the core testbench. The environment hands it the model's decode of every job it expects the core to run: on lmt_dl every decoded candidate of a search in dispatch order, with early-dropped candidates checked up to their drop and candidates that reuse shared LLRs checked like any other, and on lmt_ul every decoded job, ilv = 1 included. The monitor pairs them with the job tokens the core accepts, by search tag and candidate on lmt_dl and in ring order on lmt_ul, and checks K, E and L of each token. While the core is idle and no token waits, the monitor sleeps until a token is offered.
 
 Three situations need more than this pairing:
 
@@ -239,6 +239,8 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
      - 40 candidates of one code at L = 1 and 8, over their own spans and over one shared span, behind a result queue that is left full for 20,000 cycles. The test logs the peak number of jobs on one code table.
    * - test_dl_cover[early_stop_during_schedule_build]
      - Noise candidates near rate 1 at L = 1, 2 and 8 with early_stop = 1, alone on an idle core and eight over one shared span, among them the codes closest to the race, (K, E) = (73, 73) and (87, 87). Jobs that start on their own unfinished schedule and end by early termination must find their build done, and the test logs by how many cycles.
+   * - test_dl_drop[drop_with_decisions_queued], [drop_with_full_result_queue]
+     - Noise candidates dropped early at (K, E) = (80, 96) at L = 8 and (120, 192) at L = 4, where most drops find a decision in the PM unit's queue, and noise candidates behind sixteen hits that fill the result queue while the reader is stopped, at L = 8, 1 and 4. Each case fails unless a drop under its condition had the next candidate prepared, and unless every such drop took exactly eight cycles to the next first step.
    * - test_core_sched_build_cut (dv/unit/core)
      - Noise jobs at L = 1 on the bit-leaf core, each followed by a clean codeword, so that early termination cuts the job's own schedule build. Every job is checked against the model, and the case fails if no build is cut.
    * - test_ul_cover[codes_at_every_list_size]
@@ -304,7 +306,14 @@ Targets
 
 ``make perf`` also reports the search mix at L = 1 (test_dl_search[perf_search_mix]), the downlink decode cycles of six codes (test_dl_search[perf_cycles]), the three uplink jobs at L = 1, at L = 8 and at L = 8 with ilv = 1 (test_ul_perf[perf_target_l1], [perf_target_l8] and [perf_target_ilv]), the uplink decode cycles per N at L = 1 (test_ul_perf[perf_decode_by_length]) and the core's decode cycles per codeword (test_core_perf).
 
-The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is asserted in lmt_tree_seq_chk, so every simulation of the core checks it. The checker takes the three conditions at the drop from the sequencer's inputs for the next job: rate recovery's token (``rr_seq_prep_valid``), the other schedule half claimed with its first leaf written, and the free message half that the next job takes. The result writer frees that half at the end of its traceback, a little before the record's last beat leaves the core, so the checker bounds a few more drops than the specification does. Two cover points of the core (``c_early_drop_next_ready`` and ``c_early_drop_at_bound``) must be hit by ``make coverage``. The bound is tight: the shortest path from a drop to the next first step is eight cycles (drain, end, start grant, start, two cycles of schedule read, leaf load, issue), and every prepared drop takes exactly eight (in the coverage data of ``bash .ci/run``, 461 drops, 363 of them prepared, all 363 at eight cycles). With ``+define+LMT_DROP_LOG`` the checker prints one line per drop with its latency and conditions. No test has a drop while decisions are still queued in the PM unit, which would add cycles, or while the result queue is full.
+The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is asserted in lmt_tree_seq_chk, so every simulation of the core checks it. The checker takes the three conditions at the drop from the sequencer's inputs for the next job: rate recovery's token (``rr_seq_prep_valid``), the other schedule half claimed with its first leaf written, and the free message half that the next job takes. The result writer frees that half at the end of its traceback, a little before the record's last beat leaves the core, so the checker bounds a few more drops than the specification does. Two cover points of the core (``c_early_drop_next_ready`` and ``c_early_drop_at_bound``) must be hit by ``make coverage``. The bound is tight: the shortest path from a drop to the next first step is eight cycles (drain, end, start grant, start, two cycles of schedule read, leaf load, issue), and every prepared drop takes exactly eight (in the coverage data of ``bash .ci/run``, 461 drops, 363 of them prepared, all 363 at eight cycles). With ``+define+LMT_DROP_LOG`` the checker prints one line per drop with its latency and conditions.
+
+Two conditions at the drop are measured by their own cases in test_dl_drop, each of which requires a prepared drop under its condition and a first step at exactly eight cycles after every one of them:
+
+- A decision is still in the PM unit's queue to the CRC unit (test_dl_drop[drop_with_decisions_queued]). Noise candidates of (K, E) = (80, 96) at L = 8 and (120, 192) at L = 4 are mostly dropped with the next leaf's decision already queued behind the one that failed. In its log on this revision, 41 of 60 drops had a decision queued, 39 of them with the next candidate prepared, all 39 at eight cycles.
+- The result queue of csr_dl is full (test_dl_drop[drop_with_full_result_queue]). With the reader stopped, sixteen hits fill the queue and the noise candidates behind them are dropped. They need no record, so the core's result port stays open. In its log on this revision, all 60 drops found the queue full, 57 of them with the next candidate prepared, all 57 at eight cycles.
+
+The abort empties the decision queue one entry a cycle, and the sequencer ends the job only once it is empty, so a decision left in the queue after the drop cycle would add a cycle to the bound. In every drop with a queued decision that the tests reach, the CRC unit takes that decision in the drop cycle itself and nothing is left to discard. No test leaves a decision for the discard, so that case is not measured. A hit record waiting on a full result queue stalls the core's result port, and then the queue holds the message rows of earlier candidates, so the next candidate is not prepared at the drop and the bound does not apply.
 
 Soak
 ----
@@ -442,7 +451,7 @@ The test plan's cover points are SystemVerilog cover properties in four cover mo
 
 Verilator counts a cover property under ``--coverage-user`` on the page v_user/<module>, with its label as the comment. It merges the points of one source line over every instance, so a property that several units need (a reset while busy) is written once for each unit, and the points of lmt_core_cov and lmt_pm_unit_cov add up over both tops. The report names a point by its instance and label, for example u_core_cov.c_leaf_spc_l8.
 
-dv/cover_points.txt lists every cover property of the tops, 122 in all, and ``make coverage`` requires the 120 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and is printed if it is ever hit.
+dv/cover_points.txt lists every cover property of the tops, 126 in all, and ``make coverage`` requires the 124 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and is printed if it is ever hit.
 
 .. list-table::
    :header-rows: 1
@@ -464,6 +473,10 @@ dv/cover_points.txt lists every cover property of the tops, 122 in all, and ``ma
      - The CRC unit reports each outcome, and an early termination frees the decoder.
    * - u_core_cov.c_early_drop_next_ready, c_early_drop_at_bound
      - An early drop finds the next job prepared, and a prepared next job takes its first step exactly at the bound of eight cycles (see Targets).
+   * - u_core_cov.c_early_drop_dec_queued, c_early_drop_dec_queued_at_bound
+     - The same two with a decision in the PM unit's queue to the CRC unit in the drop cycle.
+   * - u_dl_cov.c_early_drop_resq_full, c_early_drop_resq_full_at_bound
+     - The same two with the result queue of csr_dl full in the drop cycle. These read the sequencer's checker inside the core, because the core's cover module cannot see the result queue.
    * - u_core_cov.c_shared_llr, c_next_job_other_n, c_result_stall
      - A job reuses the channel LLRs of the one before. The next job, of another search or descriptor and with another N, is ready while a decode runs. The front end holds off a result beat.
    * - u_core_cov.c_compact_split_word
@@ -514,7 +527,7 @@ Results
      - 883 of 883 (100 %)
      - 1,593 of 1,593 (100 %)
 
-These are the figures of the test and coverage stages of ``bash .ci/run`` on this revision. All 120 cover points that are not excluded were hit, and no excluded point was hit. The cases of test_dl_cover and test_ul_cover are the only ones that reach both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
+These are the figures of the test and coverage stages of ``bash .ci/run`` on the revision before test_dl_drop and its four cover points were added. All 120 cover points that were then listed and not excluded were hit, and no excluded point was hit. The two cases of test_dl_drop were then run alone on coverage builds, and dv/tb/coverage_report.py on their data counted the four new points hit (39 and 39 in the core, 57 and 57 in lmt_dl) and failed, as it must, on the points that only the other cases reach. The whole ``make coverage`` has not been run again with them, so the figures above do not include the two cases. The cases of test_dl_cover and test_ul_cover are the only ones that reach both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
 
 The report does not flag an exclusion that matches no point, so a stale exclusion passes silently.
 

@@ -114,7 +114,7 @@ Both tops decode bit-exactly against the model in every record, at list sizes 1,
 | lmt_dl, 36-candidate search mix, L = 8, special leaves, first beat to summary, early_stop = 1 / 0 (`make perf`) | 10,001 / 10,845 (decoder idle 82, schedule waits 4) | 32,000 |
 | lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) (`make perf`) | 811 / 1,270 / 1,400 | 1,600 |
 | lmt_ul, the same jobs back to back (`make perf`) | 811 / 1,735 / 2,935 | reported only |
-| lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` (363 of 461 drops with the next candidate prepared, all 363 at 8 cycles) | 8 cycles (specification) |
+| lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` (363 of 461 drops with the next candidate prepared, all 363 at 8 cycles). test_dl_drop (`make test`) also reaches it with a decision queued in the PM unit (39 prepared drops, all at 8 cycles) and with the result queue full (57, all at 8 cycles) | 8 cycles (specification) |
 
 The search mix and the uplink jobs are test_dl_search[perf_search_mix_target] and test_ul_perf[perf_target]. The decode cycles per codeword below come from test_core_perf in dv/unit/core (`make perf`), on uplink codes, one code per N. The schedule waits 3 cycles on the first job after reset and none after it. No target applies to them.
 
@@ -148,7 +148,7 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 | what | measured | target |
 |---|---|---|
 | coverage of rtl/ by the 146 top-level cases, line / branch points, 74 points excluded with reasons, none of them hit (`make coverage`, as the test and coverage stages of `bash .ci/run`) | 883 of 883 (100 %) / 1,593 of 1,593 (100 %) | 90 % |
-| the test plan's cover points, two excluded with their reasons (`make coverage`) | 120 of 120 hit | every point |
+| the test plan's cover points, two excluded with their reasons (`make coverage`) | 120 of 120 hit, before the four early-drop points of test_dl_drop were added. Those four were hit when its two cases ran alone on coverage builds, and the whole `make coverage` has not been run again | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 | all pass |
 | mutant table, 31 rows (`make mutants`, in CI) | 29 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
 
@@ -200,10 +200,11 @@ Area and cycles:
 - Bit-leaf decoding at L = 1 takes about three cycles a bit (3,144 at N = 1024, `make perf`), because every information bit passes the two-cycle leaf reduction and a registered commit.
 - In the core alone, a job of another K waits for the release of the downlink column table and its 24-cycle rebuild (schedule waits of 13 to 47 cycles in test_core_perf, `make perf`). lmt_dl never reaches that wait, because its search controller takes a search only after the summary of the one before, so only test_crc_cols exercises it and its cover point is excluded on an argument from the RTL.
 - The early-drop bound has no margin, because the shortest path from a drop to the next candidate's first step is eight cycles.
-- No test has an early drop while decisions are still queued in the PM unit or while the result queue is full, so the bound is argued there, not measured.
+- In every early drop with a decision queued in the PM unit that the tests reach, the CRC unit takes that decision in the drop cycle. No test leaves a decision in the queue for the abort to discard, which would add a cycle to the bound per decision, so that case is not measured.
 
 Verification:
 
+- The coverage figures of `make coverage` predate test_dl_drop and its four cover points, and have not been measured again with them.
 - The trace monitor skips ring index 0 of test_ul_control[status_priority_and_exokay], because its failed fetch left buffer entries unwritten, whose LLRs the specification leaves undefined.
 - The trace monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, so it depends on the version that .ci/run pins.
 - The lmt_ul top-level cases have not all been run again under initialization seeds 3, 4 and 8 since their checkers' in-reset checks were changed.

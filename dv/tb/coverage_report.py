@@ -53,7 +53,10 @@ def read_points(path):
 
 
 def read_exclusions():
-    """Excluded points as {(file, line): [(kind or None, reason)]}; a reason is required."""
+    """Excluded points as {(file, line): [(entry, kind or None)]}, each entry the number and text of its line.
+
+    A reason is required.
+    """
     exclusions = defaultdict(list)
     if not EXCLUSIONS.is_file():
         return exclusions
@@ -69,8 +72,9 @@ def read_exclusions():
         if not reason.strip() or not lines or not (ROOT / file).is_file():
             sys.exit(f"coverage: {EXCLUSIONS.name} line {number} needs an existing file:line and a reason")
         first, _, last = lines.partition("-")
+        entry = (number, f"{location}{' ' + kind if kind else ''}")
         for source_line in range(int(first), int(last or first) + 1):
-            exclusions[(file, source_line)].append((kind, reason.strip()))
+            exclusions[(file, source_line)].append((entry, kind))
     return exclusions
 
 
@@ -115,15 +119,29 @@ def check_cover_points(user_points, data):
             if not count:
                 problems.append(f"cover point {name} was never hit")
         else:
-            rows.append(f"{name:52} {count:10}  excluded: {reason}")
+            rows.append(f"{name:52} {count:10}  excluded: {reason}" + ("  HIT" if count else ""))
             if count:
-                print(f"coverage: excluded cover point {name} was hit, check its exclusion")
+                problems.append(f"excluded cover point {name} was hit {count} times, so its exclusion is wrong")
     (data / "cover_points.txt").write_text("\n".join(rows) + "\n")
     return required, problems
 
 
 def excluded_by(exclusions, source, line, kind):
-    return any(excluded_kind in (None, kind) for excluded_kind, _ in exclusions.get((source, line), ()))
+    """The exclusions that match a point."""
+    return [entry for entry, excluded_kind in exclusions.get((source, line), ()) if excluded_kind in (None, kind)]
+
+
+def check_exclusions(exclusions, matched, hit_points):
+    """Problems of the exclusions that match no point or match a point that was hit."""
+    problems = []
+    for entry in sorted({entry for targets in exclusions.values() for entry, _ in targets}):
+        number, text = entry
+        name = f"{EXCLUSIONS.name} line {number} ({text})"
+        if entry not in matched:
+            problems.append(f"exclusion {name} matches no line or branch point, so it is stale")
+        elif entry in hit_points:
+            problems.append(f"exclusion {name} matches a point that was hit ({', '.join(hit_points[entry])})")
+    return problems
 
 
 def percent(hit, total):
@@ -180,13 +198,18 @@ def main():
     table = defaultdict(lambda: [0, 0, 0, 0])
     excluded = 0
     excluded_hit = 0
+    matched = set()
+    hit_points = defaultdict(list)
     missed_lines = []
     for (source, line, _, page, kind), count in sorted(counts.items()):
-        if excluded_by(exclusions, source, line, kind):
+        entries = excluded_by(exclusions, source, line, kind)
+        if entries:
             excluded += count == 0
             excluded_hit += count > 0
+            matched.update(entries)
             if count:
-                print(f"coverage: excluded point {source}:{line} {kind} was hit, check its exclusion")
+                for entry in entries:
+                    hit_points[entry].append(f"{source}:{line} {kind} {count} times")
             continue
         row = table[source]
         if page == "v_line":
@@ -214,12 +237,15 @@ def main():
     (arguments.data / "missed.txt").write_text("\n".join(missed_lines) + "\n")
     print("\n".join(report))
 
-    for problem in cover_problems:
+    exclusion_problems = check_exclusions(exclusions, matched, hit_points)
+    for problem in exclusion_problems + cover_problems:
         print(f"coverage: {problem}")
     low = [name for name, (hit, points) in (("line", total[:2]), ("branch", total[2:])) if 100.0 * hit < arguments.min * points]
     failures = []
     if low:
         failures.append(f"total {' and '.join(low)} coverage below {arguments.min:g} %")
+    if exclusion_problems:
+        failures.append(f"{len(exclusion_problems)} stale or hit exclusion(s)")
     if cover_problems:
         failures.append(f"{len(cover_problems)} cover point problem(s)")
     if failures:

@@ -27,8 +27,14 @@ UNIT_ARGS = BUILD_ARGS + ["-Wno-fatal"]
 # every top-level case writes build/coverage/<module>.<case>.dat (make coverage).
 # Unit benches are never built with coverage, so they write no data.
 COVERAGE = bool(int(os.environ.get("LMT_COVERAGE", "0")))
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# The bound hook zeroes the counters at the first release of rst_n, so that the
+# random state before reset counts nothing. Verilator runs in the root, so its
+# two files are named relative to it.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/tb/coverage_start.sv", "dv/tb/coverage_start.cpp"]
 COVERAGE_DIR = ROOT / "build" / "coverage"
+# LMT_COVERAGE_BEFORE_RESET=1 also keeps what each case counted up to that
+# release, in build/coverage/before_reset
+COVERAGE_BEFORE_RESET = bool(int(os.environ.get("LMT_COVERAGE_BEFORE_RESET", "0")))
 # C++ level of the model's hot code. The default -Os and -O2 compile longer
 # and simulate no faster here, while -O0 simulates several times slower. The
 # level is not part of a build folder's key, so a change needs a clean build.
@@ -267,6 +273,11 @@ def run(runner, top, name, module, testcase, seed=1, extra_env=None):
         coverage_file = COVERAGE_DIR / f"{module}.{testcase}.dat"
         coverage_file.unlink(missing_ok=True)
         plusargs.append(f"+verilator+coverage+file+{coverage_file}")
+        if COVERAGE_BEFORE_RESET:
+            before_reset_file = COVERAGE_DIR / "before_reset" / coverage_file.name
+            before_reset_file.parent.mkdir(exist_ok=True)
+            before_reset_file.unlink(missing_ok=True)
+            plusargs.append(f"+lmt_coverage_before_reset={before_reset_file}")
     try:
         runner.test(
             test_module=module,

@@ -426,7 +426,7 @@ P01 counts decodes and fork steps of this case's stimulus, so it must be updated
 Coverage
 --------
 
-``make coverage`` runs the top-level tests (dv/tests) against coverage builds of both tops and merges what every case collected. With ``LMT_COVERAGE=1``, dv/tb/build.py adds ``--coverage-line --coverage-user`` to the top builds, which then live in their own build/sim_<top>_<hash> folders, and each case writes build/coverage/<module>.<case>.dat. dv/tb/coverage_report.py merges the files with verilator_coverage into build/coverage/merged.dat, writes annotated sources to build/coverage/annotated, prints one row per file of rtl/ and checks the cover points. It fails when a top-level case of the pytest report left no data file (unit benches are never built for coverage, so their cases in a report of the whole suite are not counted), when nothing under rtl/ was collected, when the total line or branch figure is below 90 %, or when a cover point is missed or unaccounted for (below). build/coverage/missed.txt lists every line and branch point that was never hit, and build/coverage/cover_points.txt the count of every cover point.
+``make coverage`` runs the top-level tests (dv/tests) against coverage builds of both tops and merges what every case collected. With ``LMT_COVERAGE=1``, dv/tb/build.py adds ``--coverage-line --coverage-user`` and the reset hook (see Counting from reset) to the top builds, which then live in their own build/sim_<top>_<hash> folders, and each case writes build/coverage/<module>.<case>.dat. dv/tb/coverage_report.py merges the files with verilator_coverage into build/coverage/merged.dat, writes annotated sources to build/coverage/annotated, prints one row per file of rtl/ and checks the cover points. It fails when a top-level case of the pytest report left no data file (unit benches are never built for coverage, so their cases in a report of the whole suite are not counted), when nothing under rtl/ was collected, when the total line or branch figure is below 90 %, when an exclusion is stale or hit, or when a cover point is missed or unaccounted for (below). build/coverage/missed.txt lists every line and branch point that was never hit, and build/coverage/cover_points.txt the count of every cover point.
 
 The two figures count Verilator's points, summed over every instance of a file in both tops:
 
@@ -442,7 +442,7 @@ The test plan's cover points are SystemVerilog cover properties in four cover mo
 
 Verilator counts a cover property under ``--coverage-user`` on the page v_user/<module>, with its label as the comment. It merges the points of one source line over every instance, so a property that several units need (a reset while busy) is written once for each unit, and the points of lmt_core_cov and lmt_pm_unit_cov add up over both tops. The report names a point by its instance and label, for example u_core_cov.c_leaf_spc_l8.
 
-dv/cover_points.txt lists every cover property of the tops, 122 in all, and ``make coverage`` requires the 120 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and is printed if it is ever hit.
+dv/cover_points.txt lists every cover property of the tops, 122 in all, and ``make coverage`` requires the 120 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and the report fails if it is ever hit, because its reason is then wrong.
 
 .. list-table::
    :header-rows: 1
@@ -494,11 +494,41 @@ Line and branch points that can never be hit, or that Verilator cannot count, ar
 
 - The A = 0 arm of the result writer. A is at least 12 in both tops, and a descriptor that fails its checks never reaches the core.
 - The drain state of the CRC unit waiting for a decision (lmt_crc_unit). The sequencer ends a job only once the PM unit's decision queue is empty, and a decision leaves that queue with its last chunk, so the apply stage is empty two cycles before the drain starts.
-- A write to stage 0 of the path LLR memory (lmt_llr_mem). A step whose output is stage 0 produces single bits, and a single bit is always a leaf, whose step writes nothing back.
+- A write to stage 0 of the path LLR memory (lmt_llr_ctrl). A step whose output is stage 0 produces single bits, and a single bit is always a leaf, whose step writes nothing back.
 - A match of the previous code table held back at its user limit of seven (lmt_code_ctor). The stages from code construction to the result writer's release of a table hold at most five jobs (code construction, the sequencer's two schedule halves, and the CRC unit and the result writer behind them). test_dl_cover[table_reuse_with_full_result_queue] keeps 40 jobs of one code behind a full result queue and measures a peak of five. This is argued from the pipeline and measured, not proved.
 - The stop of the schedule build when its own job ends by early termination (lmt_sched_build). It cannot happen in either top, whose cores build special leaves. The builder writes one leaf a cycle, and a job that starts on its unfinished schedule spends at least a step a cycle, five cycles per forking leaf and ten cycles after its stopping leaf before it can end. Summed leaf by leaf over every downlink code (15,630 distinct frozen sets, ``make sweep``, outside CI), the build ends at least five cycles before the job can, at (K, E) = (68, 69) for example. lmt_tree_seq_chk asserts that the stop never comes with special leaves, and test_dl_cover[early_stop_during_schedule_build] runs the closest codes. Bit-leaf schedules are long enough to be cut, so the logic stays, and test_core_sched_build_cut reaches it in the core testbench.
 
-An excluded point that is hit is printed, so a stale entry shows up. Exclusions name source lines, so they must be moved with every edit above them.
+Exclusions name source lines, so they must be moved with every edit above them. The report fails on an exclusion that matches no line or branch point (its line has moved, or the point kind is wrong) and on one that matches a point that was hit, and names the exclusion by its line in the file, for example ``coverage_exclusions.txt line 31 (rtl/lmt_crc_unit.sv:405) matches no line or branch point, so it is stale``. A file that only one top contains has points only in that top's data, so the report must be given the data of both tops.
+
+Counting from reset
+~~~~~~~~~~~~~~~~~~~
+
+Every top-level case starts from random state (``+verilator+rand+reset+2``), and Verilator counts a point at every evaluation, also those before the first reset, when the flops hold random values. We checked this on the coverage build of lmt_dl with a case that drives rst_n high at time 0 and ends 1 ps later, before reset is asserted. Its data hold 295 of the 776 line points of lmt_dl under initialization seed 1 and 299 under seed 2, among them the pass-through arm of the PE array (lmt_pe_array.sv, line 46) 64 times under seed 1 and its other arm under seed 2. lmt_dl never decodes the N = 32 root leaf that needs that arm, and test_dl_search[list_size_8] runs under seed 1, which is where its 64 hits came from.
+
+The coverage builds therefore bind lmt_coverage_start (dv/tb/coverage_start.sv) into the reset synchronizer of each top. When rst_n first rises after it was low, it calls a DPI function (dv/tb/coverage_start.cpp) that zeroes every counter through Verilator's coverage context, so a case counts only what the design does from that release on. The synchronized reset holds the design for two more cycles, so the reset arm of every register is still counted. The cover properties are not affected, because each is disabled until the first reset. With ``LMT_COVERAGE_BEFORE_RESET=1``, each case also writes what it counted up to the release to build/coverage/before_reset/<module>.<case>.dat, and merging those files with the others gives the figures of counting from time 0. Note that logic reading state without a reset (RAM contents and datapath registers) still sees random values after the release, so an arm that depends on such data can be counted before a job drives it.
+
+One ``make coverage`` run with ``LMT_COVERAGE_BEFORE_RESET=1`` gave both counts:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - make coverage, 146 top-level cases
+     - Lines
+     - Branches
+     - Cover points
+   * - Counted from time 0
+     - 883 of 883
+     - 1,593 of 1,593
+     - 120 of 120
+   * - Counted from the first reset release
+     - 813 of 883
+     - 1,587 of 1,593
+     - 120 of 120
+
+The cover point counts are the same in both. In the data of one top alone, four points were reached only before reset: in lmt_dl the pass-through arm above and the CRC-11 arm of lmt_code_ctor (line 119), and in lmt_ul the CRC-24 arm of lmt_code_ctor (line 120) and the shared-LLR arm of lmt_rate_recovery (line 289). The other top reaches each of them from reset, so the merged figures do not change.
+
+The 76 points that are no longer hit (70 line, 6 branch) are not test gaps. Verilator 5.052 increments their counters only in the model's initial evaluation (``_eval_initial`` in the generated C++ of both builds), once at time 0 whatever the case does, because the increments depend on no signal. Most are the bodies of ``for`` loops with a constant count, for example the row reads of lmt_ch_slice (lines 48 to 50), four are the arms of an ``if`` on loop indices inside such loops (lmt_pkg line 252, lmt_sched_build line 158), and two are the arms of ``?:`` on the parameter ``CRC_ILV`` in lmt_result_writer (line 206). The logic around them runs as usual, but Verilator does not count it, so counted from time 0 they were hit in every case and counted from the release in none. They stay in the figures as missed and are listed in build/coverage/missed.txt.
 
 Results
 ~~~~~~~
@@ -511,12 +541,10 @@ Results
      - Lines
      - Branches
    * - Less the exclusions
-     - 883 of 883 (100 %)
-     - 1,593 of 1,593 (100 %)
+     - 813 of 883 (92.1 %)
+     - 1,587 of 1,593 (99.6 %)
 
-These are the figures of the test and coverage stages of ``bash .ci/run`` on this revision. All 120 cover points that are not excluded were hit, and no excluded point was hit. The cases of test_dl_cover and test_ul_cover are the only ones that reach both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
-
-The report does not flag an exclusion that matches no point, so a stale exclusion passes silently.
+These are the figures of one ``make coverage`` run on this revision, counted from the first reset release, with two workers. Every missed point is one of the 76 that Verilator counts only at initialization (see Counting from reset). All 120 cover points that are not excluded were hit, no excluded point was hit, and each of the 29 lines of dv/coverage_exclusions.txt matches at least one point. The cases of test_dl_cover and test_ul_cover are the only ones that reach both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
 
 Invariants
 ----------
@@ -574,7 +602,7 @@ Because the test stage runs the top-level cases once, on the coverage builds, th
 Public signals
 ~~~~~~~~~~~~~~
 
-The previous revision's stage times were taken while every signal of the testbench builds was public. cocotb's Verilator runner passes ``--public-flat-rw``, and Verilator then treats every signal as one that the testbench may write. It keeps each one as it is, and it evaluates the logic that reads such a signal again at every call into the model, as it does for the inputs of the top. The builds of both tops, of lmt_core for dv/unit/core and test_leaf_core, and of the lmt_dl front-end testbench now drop the flag and read the Verilator control file dv/tb/public_signals.vlt instead, and the lmt_core builds add dv/tb/public_core.vlt for the ports that the core testbench drives. The first file lists every signal that a testbench reaches through VPI. The top ports and the reset synchronizer stages, which the testbench drives, are ``public_flat_rw``. The signals that are only read (those of the core trace monitor, the cover points and the reset-state checks) are ``public_flat_rd``, so Verilator does not evaluate their fan-out again. A test that reaches a signal missing from the list fails on its lookup, and the trace monitor fails at its start when one of its signals is missing. One parameter of lmt_pkg and one of lmt_ilv_pkg are public as well, because without them Verilator drops the coverage points of the package functions. With them, the coverage builds have the same 2,552 points on lmt_dl and 2,523 on lmt_ul as before, and the four cases below hit the same points, except that test_dl_search[list_size_8] now hits the pass-through branch of the PE array (lmt_pe_array.sv, line 46) 64 times, once a PE. We take that to be an evaluation of the random initial state before reset, which the former build happened to start with the branch off.
+The previous revision's stage times were taken while every signal of the testbench builds was public. cocotb's Verilator runner passes ``--public-flat-rw``, and Verilator then treats every signal as one that the testbench may write. It keeps each one as it is, and it evaluates the logic that reads such a signal again at every call into the model, as it does for the inputs of the top. The builds of both tops, of lmt_core for dv/unit/core and test_leaf_core, and of the lmt_dl front-end testbench now drop the flag and read the Verilator control file dv/tb/public_signals.vlt instead, and the lmt_core builds add dv/tb/public_core.vlt for the ports that the core testbench drives. The first file lists every signal that a testbench reaches through VPI. The top ports and the reset synchronizer stages, which the testbench drives, are ``public_flat_rw``. The signals that are only read (those of the core trace monitor, the cover points and the reset-state checks) are ``public_flat_rd``, so Verilator does not evaluate their fan-out again. A test that reaches a signal missing from the list fails on its lookup, and the trace monitor fails at its start when one of its signals is missing. One parameter of lmt_pkg and one of lmt_ilv_pkg are public as well, because without them Verilator drops the coverage points of the package functions. With them, the coverage builds have the same 2,552 points on lmt_dl and 2,523 on lmt_ul as before, and the four cases below hit the same points, except that test_dl_search[list_size_8] now hits the pass-through branch of the PE array (lmt_pe_array.sv, line 46) 64 times, once a PE. That was the evaluation of the random initial state at time 0 under initialization seed 1, which the former build happened to start with the branch off (see Coverage, Counting from reset). Coverage is now counted from the first reset release, so no build counts it.
 
 The table gives processor seconds (user and system time of pytest and of the simulation together) for one case run alone under ``taskset -c 6,7`` with its build already done, and for each build without ccache. Other simulations shared cores 6 and 7 during these runs and the other cores carried layout runs, so wall times varied by a factor of two to four and are left out. The top-level cases ran on the coverage builds, as in CI. Each case figure includes about 1 s of pytest start-up and Python imports.
 
@@ -612,5 +640,5 @@ The table gives processor seconds (user and system time of pytest and of the sim
 
 The simulations take a third to a half of their former processor time, while each build takes about 15 to 25 s more, and Verilator writes about 60 % more C++ for it (49 MB against 31 MB for lmt_dl). With every listed signal ``public_flat_rw`` instead, the four top-level cases took 33.7 s against 37.8 s, so the saving comes from the read-only signals. Python is now the larger share of a core testbench case: perf, attached for 25 s to a running case of each, counted 37 % of the samples in the Verilated model and 56 % in Python and NumPy for a core testbench case, and 54 % in the model and 41 % in Python and NumPy for an lmt_dl case.
 
-On this revision the 177 cases of dv/tests, dv/unit/core, dv/unit/leaf and dv/unit/dl_frontend passed in one pytest run with ``LMT_COVERAGE=1`` and two workers under ``taskset -c 6,7``, in 1,145 s of wall time and 842 s of processor time, with the builds of both tops and most lmt_core builds already done and at a load average of about 29 on the eight cores. ``make coverage-report`` on its data gave the same figures as before: 883 of 883 line and 1,593 of 1,593 branch points, 74 excluded and none of them hit, and 120 of 120 cover points. The other 160 unit cases, whose builds are unchanged, passed in a second run. ``bash .ci/run`` on the merged revision then gave the stage times above.
+On the revision that made this change, before coverage was counted from reset, the 177 cases of dv/tests, dv/unit/core, dv/unit/leaf and dv/unit/dl_frontend passed in one pytest run with ``LMT_COVERAGE=1`` and two workers under ``taskset -c 6,7``, in 1,145 s of wall time and 842 s of processor time, with the builds of both tops and most lmt_core builds already done and at a load average of about 29 on the eight cores. ``make coverage-report`` on its data gave the same figures as before: 883 of 883 line and 1,593 of 1,593 branch points, 74 excluded and none of them hit, and 120 of 120 cover points. The other 160 unit cases, whose builds are unchanged, passed in a second run. ``bash .ci/run`` on the merged revision then gave the stage times above.
 

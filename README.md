@@ -63,7 +63,7 @@ Both tops decode at list sizes 1, 2, 4 and 8 with special leaves, bit-exactly ag
 make lint test elab formal coverage
 ```
 
-`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `formal` runs the SymbiYosys proofs in formal/ (`make -j2 formal` runs two at a time, the longest first), and `coverage` runs the top-level tests again on coverage builds of both tops and fails below 90 % of line or branch points or when a cover point of the test plan is missed. `bash .ci/run` installs the packages it needs (pinned Python versions, and ccache with apt when it is missing), then runs these five targets and `make mutants`, with as many workers, proofs and mutant copies at a time as the machine has cores. Its test stage runs `make test` with `LMT_COVERAGE=1`, so the top-level cases run once, on the coverage builds, and its coverage stage is `make coverage-report COVERAGE_JUNIT=build/pytest/test.xml`, which reports the data that run left and fails when a top-level case of the run left none. Verilator, slang, Yosys and SymbiYosys must already be on PATH, and eqy for `make mutant-proofs`.
+`lint` runs Verilator `-Wall` and slang on both tops and checks that the generated tables match their generator. `test` runs the model, unit and top-level tests in one pytest run. `elab` has Yosys look for latches, combinational loops and undriven or multiply driven nets. `formal` runs the SymbiYosys proofs in formal/ (`make -j2 formal` runs two at a time, the longest first), and `coverage` runs the top-level tests again on coverage builds of both tops, counting from the first release of reset, and fails below 90 % of line or branch points, when an exclusion matches no point or a point that was hit, or when a cover point of the test plan is missed. `bash .ci/run` installs the packages it needs (pinned Python versions, and ccache with apt when it is missing), then runs these five targets and `make mutants`, with as many workers, proofs and mutant copies at a time as the machine has cores. Its test stage runs `make test` with `LMT_COVERAGE=1`, so the top-level cases run once, on the coverage builds, and its coverage stage is `make coverage-report COVERAGE_JUNIT=build/pytest/test.xml`, which reports the data that run left and fails when a top-level case of the run left none. Verilator, slang, Yosys and SymbiYosys must already be on PATH, and eqy for `make mutant-proofs`.
 
 These run outside CI. `make perf` runs the cycle measurements, `make soak` the long random runs of both tops (Verification plan, Soak) and `make bler` the bit-error-rate comparison (about four minutes on six workers). `make synth` runs the OpenROAD flow's synthesis of both tops at full size on IHP SG13G2 and times the netlist at the slow corner after fanout buffering (`make -j2 synth` runs the two tops side by side, and `make synth-unit UNIT=<module>` runs the same steps on one unit). `make pnr` runs the layout builds of syn/pnr/builds.mk on the port budgets committed in syn/pnr/budgets (`make pnr-budgets-<top>` writes them from a `make synth` netlist), and `make gl-reset` and `make gl-top` run the gate-level checks (Layout). `make mutant-proofs` proves the surviving rows of the mutant table equivalent to the RTL with eqy (Mutants), and `make sweep` runs the model checks that sweep every downlink code (the schedule build's margin over early termination). `make planted` applies each deliberate test bug of syn/planted/bugs.toml to its own copy of the tree and passes only when the named test fails on the named check (Verification plan, Planted bugs). The synthesis and layout targets need `FLOW_HOME` (the OpenROAD flow scripts) and `PDK_ROOT` (a folder holding ihp-sg13g2).
 
@@ -81,7 +81,7 @@ The cycle figures are clock cycles in simulation, measured by `make perf` (whose
 | decode cycles at N = 1024, special leaves, L = 2 / 4 | 615 / 697 | none |
 | decode cycles per codeword, bit leaves (`SPECIAL_LEAVES = 0`), N = 32 ... 1024, L = 1 / L = 8 | 156 / 255 / 462 / 828 / 1,664 / 3,144 and 193 / 310 / 559 / 996 / 2,031 / 3,860 | none |
 | fixed-point model against floating-point CA-SCL at L = 8, loss at BLER 1e-2, 10,000 frames a point, (K, E) = (64, 432, puncturing), (140, 240, shortening), (120, 1,600, repetition) (`make bler`) | +0.11 / +0.04 / +0.13 dB with special leaves, +0.06 / +0.01 / +0.08 dB with bit leaves | 0.3 dB |
-| coverage of rtl/ by the 146 top-level cases, line / branch points, 74 points excluded with reasons, none of them hit (`make coverage`, as the test and coverage stages of `bash .ci/run`) | 883 of 883 (100 %) / 1,593 of 1,593 (100 %) | 90 % |
+| coverage of rtl/ by the 146 top-level cases, line / branch points counted from the first reset release, 74 points excluded with reasons, none of them hit (`make coverage`) | 813 of 883 (92.1 %) / 1,587 of 1,593 (99.6 %) | 90 % |
 | the test plan's cover points, two excluded with their reasons (`make coverage`) | 120 of 120 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 | all pass |
 | full-size synthesis of lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 732,445 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm², against about 14 to 15 mm² that the architecture expects | none |
@@ -141,7 +141,6 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - The schedule build stopped by its own job's early termination (lmt_sched_build) cannot happen with special leaves, so its coverage point is excluded on an argument summed over every downlink code (`make sweep`) and is reached only in the bit-leaf core testbench.
 - Four coverage exclusions and the excluded cover point of the column table rebuild are argued from the RTL, not proved.
 - Blocks that end in a function return are excluded from coverage rather than measured, because Verilator 5.052 never counts them.
-- dv/tb/coverage_report.py does not report an exclusion that matches no point, so a stale exclusion passes silently.
 - The sorters and the merge network are proved apart, because a proof of both together did not finish, and the merge proof assumes ordered inputs.
 - The survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers.
 - The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf.
@@ -151,7 +150,7 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
 - The lmt_ul top-level cases have not all been run again under initialization seeds 3, 4 and 8 since their checkers' in-reset checks were changed.
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
-- Coverage may count evaluations of the random initial state before reset: with the public signal list, test_dl_search[list_size_8] hits the pass-through branch of the PE array, which it did not before, and the cause was not confirmed.
+- Verilator 5.052 increments the counters of 76 line and branch points (mostly loop bodies in `always_comb` blocks) only in its initial evaluation, so with coverage counted from the first reset release they are missed although their logic runs (Verification plan, Coverage).
 - A descriptor read that answers OKAY in the drain after a halt still has its job's LLRs fetched and decoded before the job is dropped, which lengthens the drain.
 - No test checks that no descriptor after a failed one is read before the halt shows; the specification does not forbid such a prefetch.
 - The 64-cycle summary bound of a search closed for a missing packet is checked only by three test_dl_control cases, none with a search ahead.

@@ -89,7 +89,7 @@ The test command is `make test`, which is also the test stage of CI, and plain `
 | `make test` | the model, unit and top-level tests in one pytest run, all but the soak, sweep and bler cases (`make test-model`, `make test-unit` and `make test-top` run one group) | yes |
 | `make elab` | Yosys reads both tops and looks for latches, combinational loops and undriven or multiply driven nets | yes |
 | `make formal` | the four SymbiYosys proofs of formal/ (`make -j2 formal` runs two at a time, the longest first) | yes |
-| `make coverage` | the top-level tests again on coverage builds of both tops, failing below 90 % of line or branch points or on a missed cover point | as `make coverage-report` |
+| `make coverage` | the top-level tests again on coverage builds of both tops, counted from the first reset release, failing below 90 % of line or branch points, on an exclusion that matches no point or a point that was hit, or on a missed cover point | as `make coverage-report` |
 | `make mutants` | each row of the mutant table on its own copy of the tree, against the test the row names | yes |
 | `make perf` | the cycle measurements, which `make test` also runs | within `make test` |
 | `make soak` | the long random runs of both tops (Verification plan, Soak) | no |
@@ -147,7 +147,7 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 
 | what | measured | target |
 |---|---|---|
-| coverage of rtl/ by the 146 top-level cases, line / branch points, 74 points excluded with reasons, none of them hit (`make coverage`, as the test and coverage stages of `bash .ci/run`) | 883 of 883 (100 %) / 1,593 of 1,593 (100 %) | 90 % |
+| coverage of rtl/ by the 146 top-level cases, line / branch points counted from the first reset release, 74 points excluded with reasons, none of them hit (`make coverage`) | 813 of 883 (92.1 %) / 1,587 of 1,593 (99.6 %) | 90 % |
 | the test plan's cover points, two excluded with their reasons (`make coverage`) | 120 of 120 hit, before the four early-drop points of test_dl_drop were added. Those four were hit when its two cases ran alone on coverage builds, and the whole `make coverage` has not been run again | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 | all pass |
 | mutant table, 31 rows (`make mutants`, in CI) | 29 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
@@ -210,8 +210,7 @@ Verification:
 - The schedule build stop on its own job's early termination (lmt_sched_build) cannot happen with special leaves, so its coverage point is excluded on an argument over every downlink code (`make sweep`) and reached only in the bit-leaf core testbench.
 - Four coverage exclusions are argued from the RTL, not proved.
 - Blocks that end in a function return are excluded from coverage rather than measured, because Verilator 5.052 never counts them.
-- dv/tb/coverage_report.py does not report an exclusion that matches no point, so a stale exclusion passes silently.
-- Coverage may count evaluations of the random initial state before reset. With the public signal list, test_dl_search[list_size_8] began to hit the pass-through branch of the PE array, and the cause was not confirmed.
+- Verilator 5.052 increments the counters of 76 line and branch points (mostly loop bodies in `always_comb` blocks) only in its initial evaluation, so with coverage counted from the first reset release they are missed although their logic runs (Verification plan, Coverage).
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
 - A descriptor read that answers OKAY in the drain after a halt still has its job's LLRs fetched and decoded before the job is dropped, which lengthens the drain.
 - No test checks that no descriptor after a failed one is read before the halt shows, because the specification does not forbid such a prefetch.

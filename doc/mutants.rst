@@ -25,6 +25,14 @@ may be corrected when the row's test was the wrong pick, and the result
 says so. It may also be narrowed to one case of its test when that case alone kills the row, which saves a
 build, and the result says that too. The run of a row stops at its first failing case.
 
+A row finds its line by the old text, with any comment ignored. The line column is only where the line was
+when the row was drawn or last checked, and the run notes when the line has moved. The occurrence column
+says which of the lines with that text in the file is meant, counted from the top (2 of 2 is the second of
+two). Before any copy is made, ``make mutants`` checks every row against the RTL and fails when a row's text
+is gone, and that row then leaves the table. It also fails when the text occurs a different number of times
+than the occurrence column says, because an added or removed copy of the line could move the mutant to
+another place. Such a row is checked by hand and its occurrence set again.
+
 A survivor whose result begins with "equivalent" has been proved to behave as the RTL at every output its
 neighbours read, so no test can kill it. ``make mutant-proofs`` runs these proofs outside CI, one target for each row
 (``make mutant-proofs-M17``). Each applies its row to a copy of the module file alone under
@@ -41,6 +49,7 @@ row then goes back to a waiver with its reason.
 
    * - Id
      - Line
+     - Occurrence
      - Unit
      - Class
      - Operator
@@ -50,6 +59,7 @@ row then goes back to a waiver with its reason.
      - Result
    * - M01
      - rtl/lmt_code_ctor.sv:362
+     - 1 of 1
      - code_ctor
      - control
      - invert-condition
@@ -59,6 +69,7 @@ row then goes back to a waiver with its reason.
      - line gone, leaves the table (line gone from rtl/lmt_code_ctor.sv)
    * - M02
      - rtl/lmt_code_ctor.sv:471
+     - 1 of 1
      - code_ctor
      - datapath
      - add-to-sub
@@ -68,6 +79,7 @@ row then goes back to a waiver with its reason.
      - line gone, leaves the table (line gone from rtl/lmt_code_ctor.sv)
    * - M03
      - rtl/lmt_crc_cols_ctrl.sv:200
+     - 1 of 1
      - code_ctor
      - datapath
      - stuck-at-zero
@@ -77,6 +89,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed); test corrected from test_code_ctor[512] to test_crc_cols, because the column table is now built only in the downlink variant and the uplink harness of test_code_ctor leaves it out
    * - M04
      - rtl/lmt_crc_cols_ctrl.sv:218
+     - 2 of 2
      - code_ctor
      - control
      - hold
@@ -86,6 +99,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed); test corrected from test_code_ctor[512] to test_crc_cols, because the column table is now built only in the downlink variant and the uplink harness of test_code_ctor leaves it out
    * - M05
      - rtl/lmt_csr_dl.sv:230
+     - 1 of 1
      - dl_frontend
      - datapath
      - stuck-at-0
@@ -95,6 +109,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed); test corrected from test_dl_frontend to test_dl_control[register_map], a correction of the test choice, not a row change, then to test_dl_control[write_orders], which bounds the response of each write and so kills it without the 400,000-cycle watchdog
    * - M06
      - rtl/lmt_csr_dl.sv:326
+     - 1 of 1
      - dl_frontend
      - control
      - hold
@@ -104,6 +119,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed); test corrected from test_dl_frontend to test_dl_control[register_map], a correction of the test choice, not a row change
    * - M07
      - rtl/lmt_llr_ingest.sv:243
+     - 1 of 1
      - dl_frontend
      - control
      - stuck-at-0
@@ -113,6 +129,7 @@ row then goes back to a waiver with its reason.
      - killed (assertion in lmt_dl.u_ingest.u_chk.g_entry[0].a_ended_bound)
    * - M08
      - rtl/lmt_llr_ingest.sv:295
+     - 1 of 1
      - dl_frontend
      - datapath
      - and-to-or
@@ -122,6 +139,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M09
      - rtl/lmt_psum_log.sv:71
+     - 1 of 1
      - core
      - control
      - hold
@@ -131,6 +149,7 @@ row then goes back to a waiver with its reason.
      - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M10
      - rtl/lmt_psum.sv:177
+     - 1 of 1
      - core
      - datapath
      - and-to-or
@@ -140,6 +159,7 @@ row then goes back to a waiver with its reason.
      - line gone, leaves the table (line gone from rtl/lmt_psum.sv)
    * - M11
      - rtl/lmt_ram_2p.sv:82
+     - 1 of 1
      - ram_wrappers
      - control
      - and-to-or
@@ -149,6 +169,7 @@ row then goes back to a waiver with its reason.
      - line gone, leaves the table (line gone from rtl/lmt_ram_2p.sv)
    * - M12
      - rtl/lmt_ram_2p.sv:115
+     - 1 of 1
      - ram_wrappers
      - datapath
      - stuck-at-zero
@@ -158,6 +179,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M13
      - rtl/lmt_rate_recovery.sv:247
+     - 1 of 1
      - rate_recovery
      - datapath
      - sub-to-add
@@ -167,6 +189,7 @@ row then goes back to a waiver with its reason.
      - killed (assertion in lmt_rate_recovery.u_lmt_rate_recovery_chk.g_lane[4].g_other[6])
    * - M14
      - rtl/lmt_rate_recovery.sv:265
+     - 1 of 1
      - rate_recovery
      - control
      - eq-to-ne
@@ -176,6 +199,7 @@ row then goes back to a waiver with its reason.
      - line gone, leaves the table (line gone from rtl/lmt_rate_recovery.sv)
    * - M15
      - rtl/lmt_result_writer.sv:108
+     - 1 of 1
      - crc_result
      - datapath
      - hold
@@ -185,6 +209,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M16
      - rtl/lmt_result_writer.sv:352
+     - 1 of 1
      - crc_result
      - datapath
      - stuck-at-zero
@@ -194,6 +219,7 @@ row then goes back to a waiver with its reason.
      - line gone, leaves the table (line gone from rtl/lmt_result_writer.sv)
    * - M17
      - rtl/lmt_search_order.sv:141
+     - 1 of 1
      - dl_frontend
      - datapath
      - hold
@@ -203,6 +229,7 @@ row then goes back to a waiver with its reason.
      - equivalent: ``make mutant-proofs-M17`` proves with eqy (sby strategy, abc pdr, unbounded) that the mutant copy of lmt_search_order gives the same dispatch, buffer release, released flag and both counts as the RTL in every cycle, and the same index in every cycle with a dispatch. Gold and gate are the RTL and mutant builds of a wrapper in which lmt_search_rec drives rec_init_go and rec_run as in lmt_search_ctrl, and every other input is free. Every register starts at any value, and the reset is low in the first cycle and follows rst_n afterwards, so it clears every register but the mutant's group_q. Only the ports are matched and the outputs form one partition, because a matched net inside the wrapper would set the search start free. The index does differ in the second cycle after reset, where lmt_search_issue does not read it. Three checks of the same target must find the builds different, each in the base case of an smtbmc induction: with the index passed in every cycle (at step 2), with the dispatch of one RTL build tied low (at step 4, so a dispatch is reachable), and with rec_init_go and rec_run free, where the mutant dispatches from its uncleared group_q (at step 2). So the equivalence rests on every search starting with rec_init_go, which loads stale_q
    * - M18
      - rtl/lmt_search_order.sv:164
+     - 1 of 1
      - dl_frontend
      - control
      - swap-ternary
@@ -212,6 +239,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M19
      - rtl/lmt_search_order.sv:185
+     - 1 of 1
      - dl_frontend
      - control
      - invert-condition
@@ -221,6 +249,7 @@ row then goes back to a waiver with its reason.
      - killed (assertion in lmt_dl.u_search_ctrl.u_chk.a_llr_done_order)
    * - M20
      - rtl/lmt_tree_seq.sv:154
+     - 1 of 1
      - core
      - control
      - invert-condition
@@ -230,6 +259,7 @@ row then goes back to a waiver with its reason.
      - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M21
      - rtl/lmt_tree_seq.sv:227
+     - 1 of 1
      - core
      - control
      - stuck-at-1
@@ -239,6 +269,7 @@ row then goes back to a waiver with its reason.
      - killed (assertion in lmt_core.u_crc_unit.u_lmt_crc_unit_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M22
      - rtl/lmt_tree_seq.sv:273
+     - 1 of 1
      - core
      - control
      - stuck-at-0
@@ -248,6 +279,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M23
      - rtl/lmt_tree_seq.sv:319
+     - 1 of 2
      - core
      - datapath
      - hold
@@ -257,6 +289,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed); test corrected from test_core_random[512], which cannot see this fault because every job start clears the pointer, to test_core_reset[512], which now reads the leaf queue registers during its reset in mid-job
    * - M24
      - rtl/lmt_tree_seq.sv:328
+     - 2 of 2
      - core
      - control
      - hold
@@ -266,6 +299,7 @@ row then goes back to a waiver with its reason.
      - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M25
      - rtl/lmt_tree_seq.sv:349
+     - 1 of 1
      - core
      - datapath
      - hold
@@ -275,6 +309,7 @@ row then goes back to a waiver with its reason.
      - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M26
      - rtl/lmt_tree_seq.sv:448
+     - 3 of 3
      - core
      - datapath
      - hold
@@ -284,6 +319,7 @@ row then goes back to a waiver with its reason.
      - killed (assertion in lmt_core.u_leaf_reduce.u_lmt_leaf_reduce_chk); test corrected from test_core_random, whose bit leaves at L = 1 take one block a step, to the special-leaf list case at L = 2
    * - M27
      - rtl/lmt_ul_fetch.sv:108
+     - 1 of 1
      - ul_frontend
      - datapath
      - eq-to-ne
@@ -293,6 +329,7 @@ row then goes back to a waiver with its reason.
      - killed (cycle watchdog)
    * - M28
      - rtl/lmt_ul_fetch.sv:236
+     - 1 of 1
      - ul_frontend
      - control
      - invert-condition
@@ -302,6 +339,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M29
      - rtl/lmt_ul_fetch.sv:496
+     - 1 of 1
      - ul_frontend
      - datapath
      - lt-to-le
@@ -311,6 +349,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M30
      - rtl/lmt_ul_writeback.sv:190
+     - 1 of 1
      - ul_frontend
      - control
      - and-to-or
@@ -320,6 +359,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M31
      - rtl/lmt_csr_dl.sv:209
+     - 1 of 1
      - dl_frontend
      - datapath
      - swap-ternary
@@ -329,6 +369,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M32
      - rtl/lmt_csr_dl.sv:329
+     - 1 of 1
      - dl_frontend
      - control
      - hold
@@ -338,6 +379,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M33
      - rtl/lmt_leaf_reduce.sv:95
+     - 1 of 1
      - leaf
      - datapath
      - add-to-sub
@@ -347,6 +389,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M34
      - rtl/lmt_llr_ctrl.sv:212
+     - 2 of 2
      - core
      - control
      - stuck-at-0
@@ -356,6 +399,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M35
      - rtl/lmt_ram_1p.sv:167
+     - 1 of 1
      - ram_wrappers
      - datapath
      - stuck-at-zero
@@ -365,6 +409,7 @@ row then goes back to a waiver with its reason.
      - killed (test failed)
    * - M36
      - rtl/lmt_code_params.sv:70
+     - 1 of 1
      - code_ctor
      - control
      - lt-to-le
@@ -374,6 +419,7 @@ row then goes back to a waiver with its reason.
      - equivalent: the mutant also sets n_pick to N_LOG2_MIN when it already equals N_LOG2_MIN, which changes nothing. ``make mutant-proofs-M36`` proves with eqy that the mutant copy of lmt_code_params gives every output of the RTL for every job_k and job_e, at N_MAX = 512 and 1024 (the downlink and uplink tops, both in one wrapper). eqy matches the nets of the two builds by name and proves each of the 278 partitions between them by SAT, with no clock and so no depth
    * - M37
      - rtl/lmt_code_params.sv:109
+     - 1 of 1
      - code_ctor
      - datapath
      - stuck-at-zero

@@ -112,6 +112,19 @@ def strip_comment(text):
     return text.split("//")[0].rstrip()
 
 
+def matching_lines(lines, text):
+    """Indices of the lines whose code, without its comment, is text."""
+    return [number for number, line in enumerate(lines) if strip_comment(line).strip() == text]
+
+
+def parse_occurrence(text):
+    """(k, n) of an occurrence cell such as "2 of 3"."""
+    match = re.fullmatch(r"(\d+) of (\d+)", text.strip())
+    if not match or not 1 <= int(match.group(1)) <= int(match.group(2)):
+        raise LookupError(f"occurrence {text!r} is not of the form 'k of n' with 1 <= k <= n")
+    return int(match.group(1)), int(match.group(2))
+
+
 def matching_paren(text, start):
     """Index of the parenthesis that closes the one at start."""
     depth = 0
@@ -251,8 +264,9 @@ def candidates():
             continue
         if path.name not in UNITS:
             sys.exit(f"draw.py: {path.name} has no unit, add it to UNITS")
+        lines = path.read_text().splitlines()
         previous = ";"
-        for number, line in enumerate(path.read_text().splitlines(), start=1):
+        for number, line in enumerate(lines, start=1):
             code = strip_comment(line)
             if not code.strip():
                 continue
@@ -268,9 +282,11 @@ def candidates():
             kind, subject, operator, new_code = mutated
             control = kind == "if" or bool(CONTROL.search(subject.lower()))
             unit, test = UNITS[path.name]
+            same = matching_lines(lines, code.strip())
             found.append({
                 "file": f"rtl/{path.name}",
                 "line": number,
+                "occurrence": f"{same.index(number - 1) + 1} of {len(same)}",
                 "unit": unit,
                 "class": "control" if control else "datapath",
                 "operator": operator,
@@ -310,8 +326,8 @@ def draw(pool, count, seed):
 
 
 # table
-COLUMNS = ["Id", "Line", "Unit", "Class", "Operator", "Old text", "New text", "Test", "Result"]
-KEYS = ["id", "where", "unit", "class", "operator", "old", "new", "test", "result"]
+COLUMNS = ["Id", "Line", "Occurrence", "Unit", "Class", "Operator", "Old text", "New text", "Test", "Result"]
+KEYS = ["id", "where", "occurrence", "unit", "class", "operator", "old", "new", "test", "result"]
 LITERAL = {"old", "new", "test"}
 
 HEADER = """\
@@ -341,6 +357,14 @@ does not fail the run, but it counts as one of the two waivers. No row is a know
 may be corrected when the row's test was the wrong pick, and the result
 says so. It may also be narrowed to one case of its test when that case alone kills the row, which saves a
 build, and the result says that too. The run of a row stops at its first failing case.
+
+A row finds its line by the old text, with any comment ignored. The line column is only where the line was
+when the row was drawn or last checked, and the run notes when the line has moved. The occurrence column
+says which of the lines with that text in the file is meant, counted from the top (2 of 2 is the second of
+two). Before any copy is made, ``make mutants`` checks every row against the RTL and fails when a row's text
+is gone, and that row then leaves the table. It also fails when the text occurs a different number of times
+than the occurrence column says, because an added or removed copy of the line could move the mutant to
+another place. Such a row is checked by hand and its occurrence set again.
 
 A survivor whose result begins with "equivalent" has been proved to behave as the RTL at every output its
 neighbours read, so no test can kill it. ``make mutant-proofs`` runs these proofs outside CI, one target for each row

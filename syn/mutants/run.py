@@ -48,27 +48,40 @@ def copy_tree(destination):
             shutil.copy2(source, destination / name)
 
 
+class LineGone(LookupError):
+    pass
+
+
 def find_line(lines, row):
-    """Index of the row's line in lines, a note when it moved, or None when it is gone."""
-    index = row["line"] - 1
-    if 0 <= index < len(lines) and draw.strip_comment(lines[index]).strip() == row["old"]:
-        return index, ""
-    matches = [number for number, text in enumerate(lines) if draw.strip_comment(text).strip() == row["old"]]
+    """Index of the row's line in lines and a note when it moved; raises LineGone or LookupError."""
+    occurrence, count = draw.parse_occurrence(row["occurrence"])
+    matches = draw.matching_lines(lines, row["old"])
     if not matches:
-        return None, ""
-    nearest = min(matches, key=lambda number: abs(number - index))
-    return nearest, f"line moved to {nearest + 1}"
+        raise LineGone(f"line gone from {row['file']}")
+    if len(matches) != count:
+        places = ", ".join(str(number + 1) for number in matches)
+        raise LookupError(f"the old text is on {len(matches)} lines of {row['file']} ({places}), "
+                          f"the row says {row['occurrence']}")
+    index = matches[occurrence - 1]
+    return index, "" if index + 1 == row["line"] else f"line moved to {index + 1}"
+
+
+def resolve(row):
+    """The row's line number in the repository; raises LookupError as find_line does."""
+    path = ROOT / row["file"]
+    if not path.is_file():
+        raise LineGone(f"{row['file']} is gone")
+    index, _ = find_line(path.read_text().splitlines(), row)
+    return index + 1
 
 
 def apply(row, tree):
-    """Writes the mutant into the copy; returns a note, or raises LookupError when the line is gone."""
+    """Writes the mutant into the copy; returns a note, or raises LookupError when the line is not found once."""
     path = tree / row["file"]
     if not path.is_file():
-        raise LookupError(f"{row['file']} is gone")
+        raise LineGone(f"{row['file']} is gone")
     lines = path.read_text().splitlines(keepends=True)
     index, note = find_line(lines, row)
-    if index is None:
-        raise LookupError(f"line gone from {row['file']}")
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     return note
@@ -138,10 +151,11 @@ def run_row(row, timeout, baseline=False):
     copy_tree(tree)
     note = ""
     if not baseline:
+        # the rows were checked against the tree before the run, so this only catches an edit during it
         try:
             note = apply(row, tree)
         except LookupError as error:
-            return row, "line gone", str(error), 0.0
+            return row, "not applied", str(error), 0.0
     outcome, detail = run_test(row, tree, folder / "pytest.log", timeout)
     detail = "; ".join(part for part in (detail, note) if part)
     seconds = time.monotonic() - start
@@ -154,6 +168,8 @@ def run_row(row, timeout, baseline=False):
 def result_text(outcome, detail, previous):
     """Result cell of a row; a waiver, equivalence or known-issue note on a survivor is kept."""
     if outcome in ("survived", "timed out") and previous.startswith(KNOWN_ISSUE):
+        return previous
+    if outcome == "not applied":
         return previous
     if outcome == "survived" and re.search(r"\b(waived|equivalent)\b", previous):
         return previous
@@ -172,6 +188,7 @@ def main():
     parser.add_argument("--baseline", action="store_true",
                         help="run each named test once on an unchanged copy; every one must pass")
     parser.add_argument("--no-update", action="store_true", help="leave the result column as it is")
+    parser.add_argument("--lines", action="store_true", help="print the line that each row finds and run nothing")
     args = parser.parse_args()
 
     if not draw.TABLE.is_file():
@@ -184,6 +201,33 @@ def main():
         sys.exit("run.py: some ids are not in the table or have left it")
     if not selected:
         sys.exit("run.py: no rows selected")
+
+    # every row must find exactly its own line before any copy is made
+    gone = []
+    unresolved = []
+    for row in [] if args.baseline else selected:
+        try:
+            number = resolve(row)
+        except LineGone as error:
+            gone.append(row["id"])
+            row["result"] = result_text("line gone", str(error), row["result"])
+            print(f"{row['id']} {row['where']:32} {row['result']}")
+            continue
+        except LookupError as error:
+            unresolved.append(row["id"])
+            print(f"{row['id']} {row['where']:32} not applied: {error}")
+            continue
+        if args.lines:
+            print(f"{row['id']} {row['file'] + ':' + str(number):32} {row['occurrence']:7}  {row['old']}")
+    if gone and not args.lines and not args.no_update:
+        draw.write_table(rows, seeds)
+    if gone:
+        print(f"run.py: FAILED, line gone from the RTL, so the row leaves the table: {' '.join(gone)}")
+    if unresolved:
+        print("run.py: FAILED, the old text is not on the number of lines that the occurrence column says, "
+              f"so the row must be checked by hand: {' '.join(unresolved)}")
+    if args.lines or gone or unresolved:
+        sys.exit(1 if gone or unresolved else 0)
 
     WORK.mkdir(parents=True, exist_ok=True)
     start = time.monotonic()
@@ -244,7 +288,9 @@ def main():
         print(f"run.py: FAILED, {waived} survivors are waived and at most two may be")
     if unaddressed:
         print(f"run.py: FAILED, not killed and neither waived nor proved equivalent: {' '.join(unaddressed)}")
-    sys.exit(1 if unaddressed or waived > 2 or counts.get("no result") else 0)
+    if counts.get("not applied"):
+        print("run.py: FAILED, a row did not find its line in its copy, so the RTL changed during the run")
+    sys.exit(1 if unaddressed or waived > 2 or counts.get("no result") or counts.get("not applied") else 0)
 
 
 if __name__ == "__main__":

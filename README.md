@@ -147,7 +147,6 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf.
 - The proof timeouts are set for a loaded machine, but at a load average of about 40 on eight cores llr_ptr reached its 600 s timeout in a serial `make formal`, so a busy CI machine can fail the formal stage on time alone.
 - The eqy proof of mutant M17 holds only with lmt_search_rec driving the search start, so it must be run again after a change to that module.
-- syn/mutants/run.py takes the nearest match of a row's text without a warning, so rows whose text occurs more than once in their file must be checked by hand after an edit above them.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
 - The lmt_ul top-level cases have not all been run again under initialization seeds 3, 4 and 8 since their checkers' in-reset checks were changed.
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.

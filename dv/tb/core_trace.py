@@ -90,19 +90,14 @@ def find(handle, path):
 
 
 def value_of(handle):
-    """A packed signal as an int. The monitor reads a dozen signals every cycle, and Verilator has no X, so we
-    convert the simulator's bit string directly rather than through a LogicArray."""
-    if isinstance(handle, (LogicArrayObject, LogicObject)):
-        return int(handle._handle.get_signal_val_binstr(), 2)
+    """A packed signal as an int."""
     return int(handle.value)
 
 
 def getter(handle):
     """A function that returns value_of(handle), for the signals read every cycle."""
-    if isinstance(handle, (LogicArrayObject, LogicObject)):
-        read = handle._handle.get_signal_val_binstr
-        return lambda: int(read(), 2)
-    return lambda: int(handle.value)
+    read = handle.get
+    return lambda: int(read())
 
 
 def read_array(handle, count, width):

@@ -137,7 +137,6 @@ The payload check of each frame is the model's own (CRC and payload against the 
 - The early-drop bound has no margin, because the shortest path from a drop to the next candidate's first step is eight cycles, so any added stall would miss it.
 - No test has an early drop while decisions are still queued in the PM unit or while the result queue is full, so the bound is argued there, not measured.
 - The trace monitor does not follow ring index 0 of test_ul_control[status_priority_and_exokay], because its failed fetch left buffer entries unwritten, whose LLRs the specification leaves undefined.
-- The trace monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, so it depends on the version that .ci/run pins.
 - The schedule build stopped by its own job's early termination (lmt_sched_build) cannot happen with special leaves, so its coverage point is excluded on an argument summed over every downlink code (`make sweep`) and is reached only in the bit-leaf core testbench.
 - Four coverage exclusions and the excluded cover point of the column table rebuild are argued from the RTL, not proved.
 - Blocks that end in a function return are excluded from coverage rather than measured, because Verilator 5.052 never counts them.

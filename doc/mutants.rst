@@ -31,7 +31,8 @@ says which of the lines with that text in the file is meant, counted from the to
 two). Before any copy is made, ``make mutants`` checks every row against the RTL and fails when a row's text
 is gone, and that row then leaves the table. It also fails when the text occurs a different number of times
 than the occurrence column says, because an added or removed copy of the line could move the mutant to
-another place. Such a row is checked by hand and its occurrence set again.
+another place. Such a row is checked by hand and its occurrence set again. ``syn/mutants/run.py --lines``
+prints the line that every row finds and runs nothing.
 
 A survivor whose result begins with "equivalent" has been proved to behave as the RTL at every output its
 neighbours read, so no test can kill it. ``make mutant-proofs`` runs these proofs outside CI, one target for each row
@@ -306,7 +307,7 @@ row then goes back to a waiver with its reason.
      - ``queue_q[queue_wr_q] <= sched_rd_leaf;``
      - ``queue_q[queue_wr_q] <= queue_q[queue_wr_q];``
      - ``dv/unit/core/test_core.py::test_core_random[512]``
-     - killed (assertion in lmt_core.u_tree_seq.u_lmt_tree_seq_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
+     - killed (assertion in lmt_core.u_leaf_reduce.u_lmt_leaf_reduce_chk); test corrected from test_core_random to test_core_random[512], which kills it alone
    * - M26
      - rtl/lmt_tree_seq.sv:448
      - 3 of 3

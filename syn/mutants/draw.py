@@ -364,7 +364,8 @@ says which of the lines with that text in the file is meant, counted from the to
 two). Before any copy is made, ``make mutants`` checks every row against the RTL and fails when a row's text
 is gone, and that row then leaves the table. It also fails when the text occurs a different number of times
 than the occurrence column says, because an added or removed copy of the line could move the mutant to
-another place. Such a row is checked by hand and its occurrence set again.
+another place. Such a row is checked by hand and its occurrence set again. ``syn/mutants/run.py --lines``
+prints the line that every row finds and runs nothing.
 
 A survivor whose result begins with "equivalent" has been proved to behave as the RTL at every output its
 neighbours read, so no test can kill it. ``make mutant-proofs`` runs these proofs outside CI, one target for each row

@@ -206,7 +206,6 @@ Verification:
 
 - The coverage figures of `make coverage` predate test_dl_drop and its four cover points, and have not been measured again with them.
 - The trace monitor skips ring index 0 of test_ul_control[status_priority_and_exokay], because its failed fetch left buffer entries unwritten, whose LLRs the specification leaves undefined.
-- The trace monitor reads its per-cycle signals through a private handle of cocotb 2.1.0, so it depends on the version that .ci/run pins.
 - The schedule build stop on its own job's early termination (lmt_sched_build) cannot happen with special leaves, so its coverage point is excluded on an argument over every downlink code (`make sweep`) and reached only in the bit-leaf core testbench.
 - Four coverage exclusions are argued from the RTL, not proved.
 - Blocks that end in a function return are excluded from coverage rather than measured, because Verilator 5.052 never counts them.
@@ -224,7 +223,6 @@ Proofs and mutants:
 - The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf.
 - At a load average of about 40 on eight cores llr_ptr reached its 600 s timeout in a serial `make formal`, so a busy CI machine can fail the formal stage on time alone.
 - The eqy proof of mutant M17 holds only with lmt_search_rec driving the search start, so it must be run again after a change to that module.
-- syn/mutants/run.py takes the nearest match of a row's text without a warning, so rows whose text occurs more than once in their file must be checked by hand after an edit above them.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
 
 ## Repository layout

@@ -649,6 +649,9 @@ it advances ``CONS_IDX`` and sets ``IRQ_STATUS.DONE``. Result records and
 status words are each written in ring order. A job's status word waits for the
 OKAY response of its record, while the record of the next job can already be
 written, so the two streams interleave (record n+1 before status n is normal).
+Status words go out one at a time. The address of status word n+1 is presented
+only after status word n has been answered OKAY, so at most one status write is
+outstanding.
 
 The engine prefetches the next descriptor and its LLRs while a job decodes. A
 ``PROD_IDX`` write during a fetch takes effect for the next fetch decision and
@@ -795,6 +798,56 @@ Interrupts (lmt_ul)
 engine halts. Each stays set until software writes 1 to it. ``ERR.UNMAPPED`` and
 ``ERR.REG_BUSY`` raise no interrupt.
 
+Halt and drain
+~~~~~~~~~~~~~~
+
+An error response to a descriptor read, a result write or a status write halts
+the engine at the ring index of that job, the halt index. The halt is taken
+once every job ahead of it has had its status word answered OKAY, so
+``CONS_IDX`` already equals the halt index when ``STATUS.halted`` first reads 1.
+``STATUS.halted``, ``ERR.HALT`` and ``IRQ_STATUS.HALT`` are set in the same
+cycle, and with ``IRQ_ENABLE.HALT`` set ``irq`` rises in it as well. We call it
+the halt cycle below.
+
+A descriptor read error stops the fetch at the failed descriptor. Until a
+restart the engine reads no later descriptor and none of the failed job's LLRs,
+while the jobs ahead of it finish their LLR reads and write-back as usual.
+Nothing behind the halt index has been fetched, so there is nothing to drain.
+
+A result or status write error is found only after the engine has prefetched
+jobs behind the failing one. These jobs are discarded in a drain, and
+``STATUS.busy`` stays set until it ends:
+
+* No descriptor read starts after the halt cycle. The last one can raise
+  ``m_axi_arvalid`` in the halt cycle itself. The jobs whose descriptor read
+  started by then make up the drain. They are the next jobs in ring order after
+  the halt index, at most nine of them.
+* A job of the drain whose descriptor read is answered OKAY runs on as usual.
+  Its LLRs are read as for any other job and it is decoded, and then its
+  result is dropped.
+* Records of jobs behind the halt index can already be in memory. A record
+  whose first burst address was presented by the halt cycle is written in
+  full, so its second burst can still start in the drain. No other record is
+  started, and no status word is written after the halt.
+* Error responses in the drain are ignored. They set no ``ERR`` or
+  ``IRQ_STATUS`` bit and leave the halt cause and index unchanged.
+
+The drain ends, and ``STATUS.busy`` clears, once every job of the drain has been
+decoded and every read and write of the drain has been answered. The manager
+port then stays idle until a restart. How long the drain takes depends on the
+memory latency and on the decodes it contains, so the block gives no bound in
+cycles. Note that until ``STATUS.busy`` clears the engine can still read the
+LLRs and write the result records of discarded jobs, so software must not reuse
+those buffers before then.
+
+``CTRL.RESTART`` while halted leaves the halt and clears the halt cause and
+index. Once ``CTRL.ENABLE`` is set, the engine starts again at ``CONS_IDX``. The
+job at the halt index and every job behind it are fetched, decoded and written
+back again, which overwrites any record of theirs written before the halt. A
+restart during the drain clears the halt at once, and the fetch from
+``CONS_IDX`` starts when the drain ends. Responses that arrive for discarded
+jobs after the restart are still ignored.
+
 Errors and contention
 ---------------------
 
@@ -832,23 +885,17 @@ Errors and contention
      - The job's decode result is dropped, result word 0 and status with code
        0x20 are written, the ring continues
    * - SLVERR or DECERR on a descriptor read (ul)
-     - Halt at that index, cause 1, ``IRQ_STATUS.HALT``, ``ERR.HALT``. The
-       halt shows once the jobs before it are written back, so ``CONS_IDX``
-       equals the halt index.
+     - Halt at that index, cause 1, ``IRQ_STATUS.HALT``, ``ERR.HALT``. No
+       later descriptor is read, see `Halt and drain`_.
    * - SLVERR or DECERR on a result write (ul)
-     - Halt at that index, cause 2, once the jobs before it have their status
-       words. Its status word is not written. Records of jobs after it may
-       already be written, and their status words are not.
+     - Halt at that index, cause 2. Its status word is not written, and the
+       jobs behind it drain.
    * - SLVERR or DECERR on a status write (ul)
-     - Halt at that index, cause 3, and ``CONS_IDX`` does not advance
+     - Halt at that index, cause 3. ``CONS_IDX`` does not advance, and the
+       jobs behind it drain.
    * - ``CTRL.RESTART`` while halted (ul)
-     - The engine leaves the halt, clears the halt cause and index, and, once
-       ``CTRL.ENABLE`` is set, starts again at ``CONS_IDX``: the descriptor is fetched and the job is run and
-       written back again. Jobs fetched after the failing one are discarded
-       when the engine halts, and ``STATUS.busy`` stays set until they have
-       drained. Errors on the reads and writes of discarded jobs are ignored.
-       A restart during the drain clears the halt at once, and the fetch from
-       ``CONS_IDX`` starts when the drain ends.
+     - The halt is left, and once ``CTRL.ENABLE`` is set the engine starts
+       again at ``CONS_IDX``
    * - ``CTRL.RESTART`` while not halted (ul)
      - Ignored
    * - ``PROD_IDX`` write during a fetch (ul)

@@ -1,10 +1,13 @@
 """lmt_ul top level: short probes of interface promises that the other modules leave unchecked."""
 
+from collections import namedtuple
+
 import numpy as np
 import pytest
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
+from lmt_model import uplink
 
 import ul_env
 from axi4_mem import DECERR, DESCRIPTOR_ID, LLR_ID, SLVERR
@@ -24,6 +27,7 @@ CAUSE_RESULT = 2
 CAUSE_STATUS = 3
 RING_SIZE_MAX = 0xFFFF
 HOLD_CYCLES = 600
+DRAIN_JOBS_MAX = 9
 
 RESET_VALUES = {
     "LMT_STATUS": 0,
@@ -511,6 +515,123 @@ def bursts_after(log, cycle, ident=None):
     return [burst for burst in log if burst.accept_cycle > cycle and (ident is None or burst.ident == ident)]
 
 
+Presented = namedtuple("Presented", "cycle ident address")
+
+
+class PortWatch:
+    """First cycle of every read address on the manager port, and the halt cycle, the first one with irq high
+    while IRQ_ENABLE holds HALT alone."""
+
+    def __init__(self, env):
+        self.env = env
+        self.start = env.cycle
+        self.halt_cycle = None
+        self.reads = []
+        self._task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        waiting = False
+        while True:
+            await RisingEdge(dut.clk)
+            cycle = self.env.cycle
+            if self.halt_cycle is None and int(dut.irq.value):
+                self.halt_cycle = cycle
+            if not int(dut.m_axi_arvalid.value):
+                waiting = False
+                continue
+            if not waiting:
+                self.reads.append(Presented(cycle, int(dut.m_axi_arid.value), int(dut.m_axi_araddr.value)))
+            waiting = not int(dut.m_axi_arready.value)
+
+    def descriptor_reads(self):
+        return [read for read in self.reads if read.ident == DESCRIPTOR_ID]
+
+    def stop(self):
+        self._task.cancel()
+
+
+def check_fetch_stopped(env, watch, target, behind):
+    """Nothing behind a failed descriptor read is read before RESTART: no later descriptor, and no LLRs of the
+    failing job or of any job after it."""
+    reads = watch.descriptor_reads()
+    failed = [read for read in reads if read.address == target.window.descriptor_address]
+    assert len(failed) == 1, f"descriptor of ring index {target.ring_index} read {len(failed)} times"
+    later = [read for read in reads if read.cycle > failed[0].cycle]
+    assert not later, f"descriptor at {later[0].address:#x} read at cycle {later[0].cycle}, behind the one " \
+                      f"that failed at cycle {failed[0].cycle}"
+    for work in [target] + behind:
+        assert not env.llr_reads(work), f"{work.label()}: LLRs read behind a failed descriptor read"
+
+
+def uncovered_llrs(work, bursts):
+    """First LLR byte address of work's span that bursts leave unread, or None."""
+    position = work.window.llr_start
+    for burst in sorted(bursts, key=lambda burst: burst.address):
+        if burst.address > position:
+            break
+        position = max(position, burst.end)
+    return None if position >= work.window.llr_end else position
+
+
+def check_drain(env, watch, target, behind, drained):
+    """The drain behind a halt on a write error, up to the STATUS read that found it ended (cycle drained)."""
+    halt = watch.halt_cycle
+    assert halt is not None, "irq never showed the halt"
+    reads = watch.descriptor_reads()
+    late = [read for read in reads if read.cycle > halt]
+    assert not late, f"descriptor read at {late[0].address:#x} started at cycle {late[0].cycle}, " \
+                     f"after the halt cycle {halt}"
+
+    # the jobs right behind the halt index whose descriptor read had started
+    started = {read.address for read in reads}
+    drain = [work for work in behind if work.window.descriptor_address in started]
+    assert drain == behind[:len(drain)], "the jobs of the drain do not follow the halt index in ring order"
+    assert len(drain) <= DRAIN_JOBS_MAX, f"{len(drain)} jobs in the drain"
+    for work in behind[len(drain):]:
+        assert not env.llr_reads(work), f"{work.label()}: LLRs read without a descriptor read"
+        assert not env.result_writes(work), f"{work.label()}: record written without a descriptor read"
+
+    # a job whose descriptor was answered OKAY is fetched in full, unless it is rejected
+    for work in drain:
+        descriptor = [burst for burst in env.descriptor_reads(work) if burst.accept_cycle >= watch.start]
+        llrs = env.llr_reads(work)
+        if uplink.check(work.seen_descriptor) is not None:
+            assert not llrs, f"{work.label()}: LLRs of a rejected job read"
+        elif all(answered_okay(burst) for burst in descriptor + llrs):
+            gap = uncovered_llrs(work, llrs)
+            assert gap is None, f"{work.label()}: LLRs from {gap:#x} not read in the drain"
+        open_reads = [burst for burst in descriptor + llrs if burst.done_cycle is None or burst.done_cycle >= drained]
+        assert not open_reads, f"{work.label()}: {open_reads[0]} not answered when the drain ended"
+
+    # records started by the halt cycle run to their end, and no status word follows the halt
+    for work in behind:
+        records = env.result_writes(work)
+        first = [burst for burst in records if burst.address == work.window.result_start]
+        assert len(first) == (1 if records else 0), f"{work.label()}: record bursts {list(map(str, records))}"
+        assert all(burst.valid_cycle <= halt for burst in first), \
+            f"{work.label()}: record started at cycle {first[0].valid_cycle}, after the halt cycle {halt}"
+        open_writes = [burst for burst in records if burst.done_cycle is None or burst.done_cycle >= drained]
+        assert not open_writes, f"{work.label()}: {open_writes[0]} not answered when the drain ended"
+        assert not env.status_writes(work), f"{work.label()}: status word written behind the halt"
+    late = [burst for burst in env.status_writes(target) if burst.valid_cycle > halt]
+    assert not late, f"status word of the failing job presented at cycle {late[0].valid_cycle}, after the halt"
+    taken = sum(burst.accept_cycle > halt for work in drain for burst in env.llr_reads(work))
+    cocotb.log.info(f"halt cycle {halt}: {len(drain)} job(s) in the drain, {taken} of their LLR bursts taken "
+                    f"after it, drain ended by cycle {drained}")
+    return drain
+
+
+def check_status_serial(env):
+    """Status words go out one at a time: each address after the response to the status word before it."""
+    addresses = {work.window.status_address for work in env.jobs}
+    words = sorted((burst for burst in env.memory.write_log if burst.address in addresses),
+                   key=lambda burst: burst.valid_cycle)
+    for before, after in zip(words, words[1:]):
+        assert before.done_cycle is not None and before.done_cycle < after.valid_cycle, \
+            f"{after} presented at cycle {after.valid_cycle}, before {before} was answered"
+
+
 async def halt_round(env, generator, cause, position, count):
     """count jobs pending with an error of cause on the one at position, checked up to the end of the drain and
     again after RESTART."""
@@ -521,12 +642,15 @@ async def halt_round(env, generator, cause, position, count):
     index = target.ring_index
     inject_halt(env, cause, target)
     rung = env.cycle
+    assert not int(env.dut.irq.value), "irq high before the doorbell"
+    watch = PortWatch(env)
     await env.doorbell()
 
     status, shown = await wait_halt_shown(env, index)
     assert (status["cause"], status["index"]) == (cause, index), f"STATUS {status['raw']:#010x}"
     await wait_drained(env, index)
     drained = env.cycle
+    watch.stop()
     assert all(work.checked for work in jobs[:position]), "a job before the halt was not written back"
     assert not any(work.checked for work in jobs[position:]), "CONS_IDX passed the halt index"
     assert await env.error_bits() == REGS.LMT_UL_ERR_HALT
@@ -554,8 +678,12 @@ async def halt_round(env, generator, cause, position, count):
             assert not env.status_writes(work), f"{work.label()}: status word written behind a failed record"
     else:
         assert [burst.response for burst in env.status_writes(target)] == [SLVERR]
+    if cause == CAUSE_DESCRIPTOR:
+        check_fetch_stopped(env, watch, target, later)
+    else:
+        check_drain(env, watch, target, later, drained)
 
-    # prefetch behind the failing job, which the specification leaves open
+    # prefetch behind the failing job
     later_descriptors = [burst for work in later for burst in env.descriptor_reads(work) if burst.accept_cycle > rung]
     later_llrs = [burst for work in [target] + later for burst in env.llr_reads(work)
                   if work is not target or cause == CAUSE_DESCRIPTOR]
@@ -566,7 +694,8 @@ async def halt_round(env, generator, cause, position, count):
     answered = min(burst.done_cycle for burst in failing if not answered_okay(burst))
     ahead = sum(work.window.status_ok_cycle > answered for work in jobs[:position])
     cocotb.log.info(f"cause {cause} at ring index {index}, job {position} of {count}: error answered at cycle "
-                    f"{answered} with {ahead} job(s) ahead not yet done, halt shown at cycle {shown}, "
+                    f"{answered} with {ahead} job(s) ahead not yet done, halt at cycle {watch.halt_cycle}, "
+                    f"shown at {shown}, "
                     f"drained by {drained}; behind it {len(later_descriptors)} descriptor read(s), "
                     f"{len(later_llrs)} LLR burst(s) ({len(bursts_after(later_llrs, shown))} after the halt showed), "
                     f"{sum(len(env.result_writes(work)) for work in later)} record burst(s)")
@@ -598,31 +727,34 @@ async def halt_positions(dut, cause, seed):
     env = UlEnv(dut, seed=seed, timing=MemoryTiming(read_latency=(1, 12), write_latency=(100, 400)),
                 watchdog_cycles=400_000)
     await env.start(ring_size=6)
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, REGS.LMT_UL_IRQ_HALT)
     generator = np.random.default_rng(seed)
     for position in (2, 0, 4):
         await halt_round(env, generator, cause, position, 5)
+    check_status_serial(env)
 
 
 @cocotb.test()
 async def descriptor_error_positions(dut):
     """A descriptor read error on the middle, first and last of five pending jobs: CONS_IDX stays at the halt
-    index, no record or status word is written for the failing job or any after it, no descriptor is read after
-    the halt shows, the drain ends and the port falls quiet, and RESTART fetches the halt index first."""
+    index, no record or status word is written for the failing job or any after it, no later descriptor and none
+    of their LLRs are read, the drain ends and the port falls quiet, and RESTART fetches the halt index first."""
     await halt_positions(dut, CAUSE_DESCRIPTOR, 81)
 
 
 @cocotb.test()
 async def result_error_positions(dut):
     """A result write error on the middle, first and last of five pending jobs: the failing job and those after
-    it get no status word, no record is started after the halt shows, and RESTART replays from the halt index."""
+    it get no status word, no descriptor read or record starts after the halt cycle, the jobs already fetched
+    have their LLRs read in full before the drain ends, and RESTART replays from the halt index."""
     await halt_positions(dut, CAUSE_RESULT, 82)
 
 
 @cocotb.test()
 async def status_error_positions(dut):
     """A status write error on the middle, first and last of five pending jobs: CONS_IDX does not advance, no
-    record is started after the halt shows, and after RESTART every job from the halt index has exactly one status
-    word answered OKAY."""
+    descriptor read or record starts after the halt cycle, status words go out one at a time, and after RESTART
+    every job from the halt index has exactly one status word answered OKAY."""
     await halt_positions(dut, CAUSE_STATUS, 83)
 
 
@@ -638,6 +770,7 @@ async def discarded_error_phase(env, generator, timing, cause, discarded):
     index = target.ring_index
     inject_halt(env, cause, target)
     failed = discarded(env, behind)
+    watch = PortWatch(env)
     await env.doorbell()
     await wait_halt_shown(env, index, timeout=20_000)
     assert await env.error_bits() == REGS.LMT_UL_ERR_HALT
@@ -647,7 +780,10 @@ async def discarded_error_phase(env, generator, timing, cause, discarded):
     await env.wait_for(lambda: any(burst.done_cycle is not None for burst in failed()), timeout=20_000,
                        what="the error behind the halt")
     status = await wait_drained(env, index)
+    drained = env.cycle
+    watch.stop()
     assert (status["cause"], status["index"]) == (cause, index), f"STATUS {status['raw']:#010x}"
+    check_drain(env, watch, target, jobs[1:], drained)
     assert await env.error_bits() == 0, "an error of a discarded job set ERR"
     assert await env.irq_bits() == 0, "an error of a discarded job raised an interrupt"
     assert int(env.dut.irq.value) == 0
@@ -661,10 +797,11 @@ async def discarded_error_phase(env, generator, timing, cause, discarded):
 @cocotb.test()
 async def discarded_errors_leave_halt(dut):
     """Errors on a descriptor read, an LLR read and a record write of a job behind a halt, answered after the halt
-    shows and after ERR and IRQ_STATUS were cleared: the halt keeps its cause and index, and neither register
-    nor irq is set again."""
+    shows and after ERR and IRQ_STATUS were cleared: the halt keeps its cause and index, neither register nor irq
+    is set again, and the drain keeps its rules."""
     env = UlEnv(dut, seed=84, watchdog_cycles=400_000)
-    await env.start(ring_size=8, irq=True)
+    await env.start(ring_size=8)
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, REGS.LMT_UL_IRQ_HALT)
     generator = np.random.default_rng(84)
 
     # each injects its error and returns the bursts that carry it
@@ -690,13 +827,14 @@ async def discarded_errors_leave_halt(dut):
     ]
     for timing, cause, discarded in phases:
         await discarded_error_phase(env, generator, timing, cause, discarded)
+    check_status_serial(env)
 
 
 @cocotb.test()
 async def llr_errors_at_batch_ends(dut):
     """LLR read errors on the first, middle and last of five pending jobs give records of status 0x20 and the ring
     goes on without a halt. Then an LLR error just ahead of a descriptor read error: the 0x20 job is written back
-    and counted, and the halt is at the next index."""
+    and counted, the halt is at the next index, and nothing behind the failed descriptor is read."""
     env = UlEnv(dut, seed=85, timing=MemoryTiming(read_latency=(1, 12), write_latency=(10, 80)),
                 watchdog_cycles=300_000)
     await env.start(ring_size=8, irq=True)
@@ -721,10 +859,13 @@ async def llr_errors_at_batch_ends(dut):
     env.memory.inject("read", SLVERR, start=jobs[0].window.llr_start, end=jobs[0].window.llr_end, ids=[LLR_ID])
     env.mark_read_error(jobs[0])
     inject_halt(env, CAUSE_DESCRIPTOR, jobs[1])
+    watch = PortWatch(env)
     await env.doorbell()
     status, _ = await wait_halt_shown(env, jobs[1].ring_index)
     assert (status["cause"], status["index"]) == (CAUSE_DESCRIPTOR, jobs[1].ring_index)
     await wait_drained(env, jobs[1].ring_index)
+    watch.stop()
+    check_fetch_stopped(env, watch, jobs[1], jobs[2:])
     assert jobs[0].checked and not any(work.checked for work in jobs[1:])
     for work in jobs[1:]:
         assert not env.result_writes(work) and not env.status_writes(work), f"{work.label()} written behind the halt"
@@ -732,6 +873,36 @@ async def llr_errors_at_batch_ends(dut):
     env.memory.clear_errors()
     await env.restart()
     await env.finish()
+    check_status_serial(env)
+
+
+@cocotb.test()
+async def drain_at_its_bound(dut):
+    """A result write error on a decoded job followed by eleven rejected descriptors, with 1,500-cycle write
+    responses, so that every stage behind the failing job is full when it halts: the drain holds nine jobs and
+    keeps every promise of a drain, and RESTART replays all twelve."""
+    env = UlEnv(dut, seed=86, timing=MemoryTiming(read_latency=(1, 3), write_latency=(1500, 1500)),
+                watchdog_cycles=200_000)
+    await env.start(ring_size=16)
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, REGS.LMT_UL_IRQ_HALT)
+    generator = np.random.default_rng(86)
+    jobs = short_jobs(generator, 1) + [make_job(generator, 100, 99, name=f"rejected {n}") for n in range(11)]
+    for work in jobs:
+        env.place(work)
+    target, behind = jobs[0], jobs[1:]
+    inject_halt(env, CAUSE_RESULT, target)
+    watch = PortWatch(env)
+    await env.doorbell()
+    await wait_halt_shown(env, target.ring_index)
+    await wait_drained(env, target.ring_index)
+    drained = env.cycle
+    watch.stop()
+    drain = check_drain(env, watch, target, behind, drained)
+    assert len(drain) == DRAIN_JOBS_MAX, f"testbench: {len(drain)} jobs in the drain, short of its bound"
+    env.memory.clear_errors()
+    await env.restart()
+    await env.finish()
+    check_status_serial(env)
 
 
 CASES = [
@@ -751,6 +922,7 @@ CASES = [
     "status_error_positions",
     "discarded_errors_leave_halt",
     "llr_errors_at_batch_ends",
+    "drain_at_its_bound",
 ]
 
 # failing cases stay in the suite, each with its reason

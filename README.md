@@ -213,8 +213,7 @@ Verification:
 - dv/tb/coverage_report.py does not report an exclusion that matches no point, so a stale exclusion passes silently.
 - Coverage may count evaluations of the random initial state before reset. With the public signal list, test_dl_search[list_size_8] began to hit the pass-through branch of the PE array, and the cause was not confirmed.
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
-- A descriptor read that answers OKAY in the drain after a halt still has its job's LLRs fetched and decoded before the job is dropped, which lengthens the drain.
-- No test checks that no descriptor after a failed one is read before the halt shows, because the specification does not forbid such a prefetch.
+- The drain after a halt on a write error fetches and decodes up to nine jobs before it drops them, so the specification bounds it in jobs but not in cycles.
 - The 64-cycle summary bound of a search closed for a missing packet is not checked where the timeout ends after the summary of a search ahead that held the LLR buffer, because the cycle in which that search freed the buffer is not seen at the ports.
 - Search cycles in the summary are checked exactly only for searches that end with their packet's last beat and for searches closed without a packet (test_dl_probe). Where the last result comes after the last beat, the end that the specification names is not seen at the ports, so the scoreboard checks a range there.
 

@@ -19,6 +19,7 @@ module lmt_axi_mgr_chk
   input logic m_axi_arvalid,
   input logic m_axi_arready,
   input logic [AXI_ID_W-1:0] m_axi_rid,
+  input logic m_axi_rresp_err,
   input logic m_axi_rlast,
   input logic m_axi_rvalid,
   input logic m_axi_rready,
@@ -36,6 +37,7 @@ module lmt_axi_mgr_chk
   input logic m_axi_wlast,
   input logic m_axi_wvalid,
   input logic m_axi_wready,
+  input logic m_axi_bresp_err,
   input logic m_axi_bvalid,
   input logic m_axi_bready,
 
@@ -44,8 +46,11 @@ module lmt_axi_mgr_chk
   input lmt_job_t fe_core_job,
   input logic [BUF_BANKS-1:0] fe_buf_wr_en,
   input logic beat_written,
+  input logic desc_take,
+  input logic [1:0] wb_owner,
 
   input logic csr_mgr_enable,
+  input logic csr_mgr_restart,
   input logic [IDX_W-1:0] csr_mgr_prod_idx,
   input logic [IDX_W-1:0] csr_mgr_cons_idx,
   input logic mgr_csr_halted,
@@ -224,6 +229,176 @@ module lmt_axi_mgr_chk
     csr_mgr_enable && !mgr_csr_halted && !wb_flush && !mgr_csr_busy
     && csr_mgr_prod_idx != csr_mgr_cons_idx |=> m_axi_arvalid && m_axi_arid == '0);
 
+  // -------------------------------------------------------------------
+  // halt and drain
+
+  localparam logic [1:0] CHAN_RECORD = 2'd1;
+  localparam logic [1:0] CHAN_STATUS = 2'd2;
+  localparam int KIND_QUEUE = 16;
+  localparam int KIND_PTR_W = $clog2(KIND_QUEUE);
+
+  // new addresses, not the cycles in which one waits for ready
+  logic ar_held_q;
+  logic aw_held_q;
+  logic desc_start;
+  logic llr_start;
+  logic aw_start;
+  logic status_aw;
+  logic record_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_held_q <= 1'b0;
+      aw_held_q <= 1'b0;
+    end else begin
+      ar_held_q <= m_axi_arvalid && !m_axi_arready;
+      aw_held_q <= m_axi_awvalid && !m_axi_awready;
+    end
+  end
+
+  assign desc_start = m_axi_arvalid && !ar_held_q && m_axi_arid == '0;
+  assign llr_start = m_axi_arvalid && !ar_held_q && m_axi_arid == AXI_ID_W'(1);
+  assign aw_start = m_axi_awvalid && !aw_held_q;
+  assign status_aw = m_axi_awvalid && wb_owner == CHAN_STATUS;
+  assign record_start = aw_start && wb_owner == CHAN_RECORD;
+
+  // The halt cycle is the first one with halted set. The engine stays
+  // stopped until a restart has cleared the halt and the drain has ended.
+  logic stopped;
+  logic stopped_q;
+  logic flush_q;
+  logic restart;
+
+  assign stopped = mgr_csr_halted || wb_flush;
+  assign restart = csr_mgr_restart && mgr_csr_halted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+      flush_q   <= 1'b0;
+    end else begin
+      stopped_q <= stopped;
+      flush_q   <= wb_flush;
+    end
+  end
+
+  // A descriptor read error outside a drain stops the fetch at that
+  // descriptor. Once the failed descriptor has left the descriptor stage,
+  // the job ahead of it has finished its LLR reads.
+  logic desc_err_q;
+  logic desc_failed_q;
+  logic failed_taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_err_q <= 1'b0;
+      desc_failed_q <= 1'b0;
+      failed_taken_q <= 1'b0;
+    end else begin
+      if (r_fire && m_axi_rid == '0) begin
+        desc_err_q <= !m_axi_rlast && (desc_err_q || m_axi_rresp_err);
+      end
+
+      if (restart) begin
+        desc_failed_q  <= 1'b0;
+        failed_taken_q <= 1'b0;
+      end else begin
+        if (r_fire && m_axi_rid == '0 && m_axi_rlast && (desc_err_q || m_axi_rresp_err) && !wb_flush) begin
+          desc_failed_q <= 1'b1;
+        end
+        if (desc_take && desc_failed_q) begin
+          failed_taken_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // write kinds in address order, to pair each with its response
+  logic [KIND_QUEUE-1:0] kind_status_q;
+  logic [KIND_PTR_W-1:0] kind_wr_q;
+  logic [KIND_PTR_W-1:0] kind_rd_q;
+  logic [1:0] status_open_q;
+  logic status_okay;
+
+  assign status_okay = b_fire && kind_status_q[kind_rd_q] && !m_axi_bresp_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_wr_q <= '0;
+      kind_rd_q <= '0;
+      status_open_q <= '0;
+    end else begin
+      if (aw_fire) begin
+        kind_wr_q <= kind_wr_q + 1'b1;
+      end
+      if (b_fire) begin
+        kind_rd_q <= kind_rd_q + 1'b1;
+      end
+      status_open_q <= status_open_q + 2'(aw_fire && wb_owner == CHAN_STATUS)
+          - 2'(b_fire && kind_status_q[kind_rd_q]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fire) begin
+      kind_status_q[kind_wr_q] <= wb_owner == CHAN_STATUS;
+    end
+  end
+
+  // record bursts since the record side took the write channels
+  logic [1:0] record_bursts_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_bursts_q <= '0;
+    end else if (wb_owner != CHAN_RECORD) begin
+      record_bursts_q <= '0;
+    end else if (record_start) begin
+      record_bursts_q <= record_bursts_q + 1'b1;
+    end
+  end
+
+  // Jobs from their descriptor read to the OKAY response of their status
+  // word. The jobs left when a drain ends have been dropped.
+  logic [3:0] jobs_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_q <= '0;
+    end else begin
+      jobs_q <= ((flush_q && !wb_flush) ? '0 : jobs_q) + 4'(desc_start) - 4'(status_okay);
+    end
+  end
+
+  // no descriptor read after the halt cycle
+  desc_after_halt :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) desc_start |-> !(stopped && stopped_q));
+
+  // nothing behind a failed descriptor read
+  desc_after_desc_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) desc_start |-> !desc_failed_q);
+  llr_after_desc_error :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) llr_start |-> !failed_taken_q);
+
+  // no status word in a halt or its drain
+  status_after_halt :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) status_aw |-> !stopped);
+
+  // one status word at a time, the next address only after the last response
+  status_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) status_aw |-> status_open_q == '0);
+
+  // after the halt cycle only the second burst of a record already started
+  record_after_halt :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    record_start && record_bursts_q == '0 |-> !(stopped && stopped_q));
+  record_two_bursts :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) record_start |-> record_bursts_q <= 2'd1);
+
+  // the halted job and at most nine jobs of its drain
+  jobs_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) jobs_q <= 4'd10);
+
 endmodule
 
 bind lmt_axi_mgr lmt_axi_mgr_chk #(
@@ -242,6 +417,7 @@ bind lmt_axi_mgr lmt_axi_mgr_chk #(
   .m_axi_arvalid(m_axi_arvalid),
   .m_axi_arready(m_axi_arready),
   .m_axi_rid(m_axi_rid),
+  .m_axi_rresp_err(m_axi_rresp[1]),
   .m_axi_rlast(m_axi_rlast),
   .m_axi_rvalid(m_axi_rvalid),
   .m_axi_rready(m_axi_rready),
@@ -259,6 +435,7 @@ bind lmt_axi_mgr lmt_axi_mgr_chk #(
   .m_axi_wlast(m_axi_wlast),
   .m_axi_wvalid(m_axi_wvalid),
   .m_axi_wready(m_axi_wready),
+  .m_axi_bresp_err(m_axi_bresp[1]),
   .m_axi_bvalid(m_axi_bvalid),
   .m_axi_bready(m_axi_bready),
   .fe_core_job_valid(fe_core_job_valid),
@@ -266,7 +443,10 @@ bind lmt_axi_mgr lmt_axi_mgr_chk #(
   .fe_core_job(fe_core_job),
   .fe_buf_wr_en(fe_buf_wr_en),
   .beat_written(u_fetch.beat_written),
+  .desc_take(u_fetch.desc_take),
+  .wb_owner(u_writeback.owner_q),
   .csr_mgr_enable(csr_mgr_enable),
+  .csr_mgr_restart(csr_mgr_restart),
   .csr_mgr_prod_idx(csr_mgr_prod_idx),
   .csr_mgr_cons_idx(csr_mgr_cons_idx),
   .mgr_csr_halted(mgr_csr_halted),

@@ -107,7 +107,7 @@ Every result record must carry the model's status, PM gap and payload, and the c
 Top-level tests
 ---------------
 
-Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The twelve modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_dl_probe.py, test_dl_drop.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py, test_ul_stress.py and test_ul_probe.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak). test_dl_drop holds the early drops with a decision queued in the PM unit and with a full result queue (see Targets). The two probe modules hold short directed cases, written from the interface specification alone, for promises that the other modules leave unchecked: when the register port first takes a transfer after reset, the low address bits and the protection signals, interrupt edges and masks, staging registers, packet binding and the pausing packet timeout, ring registers at their limits, long stalls on every manager channel, what a halt shows and how it restarts, the summary bound of searches closed without a packet behind another search, and exact search cycles.
+Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The twelve modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_dl_probe.py, test_dl_drop.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py, test_ul_stress.py and test_ul_probe.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak). test_dl_drop holds the early drops with a decision queued in the PM unit and with a full result queue (see Targets). The two probe modules hold short directed cases, written from the interface specification alone, for promises that the other modules leave unchecked: when the register port first takes a transfer after reset, the low address bits and the protection signals, interrupt edges and masks, staging registers, packet binding and the pausing packet timeout, ring registers at their limits, long stalls on every manager channel, what a halt shows and how it restarts, the fetch stop at a failed descriptor, the drain behind a write error (which jobs it holds, up to its bound of nine, and which reads and writes it may still start), status words one at a time, the summary bound of searches closed without a packet behind another search, and exact search cycles.
 
 test_tb_cycles.py checks the testbench itself on both tops. The environments wait with ``cycles(n)``, which must return at the n-th rising edge after the call from any point in the clock period, because the polling intervals and the waits before a register check are counted in it. Each case calls it for n = 1 to 12 and 100 at seven points of the period, among them a rising and a falling edge, and counts the edges it took.
 
@@ -578,6 +578,29 @@ Invariants
      - The model checks it under its debug flag, and dv/unit/survivor_sel checks every output list in key order after renormalization.
    * - Exactly one summary per descriptor (or one result per uplink descriptor), within the stated cycle bound.
      - rtl/chk/lmt_dl_chk.sv counts one summary per queued search, and the testbench scoreboards count records per descriptor and check each cycle count against its bound, with a watchdog on every test. The lmt_dl scoreboard takes the cycle in which each summary is queued from the job queue's pop, and counts the bound from the latest of the cycle the submit write was issued, the last beat and the queuing of the summary ahead, without slack. On a gate-level netlist, which has no pop to watch, it counts from the reader's sight of the summary with 200 cycles of slack and leaves out the summary ahead. The 64-cycle bound of a search closed for a missing packet is checked by test_dl_control[missing_packet_timeout], [timeout_lowered_mid_count] and [timeout_raised_mid_count] with no search ahead, and by four test_dl_probe cases from irq and the stream and register handshakes alone: behind a search that is still decoding, behind a search with an invalid header, behind another search without a packet, and closed by a younger search's packet.
+   * - The uplink halt and drain (interface specification, Halt and drain): no descriptor read starts after the halt cycle, nothing behind a failed descriptor read is read, no status word and no record, except the second burst of one already started, is written after the halt, status words go out one at a time, and the drain holds at most nine jobs.
+     - rtl/chk/lmt_axi_mgr_chk.sv asserts each rule at the manager port in every simulation of lmt_ul and of the uplink front-end testbench (see the table below). test_ul_probe[descriptor_error_positions], [result_error_positions], [status_error_positions], [discarded_errors_leave_halt], [llr_errors_at_batch_ends] and [drain_at_its_bound] check the same rules from the ports alone, the last one with a drain of exactly nine jobs.
+
+The manager checker needs two internal signals besides the ports of lmt_axi_mgr. It tells status words from records by the write channel owner of lmt_ul_writeback (``owner_q``) and pairs every write with its response in address order. It takes the descriptor handover of lmt_ul_fetch (``desc_take``), because the port does not show which job an LLR read belongs to: once the failed descriptor has left the descriptor stage, the job ahead of it has finished its LLR reads. The halt region starts in the halt cycle, the first one with ``STATUS.halted``, and ends once a restart has cleared the halt and the drain has ended. Each assertion below was seen to fail on a copy of the RTL, kept outside the repository, in which its rule was broken, in a test_ul_probe case that reaches the rule.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``desc_after_halt``
+     - No descriptor read is presented after the halt cycle.
+   * - ``desc_after_desc_error``, ``llr_after_desc_error``
+     - After a descriptor read error outside a drain, no later descriptor read, and no LLR read once the failed descriptor has left the descriptor stage, until a restart.
+   * - ``status_after_halt``
+     - No status write address is presented while halted or draining.
+   * - ``status_one_open``
+     - A status write address is presented only when no earlier status write waits for its response.
+   * - ``record_after_halt``, ``record_two_bursts``
+     - After the halt cycle a record burst starts only as the second burst of a record whose first burst started by then, and no record has more than two bursts.
+   * - ``jobs_in_flight``
+     - At most ten jobs lie between their descriptor read and the OKAY response to their status word, so a halt leaves at most nine behind the halted one. The count is cleared when a drain ends.
 
 Running
 -------

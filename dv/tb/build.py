@@ -30,7 +30,11 @@ COVERAGE = bool(int(os.environ.get("LMT_COVERAGE", "0")))
 # The bound hook zeroes the counters at the first release of rst_n, so that the
 # random state before reset counts nothing. Verilator runs in the root, so its
 # two files are named relative to it.
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/tb/coverage_start.sv", "dv/tb/coverage_start.cpp"]
+# -fno-split keeps each always_comb block whole. Verilator otherwise splits the
+# counter increments of unrolled loops into a block that reads no signal and
+# runs only at time 0, before the hook zeroes it.
+COVERAGE_ARGS = ["--coverage-line", "-fno-split", "--coverage-user", "dv/tb/coverage_start.sv",
+                 "dv/tb/coverage_start.cpp"]
 COVERAGE_DIR = ROOT / "build" / "coverage"
 # LMT_COVERAGE_BEFORE_RESET=1 also keeps what each case counted up to that
 # release, in build/coverage/before_reset

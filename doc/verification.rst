@@ -435,7 +435,7 @@ P01 counts decodes and fork steps of this case's stimulus, so it must be updated
 Coverage
 --------
 
-``make coverage`` runs the top-level tests (dv/tests) against coverage builds of both tops and merges what every case collected. With ``LMT_COVERAGE=1``, dv/tb/build.py adds ``--coverage-line --coverage-user`` and the reset hook (see Counting from reset) to the top builds, which then live in their own build/sim_<top>_<hash> folders, and each case writes build/coverage/<module>.<case>.dat. dv/tb/coverage_report.py merges the files with verilator_coverage into build/coverage/merged.dat, writes annotated sources to build/coverage/annotated, prints one row per file of rtl/ and checks the cover points. It fails when a top-level case of the pytest report left no data file (unit benches are never built for coverage, so their cases in a report of the whole suite are not counted), when nothing under rtl/ was collected, when the total line or branch figure is below 90 %, when an exclusion is stale or hit, or when a cover point is missed or unaccounted for (below). build/coverage/missed.txt lists every line and branch point that was never hit, and build/coverage/cover_points.txt the count of every cover point.
+``make coverage`` runs the top-level tests (dv/tests) against coverage builds of both tops and merges what every case collected. With ``LMT_COVERAGE=1``, dv/tb/build.py adds ``--coverage-line --coverage-user``, ``-fno-split`` and the reset hook (see Counting from reset) to the top builds, which then live in their own build/sim_<top>_<hash> folders, and each case writes build/coverage/<module>.<case>.dat. dv/tb/coverage_report.py merges the files with verilator_coverage into build/coverage/merged.dat, writes annotated sources to build/coverage/annotated, prints one row per file of rtl/ and checks the cover points. It fails when a top-level case of the pytest report left no data file (unit benches are never built for coverage, so their cases in a report of the whole suite are not counted), when nothing under rtl/ was collected, when the total line or branch figure is below 90 %, when an exclusion is stale or hit, or when a cover point is missed or unaccounted for (below). build/coverage/missed.txt lists every line and branch point that was never hit, and build/coverage/cover_points.txt the count of every cover point.
 
 The two figures count Verilator's points, summed over every instance of a file in both tops:
 
@@ -520,28 +520,52 @@ Every top-level case starts from random state (``+verilator+rand+reset+2``), and
 
 The coverage builds therefore bind lmt_coverage_start (dv/tb/coverage_start.sv) into the reset synchronizer of each top. When rst_n first rises after it was low, it calls a DPI function (dv/tb/coverage_start.cpp) that zeroes every counter through Verilator's coverage context, so a case counts only what the design does from that release on. The synchronized reset holds the design for two more cycles, so the reset arm of every register is still counted. The cover properties are not affected, because each is disabled until the first reset. With ``LMT_COVERAGE_BEFORE_RESET=1``, each case also writes what it counted up to the release to build/coverage/before_reset/<module>.<case>.dat, and merging those files with the others gives the figures of counting from time 0. Note that logic reading state without a reset (RAM contents and datapath registers) still sees random values after the release, so an arm that depends on such data can be counted before a job drives it.
 
+Counting from the release at first left 76 points (70 line, 6 branch) unhit, although their logic runs in every case. Most were the bodies of ``for`` loops with a constant count in ``always_comb`` blocks, for example the row reads of lmt_ch_slice (lines 48 to 50). Four were the arms of an ``if`` on loop indices inside such loops (lmt_pkg line 252, lmt_sched_build line 158), and two were the arms of a ``?:`` on the parameter ``CRC_ILV`` in lmt_result_writer (line 206), one taken by each top. Verilator 5.052 splits an always block into one block for each variable that it assigns, so that each part is ordered on its own inputs. A counter increment assigns no design variable, so the increments of such a loop ended up in a block of their own that reads no signal, and Verilator evaluates a block like that only once, at time 0. In the generated C++ of both tops, the counters of lmt_ch_pack lines 144 to 147, for example, were incremented in ``_eval_initial__TOP`` and nowhere else, while the loop's logic was in the evaluation functions. Verilator's issue tracker describes the same effect in the open issue "Block splitting alters side effects".
+
+The coverage builds therefore pass ``-fno-split``, which keeps every always block whole, so that its increments run whenever its logic does. With it, no line or branch counter of either top is incremented only in the initial evaluation, and the hit counts of these points grow with the evaluations of their blocks (lmt_ch_pack line 147 counted about 950,000 times on lmt_dl over the six cases below). Builds without ``LMT_COVERAGE`` keep the splitting, but CI's test and mutant stages run on the coverage builds, so we measured the cost there, under ``taskset -c 6,7`` while layout runs used the other cores:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Measurement
+     - Without -fno-split
+     - With -fno-split
+   * - Clean build of lmt_dl without ccache, wall seconds (two builds each)
+     - 57, 58
+     - 53, 59
+   * - test_dl_search[perf_search_mix_target] with its build done, processor seconds (two runs after each build)
+     - 6.1 to 6.3
+     - 6.1 to 6.8
+   * - Lines hit by the six cases below, both tops
+     - 778 of 883
+     - 848 of 883
+   * - Branches hit by the same cases
+     - 1,479 of 1,593
+     - 1,485 of 1,593
+
+The difference in time is within the spread of repeated runs on this machine. The six cases were test_dl_control[register_map], test_dl_search[smoke] and [candidate_sweep], test_ul_control[register_map] and test_ul_jobs[firmware_example] and [code_range]. The option added the 76 points to what they hit and nothing else, and no point that they hit without it was missed with it.
+
 One ``make coverage`` run with ``LMT_COVERAGE_BEFORE_RESET=1`` gave both counts:
 
 .. list-table::
    :header-rows: 1
    :widths: 40 20 20 20
 
-   * - make coverage, 146 top-level cases
+   * - make coverage, 159 top-level cases
      - Lines
      - Branches
      - Cover points
    * - Counted from time 0
      - 883 of 883
      - 1,593 of 1,593
-     - 120 of 120
+     - 124 of 124
    * - Counted from the first reset release
-     - 813 of 883
-     - 1,587 of 1,593
-     - 120 of 120
+     - 883 of 883
+     - 1,593 of 1,593
+     - 124 of 124
 
-The cover point counts are the same in both. In the data of one top alone, four points were reached only before reset: in lmt_dl the pass-through arm above and the CRC-11 arm of lmt_code_ctor (line 119), and in lmt_ul the CRC-24 arm of lmt_code_ctor (line 120) and the shared-LLR arm of lmt_rate_recovery (line 289). The other top reaches each of them from reset, so the merged figures do not change.
-
-The 76 points that are no longer hit (70 line, 6 branch) are not test gaps. Verilator 5.052 increments their counters only in the model's initial evaluation (``_eval_initial`` in the generated C++ of both builds), once at time 0 whatever the case does, because the increments depend on no signal. Most are the bodies of ``for`` loops with a constant count, for example the row reads of lmt_ch_slice (lines 48 to 50), four are the arms of an ``if`` on loop indices inside such loops (lmt_pkg line 252, lmt_sched_build line 158), and two are the arms of ``?:`` on the parameter ``CRC_ILV`` in lmt_result_writer (line 206). The logic around them runs as usual, but Verilator does not count it, so counted from time 0 they were hit in every case and counted from the release in none. They stay in the figures as missed and are listed in build/coverage/missed.txt.
+No cover property counted anything before the release. In the data of one top alone, four points were reached only before reset: in lmt_dl the pass-through arm above and the CRC-11 arm of lmt_code_ctor (line 119), and in lmt_ul the CRC-24 arm of lmt_code_ctor (line 120) and the shared-LLR arm of lmt_rate_recovery (line 289). The other top reaches each of them from reset, so the merged figures do not change.
 
 Results
 ~~~~~~~
@@ -550,16 +574,14 @@ Results
    :header-rows: 1
    :widths: 40 30 30
 
-   * - make coverage, 146 top-level cases, 74 points excluded
+   * - make coverage, 159 top-level cases, 74 points excluded
      - Lines
      - Branches
    * - Less the exclusions
-     - 813 of 883 (92.1 %)
-     - 1,587 of 1,593 (99.6 %)
+     - 883 of 883 (100 %)
+     - 1,593 of 1,593 (100 %)
 
-These are the figures of one ``make coverage`` run on the revision before test_dl_drop and its four cover points were added, counted from the first reset release, with two workers. Every missed point is one of the 76 that Verilator counts only at initialization (see Counting from reset). All 120 cover points that were then listed and not excluded were hit, no excluded point was hit, and each of the 29 lines of dv/coverage_exclusions.txt matches at least one point. The cases of test_dl_cover and test_ul_cover are the only ones that reach both arms of the uplink writeback that drop a record of a job that never reached the core when the engine halts.
-
-The two cases of test_dl_drop were then run alone on coverage builds, and dv/tb/coverage_report.py on their data counted the four new points hit (39 and 39 in the core, 57 and 57 in lmt_dl).
+These are the figures of one ``make coverage`` run on this revision with two workers, counted from the first reset release. All 159 cases passed, every line and branch point that is not excluded was hit, all 124 cover points that are listed and not excluded were hit, no excluded point was hit, and each of the 29 lines of dv/coverage_exclusions.txt matches at least one point. Only test_ul_cover[halt_flushes_rejected_jobs] reaches the arm of the uplink writeback that drops the record of a job that never reached the core when the engine halts (lmt_ul_writeback line 256).
 
 Invariants
 ----------

@@ -147,8 +147,8 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 
 | what | measured | target |
 |---|---|---|
-| coverage of rtl/ by the 146 top-level cases, line / branch points counted from the first reset release, 74 points excluded with reasons, none of them hit (`make coverage`) | 813 of 883 (92.1 %) / 1,587 of 1,593 (99.6 %) | 90 % |
-| the test plan's cover points, two excluded with their reasons (`make coverage`) | 120 of 120 hit, before the four early-drop points of test_dl_drop were added. Those four were hit when its two cases ran alone on coverage builds, and the whole `make coverage` has not been run again | every point |
+| coverage of rtl/ by the 159 top-level cases, line / branch points counted from the first reset release, 74 points excluded with reasons, none of them hit (`make coverage`) | 883 of 883 (100 %) / 1,593 of 1,593 (100 %) | 90 % |
+| the test plan's cover points, two excluded with their reasons (`make coverage`) | 124 of 124 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded) | 4 of 4 pass, 479 s with `make -j2 formal` on two cores at a load average of about 25 | all pass |
 | mutant table, 31 rows (`make mutants`, in CI) | 29 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
 
@@ -204,12 +204,10 @@ Area and cycles:
 
 Verification:
 
-- The coverage figures of `make coverage` predate test_dl_drop and its four cover points, and have not been measured again with them.
 - The trace monitor skips ring index 0 of test_ul_control[status_priority_and_exokay], because its failed fetch left buffer entries unwritten, whose LLRs the specification leaves undefined.
 - The schedule build stop on its own job's early termination (lmt_sched_build) cannot happen with special leaves, so its coverage point is excluded on an argument over every downlink code (`make sweep`) and reached only in the bit-leaf core testbench.
 - Four coverage exclusions are argued from the RTL, not proved.
 - Blocks that end in a function return are excluded from coverage rather than measured, because Verilator 5.052 never counts them.
-- Verilator 5.052 increments the counters of 76 line and branch points (mostly loop bodies in `always_comb` blocks) only in its initial evaluation, so with coverage counted from the first reset release they are missed although their logic runs (Verification plan, Coverage).
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
 - The drain after a halt on a write error fetches and decodes up to nine jobs before it drops them, so the specification bounds it in jobs but not in cycles.
 - The 64-cycle summary bound of a search closed for a missing packet is not checked where the timeout ends after the summary of a search ahead that held the LLR buffer, because the cycle in which that search freed the buffer is not seen at the ports.

@@ -306,7 +306,7 @@ Targets
 
 ``make perf`` also reports the search mix at L = 1 (test_dl_search[perf_search_mix]), the downlink decode cycles of six codes (test_dl_search[perf_cycles]), the three uplink jobs at L = 1, at L = 8 and at L = 8 with ilv = 1 (test_ul_perf[perf_target_l1], [perf_target_l8] and [perf_target_ilv]), the uplink decode cycles per N at L = 1 (test_ul_perf[perf_decode_by_length]) and the core's decode cycles per codeword (test_core_perf).
 
-The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is asserted in lmt_tree_seq_chk, so every simulation of the core checks it. The checker takes the three conditions at the drop from the sequencer's inputs for the next job: rate recovery's token (``rr_seq_prep_valid``), the other schedule half claimed with its first leaf written, and the free message half that the next job takes. The result writer frees that half at the end of its traceback, a little before the record's last beat leaves the core, so the checker bounds a few more drops than the specification does. Two cover points of the core (``c_early_drop_next_ready`` and ``c_early_drop_at_bound``) must be hit by ``make coverage``. The bound is tight: the shortest path from a drop to the next first step is eight cycles (drain, end, start grant, start, two cycles of schedule read, leaf load, issue), and every prepared drop takes exactly eight (in the coverage data of ``bash .ci/run``, 461 drops, 363 of them prepared, all 363 at eight cycles). With ``+define+LMT_DROP_LOG`` the checker prints one line per drop with its latency and conditions.
+The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is asserted in lmt_tree_seq_chk, so every simulation of the core checks it. The checker takes the three conditions at the drop from the sequencer's inputs for the next job: rate recovery's token (``rr_seq_prep_valid``), the other schedule half claimed with its first leaf written, and the free message half that the next job takes. The result writer frees that half at the end of its traceback, a little before the record's last beat leaves the core, so the checker bounds a few more drops than the specification does. Two cover points of the core (``c_early_drop_next_ready`` and ``c_early_drop_at_bound``) must be hit by ``make coverage``. The bound is tight: the shortest path from a drop to the next first step is eight cycles (drain, end, start grant, start, two cycles of schedule read, leaf load, issue), and every prepared drop takes exactly eight (in the coverage data of ``bash .ci/run``, 583 drops, 480 of them prepared, all 480 at eight cycles). With ``+define+LMT_DROP_LOG`` the checker prints one line per drop with its latency and conditions.
 
 Two conditions at the drop are measured by their own cases in test_dl_drop, each of which requires a prepared drop under its condition and a first step at exactly eight cycles after every one of them:
 
@@ -632,7 +632,7 @@ Running
 CI time
 -------
 
-``bash .ci/run`` on a clean clone of this revision (``CI=true``, no HOME), run under ``taskset -c 6,7`` so that it had two cores, while the other six cores of the machine carried layout runs, took 1,017 s, inside the half hour that CI aims at.
+``bash .ci/run`` on a clean clone of this revision (``CI=true``, no HOME), run under ``taskset -c 6,7`` so that it had two cores, one of which it shared with layout runs that filled the other six, took 1,285 s, inside the half hour that CI aims at.
 
 .. list-table::
    :header-rows: 1
@@ -642,27 +642,27 @@ CI time
      - Seconds
      - Note
    * - lint
-     - 11
+     - 18
      -
    * - test, with elab beside it
-     - 697
-     - 482 tests (125 model, 211 unit, 146 top-level), the top-level cases on the coverage builds
+     - 1,001
+     - 496 tests (126 model, 211 unit, 159 top-level), the top-level cases on the coverage builds
    * - formal
-     - 53
+     - 69
      - two proofs at a time
    * - coverage report
-     - 2
+     - 1
      - the data of the test stage
    * - mutants
-     - 252
+     - 195
      - 29 killed, M17 and M36 equivalent, on the coverage builds of the tops
 
-Because the test stage runs the top-level cases once, on the coverage builds, the coverage stage only reports their data, and the mutant stage reuses those builds from ccache. The test stage keeps both cores busy throughout, so the time left is simulation. Each Verilator build writes its wall and processor seconds to ``build_seconds.txt`` in its folder. The model's C++ is compiled at -O1, which in one comparison on the 512 core built faster than -O2 and simulated as fast, where -O0 simulated several times slower. The previous revision, with every signal of the testbench builds public, took 3,668 s in the same setting, 2,976 s of it in the test stage.
+Because the test stage runs the top-level cases once, on the coverage builds, the coverage stage only reports their data, and the mutant stage reuses those builds from ccache. The test stage keeps both cores busy throughout, so the time left is simulation. Each Verilator build writes its wall and processor seconds to ``build_seconds.txt`` in its folder. The model's C++ is compiled at -O1, which in one comparison on the 512 core built faster than -O2 and simulated as fast, where -O0 simulated several times slower. The revision before the public signal list (below), with every signal of the testbench builds public, took 3,668 s under ``taskset -c 6,7`` with layout runs on the other six cores, 2,976 s of it in the test stage, and the revision that introduced the list took 1,017 s, 697 s of it in the test stage for 482 tests.
 
 Public signals
 ~~~~~~~~~~~~~~
 
-The previous revision's stage times were taken while every signal of the testbench builds was public. cocotb's Verilator runner passes ``--public-flat-rw``, and Verilator then treats every signal as one that the testbench may write. It keeps each one as it is, and it evaluates the logic that reads such a signal again at every call into the model, as it does for the inputs of the top. The builds of both tops, of lmt_core for dv/unit/core and test_leaf_core, and of the lmt_dl front-end testbench now drop the flag and read the Verilator control file dv/tb/public_signals.vlt instead, and the lmt_core builds add dv/tb/public_core.vlt for the ports that the core testbench drives. The first file lists every signal that a testbench reaches through VPI. The top ports and the reset synchronizer stages, which the testbench drives, are ``public_flat_rw``. The signals that are only read (those of the core trace monitor, the cover points and the reset-state checks) are ``public_flat_rd``, so Verilator does not evaluate their fan-out again. A test that reaches a signal missing from the list fails on its lookup, and the trace monitor fails at its start when one of its signals is missing. One parameter of lmt_pkg and one of lmt_ilv_pkg are public as well, because without them Verilator drops the coverage points of the package functions. With them, the coverage builds have the same 2,552 points on lmt_dl and 2,523 on lmt_ul as before, and the four cases below hit the same points, except that test_dl_search[list_size_8] now hits the pass-through branch of the PE array (lmt_pe_array.sv, line 46) 64 times, once a PE. That was the evaluation of the random initial state at time 0 under initialization seed 1, which the former build happened to start with the branch off (see Coverage, Counting from reset). Coverage is now counted from the first reset release, so no build counts it.
+The stage times of the revision before the list were taken while every signal of the testbench builds was public. cocotb's Verilator runner passes ``--public-flat-rw``, and Verilator then treats every signal as one that the testbench may write. It keeps each one as it is, and it evaluates the logic that reads such a signal again at every call into the model, as it does for the inputs of the top. The builds of both tops, of lmt_core for dv/unit/core and test_leaf_core, and of the lmt_dl front-end testbench now drop the flag and read the Verilator control file dv/tb/public_signals.vlt instead, and the lmt_core builds add dv/tb/public_core.vlt for the ports that the core testbench drives. The first file lists every signal that a testbench reaches through VPI. The top ports and the reset synchronizer stages, which the testbench drives, are ``public_flat_rw``. The signals that are only read (those of the core trace monitor, the cover points and the reset-state checks) are ``public_flat_rd``, so Verilator does not evaluate their fan-out again. A test that reaches a signal missing from the list fails on its lookup, and the trace monitor fails at its start when one of its signals is missing. One parameter of lmt_pkg and one of lmt_ilv_pkg are public as well, because without them Verilator drops the coverage points of the package functions. With them, the coverage builds have the same 2,552 points on lmt_dl and 2,523 on lmt_ul as before, and the four cases below hit the same points, except that test_dl_search[list_size_8] now hits the pass-through branch of the PE array (lmt_pe_array.sv, line 46) 64 times, once a PE. That was the evaluation of the random initial state at time 0 under initialization seed 1, which the former build happened to start with the branch off (see Coverage, Counting from reset). Coverage is now counted from the first reset release, so no build counts it.
 
 The table gives processor seconds (user and system time of pytest and of the simulation together) for one case run alone under ``taskset -c 6,7`` with its build already done, and for each build without ccache. Other simulations shared cores 6 and 7 during these runs and the other cores carried layout runs, so wall times varied by a factor of two to four and are left out. The top-level cases ran on the coverage builds, as in CI. Each case figure includes about 1 s of pytest start-up and Python imports.
 
@@ -700,5 +700,5 @@ The table gives processor seconds (user and system time of pytest and of the sim
 
 The simulations take a third to a half of their former processor time, while each build takes about 15 to 25 s more, and Verilator writes about 60 % more C++ for it (49 MB against 31 MB for lmt_dl). With every listed signal ``public_flat_rw`` instead, the four top-level cases took 33.7 s against 37.8 s, so the saving comes from the read-only signals. Python is now the larger share of a core testbench case: perf, attached for 25 s to a running case of each, counted 37 % of the samples in the Verilated model and 56 % in Python and NumPy for a core testbench case, and 54 % in the model and 41 % in Python and NumPy for an lmt_dl case.
 
-On the revision that made this change, before coverage was counted from reset, the 177 cases of dv/tests, dv/unit/core, dv/unit/leaf and dv/unit/dl_frontend passed in one pytest run with ``LMT_COVERAGE=1`` and two workers under ``taskset -c 6,7``, in 1,145 s of wall time and 842 s of processor time, with the builds of both tops and most lmt_core builds already done and at a load average of about 29 on the eight cores. ``make coverage-report`` on its data gave the same figures as before: 883 of 883 line and 1,593 of 1,593 branch points, 74 excluded and none of them hit, and 120 of 120 cover points. The other 160 unit cases, whose builds are unchanged, passed in a second run. ``bash .ci/run`` on the merged revision then gave the stage times above.
+On the revision that made this change, before coverage was counted from reset, the 177 cases of dv/tests, dv/unit/core, dv/unit/leaf and dv/unit/dl_frontend passed in one pytest run with ``LMT_COVERAGE=1`` and two workers under ``taskset -c 6,7``, in 1,145 s of wall time and 842 s of processor time, with the builds of both tops and most lmt_core builds already done and at a load average of about 29 on the eight cores. ``make coverage-report`` on its data gave the same figures as before: 883 of 883 line and 1,593 of 1,593 branch points, 74 excluded and none of them hit, and 120 of 120 cover points. The other 160 unit cases, whose builds are unchanged, passed in a second run. ``bash .ci/run`` on the merged revision then took 1,017 s.
 

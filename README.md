@@ -114,7 +114,7 @@ Both tops decode bit-exactly against the model in every record, at list sizes 1,
 | lmt_dl, 36-candidate search mix, L = 8, special leaves, first beat to summary, early_stop = 1 / 0 (`make perf`) | 10,001 / 10,845 (decoder idle 82, schedule waits 4) | 32,000 |
 | lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) (`make perf`) | 811 / 1,270 / 1,400 | 1,600 |
 | lmt_ul, the same jobs back to back (`make perf`) | 811 / 1,735 / 2,935 | reported only |
-| lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` (363 of 461 drops with the next candidate prepared, all 363 at 8 cycles). test_dl_drop (`make test`) also reaches it with a decision queued in the PM unit (39 prepared drops, all at 8 cycles) and with the result queue full (57, all at 8 cycles) | 8 cycles (specification) |
+| lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` (480 of 583 drops with the next candidate prepared, all 480 at 8 cycles, in the coverage data of `bash .ci/run`). test_dl_drop (`make test`) also reaches it with a decision queued in the PM unit (39 prepared drops, all at 8 cycles) and with the result queue full (57, all at 8 cycles) | 8 cycles (specification) |
 
 The search mix and the uplink jobs are test_dl_search[perf_search_mix_target] and test_ul_perf[perf_target]. The decode cycles per codeword below come from test_core_perf in dv/unit/core (`make perf`), on uplink codes, one code per N. The schedule waits 3 cycles on the first job after reset and none after it. No target applies to them.
 

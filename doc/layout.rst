@@ -888,6 +888,62 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 130 min
+   * - pm_commit (port budget from lmt_ul)
+     - this one
+     - 18,858
+     - 245,243
+     - 451,535
+     - 54.3 %
+     - 1.467 / 0
+     - 0.669 / 0
+     - 6.576 / 0
+     - 0.147 / 0
+     - 0
+     - 0
+     - connected
+     - 86 min
+   * - llr_ctrl (port budget from lmt_ul)
+     - this one
+     - 15,790
+     - 146,435
+     - 372,159
+     - 39.3 %
+     - 4.458 / 0
+     - 0.342 / 0
+     - 6.714 / 0
+     - 0.147 / 0
+     - 0
+     - 0
+     - connected
+     - 142 min
+   * - ch_slice (port budget from lmt_ul)
+     - this one
+     - 29,807
+     - 331,320
+     - 818,715
+     - 40.5 %
+     - 2.197 / 0
+     - 0.505 / 0
+     - 5.480 / 0
+     - 0.208 / 0
+     - 0
+     - 0
+     - connected
+     - 145 min
+   * - crc_unit_dl (port budget from lmt_dl)
+     - this one
+     - 23,798
+     - 267,981
+     - 585,681
+     - 45.8 %
+     - 4.117 / 0
+     - 0.448 / 0
+     - 9.007 / 0
+     - 0.191 / 0
+     - 0
+     - 0
+     - connected
+     - 147 min
 
 So 26 of the 45 builds pass on this revision, and the routed builds do not cover the block. llr_ingest and axi_mgr were routed again after the fixes of the packet timeout (lmt_llr_ingest) and of the restart during the drain (lmt_ul_fetch). The path LLR banks needed three changes of their floorplan. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and at 1,200 to 1,600 µm with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router). With a 100 µm halo on a 1,400 µm core all three route. pm_lane's first run stopped at pin placement, because its 3,057 pins need a longer die edge than 40 % utilization gives, so its core side is now set by its pins. The wall times of the builds routed in the latest round were taken with five to eight builds sharing six cores.
 

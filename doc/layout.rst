@@ -1170,7 +1170,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 5
      - 0
    * - llr_ctrl
-     - synthesized, this revision
+     - routed, this revision
      - 5
      - 0
    * - crc_unit
@@ -1202,7 +1202,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 1
      - 0
    * - pm_commit
-     - routed (missing fast hold by 0.060 ns), this revision
+     - routed, this revision
      - 5
      - 0
    * - survivor_sel
@@ -1218,7 +1218,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 4
      - 0
    * - crc_unit_dl
-     - synthesized, this revision
+     - routed, this revision
      - 4
      - 0
    * - rate_recovery

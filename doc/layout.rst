@@ -944,6 +944,20 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 147 min
+   * - rate_recovery (port budget from lmt_ul)
+     - this one
+     - 20,083
+     - 222,839
+     - 507,568
+     - 43.9 %
+     - 4.942 / 0
+     - 0.457 / 0
+     - 7.937 / 0
+     - 0.040 / 0
+     - 0
+     - 0
+     - connected
+     - 34 min
 
 So 26 of the 45 builds pass on this revision, and the routed builds do not cover the block. llr_ingest and axi_mgr were routed again after the fixes of the packet timeout (lmt_llr_ingest) and of the restart during the drain (lmt_ul_fetch). The path LLR banks needed three changes of their floorplan. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and at 1,200 to 1,600 µm with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router). With a 100 µm halo on a 1,400 µm core all three route. pm_lane's first run stopped at pin placement, because its 3,057 pins need a longer die edge than 40 % utilization gives, so its core side is now set by its pins. The wall times of the builds routed in the latest round were taken with five to eight builds sharing six cores.
 

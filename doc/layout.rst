@@ -958,6 +958,34 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 34 min
+   * - pe_array (port budget from lmt_ul)
+     - this one
+     - 20,780
+     - 177,701
+     - 445,791
+     - 39.9 %
+     - 3.586 / 0
+     - 0.541 / 0
+     - 6.314 / 0
+     - 0.163 / 0
+     - 0
+     - 0
+     - connected
+     - 41 min
+   * - result_writer (port budget from lmt_ul)
+     - this one
+     - 34,953
+     - 410,668
+     - 947,523
+     - 43.3 %
+     - 4.268 / 0
+     - 0.394 / 0
+     - 8.212 / 0
+     - 0.015 / 0
+     - 0
+     - 0
+     - connected
+     - 193 min
 
 So 26 of the 45 builds pass on this revision, and the routed builds do not cover the block. llr_ingest and axi_mgr were routed again after the fixes of the packet timeout (lmt_llr_ingest) and of the restart during the drain (lmt_ul_fetch). The path LLR banks needed three changes of their floorplan. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and at 1,200 to 1,600 µm with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router). With a 100 µm halo on a 1,400 µm core all three route. pm_lane's first run stopped at pin placement, because its 3,057 pins need a longer die edge than 40 % utilization gives, so its core side is now set by its pins. The wall times of the builds routed in the latest round were taken with five to eight builds sharing six cores.
 

@@ -1224,7 +1224,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 1
      - 0
    * - result_writer
-     - synthesized, this revision
+     - routed, this revision
      - 15
      - 0
    * - result_writer_dl
@@ -1264,7 +1264,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 4
      - 0
    * - rate_recovery
-     - synthesized, this revision
+     - routed, this revision
      - 8
      - 0
    * - child_sort

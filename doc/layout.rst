@@ -986,14 +986,42 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 193 min
+   * - crc_unit (port budget from lmt_ul)
+     - this one
+     - 23,420
+     - 270,307
+     - 597,032
+     - 45.3 %
+     - 5.282 / 0
+     - 0.323 / 0
+     - 10.408 / 0
+     - 0.188 / 0
+     - 0
+     - 0
+     - connected
+     - 62 min
+   * - llr_ctrl_dl (port budget from lmt_dl)
+     - this one
+     - 14,064
+     - 131,390
+     - 323,326
+     - 40.6 %
+     - 4.478 / 0
+     - 0.473 / 0
+     - 6.763 / 0
+     - 0.140 / 0
+     - 0
+     - 0
+     - connected
+     - 66 min
 
-So 26 of the 45 builds pass on this revision, and the routed builds do not cover the block. llr_ingest and axi_mgr were routed again after the fixes of the packet timeout (lmt_llr_ingest) and of the restart during the drain (lmt_ul_fetch). The path LLR banks needed three changes of their floorplan. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and at 1,200 to 1,600 µm with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router). With a 100 µm halo on a 1,400 µm core all three route. pm_lane's first run stopped at pin placement, because its 3,057 pins need a longer die edge than 40 % utilization gives, so its core side is now set by its pins. The wall times of the builds routed in the latest round were taken with five to eight builds sharing six cores.
+So 35 of the 45 builds pass on this revision, and the routed builds do not cover the block. In this round pm_commit, llr_ctrl, ch_slice, crc_unit_dl, rate_recovery, pe_array, result_writer, crc_unit and llr_ctrl_dl passed on the committed budgets, with up to nine builds sharing seven or eight cores. code_ctor, code_ctor_dl, leaf_reduce and llr_slice were stopped in detailed routing after about two hours, to give the machine to the builds closer to the end, and psum_ptr when the round closed. llr_ingest and axi_mgr were routed again after the fixes of the packet timeout (lmt_llr_ingest) and of the restart during the drain (lmt_ul_fetch). The path LLR banks needed three changes of their floorplan. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and at 1,200 to 1,600 µm with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router). With a 100 µm halo on a 1,400 µm core all three route. pm_lane's first run stopped at pin placement, because its 3,057 pins need a longer die edge than 40 % utilization gives, so its core side is now set by its pins. The wall times of the builds routed in the latest round were taken with five to eight builds sharing six cores.
 
 The lmt_dl builds that passed before this revision's budget files were written (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram) took their port budgets from the ``make synth`` netlist of an intermediate revision. This revision's budget files are at most 0.23 ns tighter for them on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
 
 llr_buffer_dl is the build that checks the macro power grid. Every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of its 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected. Every port of the LLR buffers drives an SRAM pin directly and gets only 0.3 ns of earliest input change, so their hold repair needs the raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``).
 
-The other 19 builds have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows and psum_slot have missed twice or more and are listed with their best figures.
+The other 10 builds have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows, psum_slot, code_ctor, code_ctor_dl, leaf_reduce and psum_ptr have missed twice or more. llr_slice, search_cand and result_writer_dl have had one attempt each and were not run again, for machine time. Each is listed with its best figures.
 
 .. list-table:: Builds without a pass on this revision
    :header-rows: 1
@@ -1011,36 +1039,24 @@ The other 19 builds have no pass on this revision. A build that was stopped befo
    * - psum_slot
      - second attempt stopped in detailed routing, a miss
      - The first attempt, earlier on this revision, was stopped after clock tree synthesis. The second was stopped in detailed routing. After global routing it had −0.007 ns setup and +0.173 ns hold at the slow corner, with 24,814 instances at 5.1 % utilization (a 2,300 µm core set by its 9,364 pins).
-   * - pm_commit
-     - first attempt routed, misses hold at the fast corner
-     - It ran to the end in 129 min: 17,854 cells at 50.7 %, 0 DRC, no unrouted net, a connected grid, +2.167 / +6.871 ns slow / fast setup and +0.462 ns slow hold, but −0.060 ns fast hold (−0.363 ns in all) at the pm_dp_commit output ports, from commit_bits_q, against the minimum output delays of its port budget.
-   * - llr_ctrl
-     - first attempt stopped in detailed routing
-     - After global routing +3.891 / +0.206 ns slow setup / hold, 15,788 instances at 39.3 %. The detailed router was at 15,106 violations at the cut.
-   * - llr_ctrl_dl
-     - first attempt stopped in placement
-     - started shortly before the cut, no figures
    * - code_ctor, code_ctor_dl
-     - first attempt stopped in detailed routing
-     - After global routing +6.194 / +0.200 ns (code_ctor, 37,661 instances, 44.8 %) and +6.070 / +0.203 ns (code_ctor_dl, 39,232 instances, 45.0 %) slow setup / hold. Not run again.
-   * - search_cand
-     - first attempt stopped in detailed routing
-     - After global routing +4.774 / +0.724 ns slow setup / hold, 24,192 instances at 39.7 %. Not run again.
+     - second attempt stopped in detailed routing, a miss
+     - The first attempt was stopped in detailed routing after +6.194 / +0.200 ns (code_ctor, 37,661 instances, 44.8 %) and +6.070 / +0.203 ns (code_ctor_dl, 39,232 instances, 45.0 %) slow setup / hold after global routing. The second had +6.194 and +6.070 ns setup and no hold violation after global routing (37,642 and 39,205 instances at 45 %), and was stopped after two hours of detailed routing, in its second iteration at 33,421 and 32,750 violations.
    * - leaf_reduce
-     - first attempt stopped in global routing
-     - After clock tree synthesis +0.514 / +0.200 ns slow setup / hold, 40,243 instances at 32.1 %. Not run again.
-   * - crc_unit
-     - missed on an earlier revision, not run on this one
-     - The first attempt, on an earlier revision with the constraints' own port delays, missed setup by 2.56 ns after global routing (24,117 cells, 46 % utilization) on output ports that the unit computes from its pm_crc_dec input port. The port budget now gives that path the time the top leaves it.
-   * - pe_array
-     - not run to the end on this revision
-     - +0.89 ns setup after global routing on an earlier revision, with a port budget, stopped
-   * - psum_ptr, result_writer_dl, result_writer, rate_recovery, ch_slice
-     - not run to the end on this revision
-     - stopped in placement or after clock tree synthesis in an earlier run on this revision, no figures kept
-   * - crc_unit_dl, llr_slice
-     - not run
-     - none yet
+     - second attempt stopped in detailed routing, a miss
+     - The first attempt was stopped in global routing, after +0.514 / +0.200 ns slow setup / hold after clock tree synthesis (40,243 instances, 32.1 %). The second had +0.018 ns setup after global routing, with hold repaired at 39 endpoints, and was stopped after two hours of detailed routing, in its second iteration at 41,206 violations. It is one module, above the build size at 43,320 cells.
+   * - llr_slice
+     - first attempt stopped in detailed routing
+     - +2.729 ns setup after global routing, with hold repaired at one endpoint, 29,245 instances at 42 %. It was stopped after 1 h 40 min in the first iteration of detailed routing, at 39,702 violations, to give the machine to the builds closer to the end. Not run again.
+   * - search_cand
+     - first attempt stopped in detailed routing, not run again
+     - After global routing +4.774 / +0.724 ns slow setup / hold, 24,192 instances at 39.7 %. Not run again, for machine time.
+   * - result_writer_dl
+     - first attempt stopped, not run again
+     - Stopped in placement or after clock tree synthesis in an earlier run on this revision, no figures kept. Not run again, for machine time.
+   * - psum_ptr
+     - second attempt stopped in detailed routing, a miss
+     - The first attempt, earlier on this revision, was stopped in placement or after clock tree synthesis. The second had +2.594 ns setup and no hold violation after global routing (19,618 instances at 39 %), and was stopped at the end of the round in detailed routing, in its third iteration at about 23,000 violations.
 
 .. list-table:: Synthesized, with the Yosys cell count of the flow's synthesis (``make pnr-synth-<build>`` or the synthesis step of ``make pnr-<build>``)
    :header-rows: 1
@@ -1204,7 +1220,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 4
      - 0
    * - llr_ctrl_dl
-     - synthesized, this revision
+     - routed, this revision
      - 5
      - 0
    * - ch_pack
@@ -1216,7 +1232,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 5
      - 0
    * - crc_unit
-     - synthesized, this revision
+     - routed, this revision
      - 4
      - 0
    * - leaf_reduce

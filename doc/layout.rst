@@ -1015,13 +1015,13 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 66 min
 
-So 35 of the 45 builds pass on this revision, and the routed builds do not cover the block. In this round pm_commit, llr_ctrl, ch_slice, crc_unit_dl, rate_recovery, pe_array, result_writer, crc_unit and llr_ctrl_dl passed on the committed budgets, with up to nine builds sharing seven or eight cores. code_ctor, code_ctor_dl, leaf_reduce and llr_slice were stopped in detailed routing after about two hours, to give the machine to the builds closer to the end, and psum_ptr when the round closed. llr_ingest and axi_mgr were routed again after the fixes of the packet timeout (lmt_llr_ingest) and of the restart during the drain (lmt_ul_fetch). The path LLR banks needed three changes of their floorplan. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and at 1,200 to 1,600 µm with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router). With a 100 µm halo on a 1,400 µm core all three route. pm_lane's first run stopped at pin placement, because its 3,057 pins need a longer die edge than 40 % utilization gives, so its core side is now set by its pins. The wall times of the builds routed in the latest round were taken with five to eight builds sharing six cores.
+So 35 of the 45 builds pass on this revision, and the routed builds do not cover the block. In this round pm_commit, llr_ctrl, ch_slice, crc_unit_dl, rate_recovery, pe_array, result_writer, crc_unit and llr_ctrl_dl passed on the committed budgets, with up to nine builds sharing seven or eight cores. code_ctor, code_ctor_dl, leaf_reduce and llr_slice were stopped in detailed routing after about two hours, to give the machine to the builds closer to the end, and psum_ptr, search_cand and result_writer_dl when the round closed. llr_ingest and axi_mgr were routed again after the fixes of the packet timeout (lmt_llr_ingest) and of the restart during the drain (lmt_ul_fetch). The path LLR banks needed three changes of their floorplan. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and at 1,200 to 1,600 µm with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router). With a 100 µm halo on a 1,400 µm core all three route. pm_lane's first run stopped at pin placement, because its 3,057 pins need a longer die edge than 40 % utilization gives, so its core side is now set by its pins. The wall times of the builds routed in the latest round were taken with five to eight builds sharing six cores.
 
 The lmt_dl builds that passed before this revision's budget files were written (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram) took their port budgets from the ``make synth`` netlist of an intermediate revision. This revision's budget files are at most 0.23 ns tighter for them on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
 
 llr_buffer_dl is the build that checks the macro power grid. Every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of its 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected. Every port of the LLR buffers drives an SRAM pin directly and gets only 0.3 ns of earliest input change, so their hold repair needs the raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``).
 
-The other 10 builds have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows, psum_slot, code_ctor, code_ctor_dl, leaf_reduce and psum_ptr have missed twice or more. llr_slice, search_cand and result_writer_dl have had one attempt each and were not run again, for machine time. Each is listed with its best figures.
+The other 10 builds have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows, psum_slot, code_ctor, code_ctor_dl, leaf_reduce, psum_ptr, search_cand and result_writer_dl have missed twice or more. llr_slice has had one attempt and was not run again, for machine time. Each is listed with its best figures.
 
 .. list-table:: Builds without a pass on this revision
    :header-rows: 1
@@ -1049,11 +1049,11 @@ The other 10 builds have no pass on this revision. A build that was stopped befo
      - first attempt stopped in detailed routing
      - +2.729 ns setup after global routing, with hold repaired at one endpoint, 29,245 instances at 42 %. It was stopped after 1 h 40 min in the first iteration of detailed routing, at 39,702 violations, to give the machine to the builds closer to the end. Not run again.
    * - search_cand
-     - first attempt stopped in detailed routing, not run again
-     - After global routing +4.774 / +0.724 ns slow setup / hold, 24,192 instances at 39.7 %. Not run again, for machine time.
+     - second attempt stopped in detailed routing, a miss
+     - The first attempt was stopped in detailed routing, after +4.774 / +0.724 ns slow setup / hold after global routing (24,192 instances at 39.7 %). The second, started late in the round, had +4.774 ns setup and no hold violation after global routing and was stopped in its second iteration of detailed routing, at about 20,000 violations, when the round closed.
    * - result_writer_dl
-     - first attempt stopped, not run again
-     - Stopped in placement or after clock tree synthesis in an earlier run on this revision, no figures kept. Not run again, for machine time.
+     - second attempt stopped in detailed routing, a miss
+     - The first attempt, earlier on this revision, was stopped in placement or after clock tree synthesis. The second had +3.001 ns setup and no hold violation after global routing (23,365 instances at 44 %), and was stopped when the round closed, in the detailed router's repair of its last violation (one left after 31 iterations on stubborn tiles).
    * - psum_ptr
      - second attempt stopped in detailed routing, a miss
      - The first attempt, earlier on this revision, was stopped in placement or after clock tree synthesis. The second had +2.594 ns setup and no hold violation after global routing (19,618 instances at 39 %), and was stopped at the end of the round in detailed routing, in its third iteration at about 23,000 violations.

@@ -178,8 +178,8 @@ Layout and timing:
 - csr_dl routes with 0 DRC and every net on its third attempt, but misses hold by 0.071 ns (slow corner) and 0.022 ns (fast) at one endpoint, the address of the result queue macro.
 - msg_rows and psum_slot missed on their second attempts: msg_rows was stopped in global routing with overflow between its macros, and psum_slot had −0.007 ns setup after global routing before it was stopped in detailed routing.
 - code_ctor, code_ctor_dl and leaf_reduce were stopped in detailed routing on both attempts, with +6.19, +6.07 and +0.018 ns setup and no hold violation after global routing, and their detailed routers still at 33,000 to 41,000 violations after two hours.
-- psum_ptr was stopped in detailed routing at the end of its second attempt, at about 23,000 violations, with +2.59 ns setup and no hold violation after global routing.
-- llr_slice, search_cand and result_writer_dl have had one attempt each on this revision, all stopped (llr_slice in detailed routing, with +2.73 ns setup after global routing), and were not run again for machine time.
+- psum_ptr, search_cand and result_writer_dl were stopped in detailed routing at the end of their second attempts, with +2.59, +4.77 and +3.00 ns setup and no hold violation after global routing (result_writer_dl with one violation left).
+- llr_slice has had one attempt, stopped in detailed routing with +2.73 ns setup after global routing, and was not run again for machine time.
 - pm_commit passes with 0.4 ns of hold margin instead of the flow's 0.2 ns, because the repair after global routing saw its output ports' hold about 0.3 ns better than the routed build has it.
 - The lmt_dl builds that passed on an intermediate revision took their port budgets from its netlist and have not been timed again with this revision's, which are at most 0.23 ns tighter, less than each build's slack.
 - Port budgets are one sample of the top's timing: a second `make synth` of this revision gave budgets that differ by up to 0.5 ns on most builds and are 4.6 ns tighter on one port of pm_ctrl, so a build that passes on the committed budget can miss on another.

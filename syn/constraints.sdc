@@ -23,12 +23,30 @@ set_input_delay -min $input_min -clock clk $data_inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
-# rst_n reaches only lmt_reset_sync, whose first stages take it
-# asynchronously, so its timing is cut. The synchronized reset is timed by
-# the recovery and removal checks once it is buffered.
-set_input_delay -max $io_max -clock clk [get_ports rst_n]
-set_input_delay -min $input_min -clock clk [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+# A top's rst_n reaches only lmt_reset_sync, whose first stages take it
+# asynchronously, so its timing is cut, and so is the lmt_reset_sync build's.
+# In a top's make synth the synchronized reset is one unbuffered net, so
+# syn/sta_synth.tcl switches the recovery and removal checks off there.
+#
+# Every other unit takes the synchronized reset (rst_sync_n) on its rst_n
+# port, launched by the synchronizer's last flip-flop (sg13g2_dfrbp_1) on
+# clk. Its arrival is that flip-flop's clock-to-output from the Liberty
+# tables at 0.17 ns clock slew and 0.04 pF load: 0.50 ns at the slow corner
+# and 0.19 ns at the fast one. The wiring of the top between the
+# synchronizer and the unit is not in this figure. The layout buffers the
+# net inside the unit, and the flow times recovery and removal at the
+# flip-flops' asynchronous pins at both corners.
+set reset_sync_clk_q_max 0.50
+set reset_sync_clk_q_min 0.19
+set unit_build [expr {[info exists ::env(LMT_PNR_UNIT)] && $::env(LMT_PNR_UNIT) ne ""}]
+if {$unit_build && $::env(DESIGN_NAME) ne "lmt_reset_sync"} {
+  set_input_delay -max $reset_sync_clk_q_max -clock clk [get_ports rst_n]
+  set_input_delay -min $reset_sync_clk_q_min -clock clk [get_ports rst_n]
+} else {
+  set_input_delay -max $io_max -clock clk [get_ports rst_n]
+  set_input_delay -min $input_min -clock clk [get_ports rst_n]
+  set_false_path -from [get_ports rst_n]
+}
 
 # every input is driven by a medium buffer, every output drives a few loads
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs

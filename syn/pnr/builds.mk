@@ -1,5 +1,12 @@
 # Layout builds of make pnr
 #
+# Builds that stopped in detailed routing at 40 % utilization with the
+# flow's 0.60 placement density (search_cand, result_writer_dl, psum_ptr,
+# code_ctor, code_ctor_dl, llr_slice: 20,000 to 40,000 violations after two
+# hours, with several nanoseconds of setup slack) take 30 % and a placement
+# density of 0.40, so that the cells spread over the core and leave the
+# router room. PNR_PLACE_DENSITY sets the placer's target density.
+#
 # Each build is one unit, synthesized from its top's file list with the
 # parameters that its top gives it. Units of lmt_core take N_MAX = 1024, the
 # uplink size and the larger of the two. <name>_LAYOUT sets the floorplan,
@@ -49,7 +56,7 @@ PNR_BUILDS += search_cand
 search_cand_TOP = lmt_search_cand
 search_cand_FLIST = rtl/lmt_dl.f
 search_cand_PARAMS =
-search_cand_LAYOUT = PNR_UTILIZATION=40
+search_cand_LAYOUT = PNR_UTILIZATION=30 PNR_PLACE_DENSITY=0.40
 search_cand_BUDGET_FROM = lmt_dl
 
 PNR_BUILDS += search_order
@@ -136,7 +143,7 @@ PNR_BUILDS += code_ctor
 code_ctor_TOP = lmt_code_ctor
 code_ctor_FLIST = rtl/lmt_core.f
 code_ctor_PARAMS = N_MAX 512
-code_ctor_LAYOUT = PNR_UTILIZATION=40
+code_ctor_LAYOUT = PNR_UTILIZATION=30 PNR_PLACE_DENSITY=0.40
 code_ctor_BUDGET_FROM = lmt_dl
 
 # lmt_dl's version, with the interleaved CRC's mask
@@ -144,7 +151,7 @@ PNR_BUILDS += code_ctor_dl
 code_ctor_dl_TOP = lmt_code_ctor
 code_ctor_dl_FLIST = rtl/lmt_core.f
 code_ctor_dl_PARAMS = N_MAX 512 CRC_ILV 1
-code_ctor_dl_LAYOUT = PNR_UTILIZATION=40
+code_ctor_dl_LAYOUT = PNR_UTILIZATION=30 PNR_PLACE_DENSITY=0.40
 code_ctor_dl_BUDGET_FROM = lmt_dl
 
 # The downlink column table is lmt_crc_cols_ctrl and sixteen RAM wrappers in
@@ -242,7 +249,7 @@ PNR_BUILDS += llr_slice
 llr_slice_TOP = lmt_llr_slice
 llr_slice_FLIST = rtl/lmt_core.f
 llr_slice_PARAMS = BITS 2
-llr_slice_LAYOUT = PNR_UTILIZATION=40
+llr_slice_LAYOUT = PNR_UTILIZATION=30 PNR_PLACE_DENSITY=0.40
 llr_slice_BUDGET_FROM = lmt_ul
 
 # The path LLR banks, each one-port RAM of 128-bit words on two 64 x 64
@@ -301,7 +308,7 @@ PNR_BUILDS += psum_ptr
 psum_ptr_TOP = lmt_psum_ptr
 psum_ptr_FLIST = rtl/lmt_core.f
 psum_ptr_PARAMS = N_MAX 1024
-psum_ptr_LAYOUT = PNR_UTILIZATION=40
+psum_ptr_LAYOUT = PNR_UTILIZATION=30 PNR_PLACE_DENSITY=0.40
 psum_ptr_BUDGET_FROM = lmt_ul
 
 # four one-port macros, 512 x 64 and 512 x 8 for each half of the slot log
@@ -421,7 +428,7 @@ PNR_BUILDS += result_writer_dl
 result_writer_dl_TOP = lmt_result_writer
 result_writer_dl_FLIST = rtl/lmt_core.f
 result_writer_dl_PARAMS = N_MAX 512 CRC_ILV 1
-result_writer_dl_LAYOUT = PNR_UTILIZATION=40
+result_writer_dl_LAYOUT = PNR_UTILIZATION=30 PNR_PLACE_DENSITY=0.40
 result_writer_dl_BUDGET_FROM = lmt_dl
 
 # These units have no reset, so the reset check has nothing to look at. The

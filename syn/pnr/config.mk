@@ -2,6 +2,10 @@
 
 include $(dir $(lastword $(MAKEFILE_LIST)))../config.mk
 
+# Marks a unit build for syn/constraints.sdc, which then times the
+# synchronized reset on rst_n instead of cutting it
+export LMT_PNR_UNIT = 1
+
 # Platform grid plus Metal5 stripes over the SRAM macros
 export PDN_TCL = $(LMT_ROOT)/syn/pnr/pdn.tcl
 

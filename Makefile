@@ -65,7 +65,7 @@ endef
 
 .PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler soak sweep mutants mutant-proofs planted clean
 .PHONY: synth synth-unit formal $(MUTANT_PROOFS) $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
-.PHONY: pnr pnr-report $(PNR) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS) $(PNR_WIRING)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
+.PHONY: pnr pnr-report $(PNR) $(addprefix pnr-recheck-,$(PNR_BUILDS)) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS) $(PNR_WIRING)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS)
 
 all: lint test elab
 
@@ -215,6 +215,23 @@ endef
 
 $(PNR): pnr-%:
 	$(call pnr_flow,$*,finish)
+	$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*
+
+# The final checks again on a routed build, with this revision's constraints
+# and port budget (for example after a budget or the reset timing changed)
+$(addprefix pnr-recheck-,$(PNR_BUILDS)): pnr-recheck-%:
+	@results=$(BUILD)/pnr/$*/results/ihp-sg13g2/$($*_TOP)/base; \
+	if [ ! -f $$results/6_final.odb ] || [ ! -f $$results/6_final.spef ]; then \
+	  echo "make $@: FAILED, no routed database, run make pnr-$* first"; exit 1; fi
+	@status=0; \
+	TMPDIR=/tmp $(MAKE) -j1 --no-print-directory -C $(FLOW_HOME) \
+	  DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk LMT_ROOT=$(CURDIR) \
+	  LMT_TOP=$($*_TOP) LMT_FLIST=$($*_FLIST) LMT_PARAMS="$($*_PARAMS)" $($*_LAYOUT) \
+	  LMT_PORT_BUDGET=$(if $($*_BUDGET_FROM),$(CURDIR)/$(PNR_BUDGETS)/$*.sdc) \
+	  WORK_HOME=$(CURDIR)/$(BUILD)/pnr/$* NUM_CORES=$(PNR_CORES) \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr/recheck.tcl RUN_LOG_NAME_STEM=6_recheck run \
+	  > $(BUILD)/pnr/$*/recheck.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ]; then tail -n 30 $(BUILD)/pnr/$*/recheck.log; echo "make $@: FAILED in OpenROAD"; exit $$status; fi
 	$(PYTHON) syn/pnr/pnr_report.py $(BUILD)/pnr/$*
 
 # Port budgets of the builds that name a source in <build>_BUDGET_FROM. A top

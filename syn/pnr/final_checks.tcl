@@ -13,6 +13,28 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Recovery and removal at the asynchronous reset pins, per corner. A build
+# whose flip-flops have no reset pin, or whose reset is cut (lmt_reset_sync's
+# asynchronous input), says so instead of giving a slack.
+set reset_pins [get_pins -quiet -hierarchical -filter "direction == input" */RESET_B]
+foreach corner $::env(CORNERS) {
+  foreach {check min_max} {recovery max removal min} {
+    if { [llength $reset_pins] == 0 } {
+      puts $out "corner $corner $check none no asynchronous reset pin"
+      continue
+    }
+    set paths [find_timing_paths -to $reset_pins -path_delay $min_max -scenes [sta::find_scene $corner] \
+      -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      puts $out "corner $corner $check none reset cut at rst_n"
+      continue
+    }
+    set worst [get_property [lindex $paths 0] slack]
+    puts $out [format "corner %s %s worst %.3f pins %d" $corner $check $worst \
+      [llength $reset_pins]]
+  }
+}
+
 # Every shape and every supply pin of VDD and VSS, the macros' VDD!,
 # VDDARRAY! and VSS! among them, must reach the grid.
 foreach net {VDD VSS} {

@@ -8,6 +8,8 @@ from pathlib import Path
 
 CORNERS = ("slow", "fast")
 CHECK_LINE = re.compile(r"^corner (\w+) (setup|hold) worst (-?\d+\.\d+) total (-?\d+\.\d+)$")
+RESET_LINE = re.compile(r"^corner (\w+) (recovery|removal) worst (-?\d+\.\d+) pins (\d+)$")
+RESET_NONE_LINE = re.compile(r"^corner (\w+) (recovery|removal) none (no asynchronous reset pin|reset cut at rst_n)$")
 UNROUTED_LINE = re.compile(r"^unrouted nets (\d+)$")
 GRID_LINE = re.compile(r"^power grid (VDD|VSS) connected ([01])$")
 # one violation in the detailed router's marker report
@@ -58,6 +60,7 @@ def build_summary(folder):
     utilization = metric(metrics, "finish__design__instance__utilization", report_json)
 
     slack = {}
+    reset = {}
     unrouted = None
     grid = {}
     checks = reports / "6_lmt_checks.rpt"
@@ -66,6 +69,16 @@ def build_summary(folder):
         if found:
             corner, check, worst, total = found.groups()
             slack[(corner, check)] = (float(worst), float(total))
+            continue
+        found = RESET_LINE.match(line)
+        if found:
+            corner, check, worst, _ = found.groups()
+            reset[(corner, check)] = float(worst)
+            continue
+        found = RESET_NONE_LINE.match(line)
+        if found:
+            corner, check, reason = found.groups()
+            reset[(corner, check)] = reason
             continue
         found = GRID_LINE.match(line)
         if found:
@@ -80,6 +93,9 @@ def build_summary(folder):
         for check in ("setup", "hold"):
             if (corner, check) not in slack:
                 raise ReportError(f"{checks}: no {check} slack at the {corner} corner")
+        for check in ("recovery", "removal"):
+            if (corner, check) not in reset:
+                raise ReportError(f"{checks}: no {check} check at the {corner} corner")
     if unrouted is None:
         raise ReportError(f"{checks}: no unrouted net count")
     if set(grid) != {"VDD", "VSS"}:
@@ -97,10 +113,18 @@ def build_summary(folder):
     if not wall.isdigit():
         raise ReportError(f"{folder / 'wall_seconds'}: cannot parse {wall!r}")
 
-    passed = drc == 0 and unrouted == 0 and all(grid.values()) and all(worst >= 0 for worst, _ in slack.values())
+    reset_met = all(isinstance(worst, str) or worst >= 0 for worst in reset.values())
+    passed = (drc == 0 and unrouted == 0 and all(grid.values()) and all(worst >= 0 for worst, _ in slack.values())
+              and reset_met)
     return {"name": folder.name, "top": top, "params": " ".join(build[2:]) or "-", "cells": cells,
-            "macros": macros, "area": area, "macro_area": macro_area, "core_area": core_area, "utilization": utilization, "slack": slack, "drc": drc,
+            "macros": macros, "area": area, "macro_area": macro_area, "core_area": core_area, "utilization": utilization, "slack": slack, "reset": reset, "drc": drc,
             "unrouted": unrouted, "grid": all(grid.values()), "minutes": int(wall) / 60, "passed": passed}
+
+
+def reset_text(worst):
+    if isinstance(worst, str):
+        return "cut" if "cut" in worst else "none"
+    return f"{worst:.3f}"
 
 
 def main():
@@ -117,13 +141,17 @@ def main():
             print(f"{folder.name}: FAILED, {error}")
             failed = True
 
-    corners = " | ".join(f"{corner} setup WNS/TNS | {corner} hold WNS/TNS" for corner in CORNERS)
+    corners = " | ".join(f"{corner} setup WNS/TNS | {corner} hold WNS/TNS | {corner} recovery / removal"
+                         for corner in CORNERS)
     print(f"| build | top | parameters | cells | cell area um2 | macros | macro area um2 | core um2 | util % "
           f"| {corners} | DRC | unrouted | grid | minutes | result |")
-    print("|" + "---|" * (15 + 2 * len(CORNERS)))
+    print("|" + "---|" * (15 + 3 * len(CORNERS)))
     for row in rows:
-        slacks = " | ".join(f"{row['slack'][(corner, check)][0]:.3f} / {row['slack'][(corner, check)][1]:.3f}"
-                            for corner in CORNERS for check in ("setup", "hold"))
+        slacks = " | ".join(
+            " | ".join([f"{row['slack'][(corner, check)][0]:.3f} / {row['slack'][(corner, check)][1]:.3f}"
+                        for check in ("setup", "hold")]
+                       + [" / ".join(reset_text(row["reset"][(corner, check)]) for check in ("recovery", "removal"))])
+            for corner in CORNERS)
         print(f"| {row['name']} | {row['top']} | {row['params']} | {row['cells']} | {row['area']:.0f} | {row['macros']} | "
               f"{row['macro_area']:.0f} | {row['core_area']:.0f} | {row['utilization'] * 100:.1f} | {slacks} | {row['drc']} | {row['unrouted']} | "
               f"{'connected' if row['grid'] else 'OPEN'} | "

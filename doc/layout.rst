@@ -8,7 +8,7 @@ Builds
 
 syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. A module that is instantiated several times with the same parameters has one build, which stands for every instance.
 
-A unit's ports become the build's pins. A unit that faces the block's ports or a register next to them (the register blocks, the ingest, the AXI manager, the LLR buffers and the reset synchronizer) treats every port as the top's ports are treated: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. Every other unit, that is every unit of the core and the parts of the search controller, gets a port budget from its top instead (next section). The constraints also cut every path from rst_n, which in a unit build is the unit's synchronized reset, so the recovery and removal of the unit's flip-flops are not timed here.
+A unit's ports become the build's pins. A unit that faces the block's ports or a register next to them (the register blocks, the ingest, the AXI manager, the LLR buffers and the reset synchronizer) treats every port as the top's ports are treated: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. Every other unit, that is every unit of the core and the parts of the search controller, gets a port budget from its top instead (next section). In a unit build rst_n is the synchronized reset, launched in the top by the last flip-flop of lmt_reset_sync, so it arrives with that flip-flop's clock-to-output from the Liberty tables (0.50 ns at the slow corner and 0.19 ns at the fast one, at 0.17 ns clock slew and 0.04 pF). The flow buffers it inside the unit after placement and times recovery and removal at every asynchronous reset pin at both corners. The wiring of the top between the synchronizer and the unit is not in that arrival. Only the lmt_reset_sync build keeps the cut from rst_n, because there rst_n is the block's asynchronous reset input, which its first flip-flops take without a timing relation to clk. The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout. Builds routed before this change were routed with every path from rst_n cut, and their figures below have no recovery or removal figure.
 
 .. list-table::
    :header-rows: 1
@@ -484,14 +484,14 @@ Because make synth keeps every module as a level of hierarchy, a submodule of a 
 Floorplan and power
 -------------------
 
-A build gives either a core utilization or a square core side. The core starts 20 µm inside the die, which leaves room for the platform's TopMetal1 and TopMetal2 core ring, and the flow places the macros with its default 40 µm halo. Units of a few hundred cells and the builds that are nearly all macros get a fixed side, the others a utilization of 35 to 40 %. The ring needs a core of at least 100 µm, and the flow trims the core to whole rows and sites, so the smallest build asks for 110 µm and gets 107 µm (a request of 100 µm gave 97 µm).
+A build gives either a core utilization or a square core side. The core starts 20 µm inside the die, which leaves room for the platform's TopMetal1 and TopMetal2 core ring, and the flow places the macros with its default 40 µm halo. Units of a few hundred cells and the builds that are nearly all macros get a fixed side, the others a utilization of 35 to 40 %. The flow's placement density of 0.60 packs the cells of a 40 % build into part of the core. Six builds (search_cand, result_writer_dl, psum_ptr, code_ctor, code_ctor_dl and llr_slice) stopped in detailed routing that way with 20,000 to 40,000 violations after two hours, while they had several nanoseconds of setup slack. They now take 30 % utilization and a placement density of 0.40 (``PNR_PLACE_DENSITY``), so that the cells spread over the core. The ring needs a core of at least 100 µm, and the flow trims the core to whole rows and sites, so the smallest build asks for 110 µm and gets 107 µm (a request of 100 µm gave 97 µm).
 
 syn/pnr/pdn.tcl first builds the platform's own grid (Metal1 rails, TopMetal1 and TopMetal2 stripes and ring), then joins the macros to it. An SRAM macro brings its supplies up as vertical Metal4 columns: VDD! (periphery, most columns only 39 to 47 µm tall at one end), VDDARRAY! (array) and VSS!. Both VDD! and VDDARRAY! go to VDD, VSS! to VSS. Over every macro, horizontal Metal5 stripes 2 µm wide, a pair every 20 µm, cross every column at least once, and vias join them to the Metal4 columns below and to the platform's TopMetal1 stripes above.
 
 Reports
 -------
 
-``make pnr-<build>`` runs one build in build/pnr/<build> with two cores (``PNR_CORES``), records its wall time and prints its summary. ``make pnr`` runs every build and then the summary of all of them, and ``make -j2 pnr`` runs two at a time. ``make pnr-report`` prints the summary of the builds already run. syn/pnr/final_checks.tcl runs at the end of the flow's final report, on the routed design with its extracted parasitics. It writes the worst and total negative slack of setup and hold per corner, whether every shape and supply pin of VDD and VSS reaches the grid (OpenROAD's ``check_power_grid``, which the flow itself leaves switched off), and the number of signal nets that have two or more pins but no wire. syn/pnr/pnr_report.py reads the flow's final metrics (cells, area, utilization), that file and the detailed router's violation report, and prints one row per build. It fails on a missing file or metric, on a line it cannot parse, and on any build that misses a pass condition.
+``make pnr-<build>`` runs one build in build/pnr/<build> with two cores (``PNR_CORES``), records its wall time and prints its summary. ``make pnr`` runs every build and then the summary of all of them, and ``make -j2 pnr`` runs two at a time. ``make pnr-report`` prints the summary of the builds already run. syn/pnr/final_checks.tcl runs at the end of the flow's final report, on the routed design with its extracted parasitics. It writes the worst and total negative slack of setup and hold per corner, the worst recovery and removal slack at the asynchronous reset pins per corner (or that the build has no such pin, or that its reset is cut), whether every shape and supply pin of VDD and VSS reaches the grid (OpenROAD's ``check_power_grid``, which the flow itself leaves switched off), and the number of signal nets that have two or more pins but no wire. syn/pnr/pnr_report.py reads the flow's final metrics (cells, area, utilization), that file and the detailed router's violation report, and prints one row per build. It fails on a missing file or metric, on a line it cannot parse, and on any build that misses a pass condition. ``make pnr-recheck-<build>`` runs syn/pnr/final_checks.tcl again on a routed build's final database and parasitics (syn/pnr/recheck.tcl) with this revision's constraints and port budget, and prints the summary again, which is how a build is timed again after its budget or its constraints changed.
 
 Gate-level checks
 -----------------
@@ -1020,6 +1020,8 @@ So 35 of the 45 builds pass on this revision, and the routed builds do not cover
 The lmt_dl builds that passed before this revision's budget files were written (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram) took their port budgets from the ``make synth`` netlist of an intermediate revision. This revision's budget files are at most 0.23 ns tighter for them on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
 
 llr_buffer_dl is the build that checks the macro power grid. Every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of its 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected. Every port of the LLR buffers drives an SRAM pin directly and gets only 0.3 ns of earliest input change, so their hold repair needs the raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``).
+
+Two small builds were routed again with the timed reset, each alone on one core (``make pnr-core_idle`` and ``make pnr-reset_sync`` with ``PNR_CORES=1``). core_idle passes with +14.952 / +0.324 ns slow recovery / removal and +15.066 / +0.233 ns fast, at 4 reset pins, in 2.2 minutes. reset_sync passes with its reset cut, as described under Builds. The other builds that pass were routed with the reset cut, so their recovery and removal are not timed yet.
 
 The other 10 builds have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows, psum_slot, code_ctor, code_ctor_dl, leaf_reduce, psum_ptr, search_cand and result_writer_dl have missed twice or more. llr_slice has had one attempt and was not run again, for machine time. Each is listed with its best figures.
 

@@ -38,7 +38,6 @@ module lmt_core_dispatch
   localparam int ROUTE_CNT_W = $clog2(ROUTE_DEPTH + 1);
 
   typedef struct packed {
-    logic valid;
     logic [BUF_ADDR_W-1:0] llr_base;
     logic [E_W-1:0] e;
   } span_t;
@@ -52,6 +51,7 @@ module lmt_core_dispatch
   logic [CORES-1:0] slot_valid_q;
   lmt_job_t [CORES-1:0] slot_job_q;
   logic [CORES-1:0] core_ready_q;
+  logic [CORES-1:0] last_valid_q;
   span_t [CORES-1:0] last_span_q;
 
   logic [CORES-1:0] core_free;
@@ -81,7 +81,7 @@ module lmt_core_dispatch
     for (int c = CORES - 1; c >= 0; c--) begin
       core_free[c] = !slot_valid_q[c] && core_ready_q[c];
       // a search start in this cycle forgets the last spans before the compare
-      span_match[c] = last_span_q[c].valid && !fe_disp_search_start &&
+      span_match[c] = last_valid_q[c] && !fe_disp_search_start &&
           (last_span_q[c].llr_base == fe_disp_job.llr_base) && (last_span_q[c].e == fe_disp_job.e);
       if (core_free[c]) begin
         free_core = CORE_W'(c);
@@ -140,15 +140,13 @@ module lmt_core_dispatch
   // last span per core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int c = 0; c < CORES; c++) begin
-        last_span_q[c].valid <= 1'b0;
-      end
+      last_valid_q <= '0;
     end else begin
       for (int c = 0; c < CORES; c++) begin
         if (core_load[c]) begin
-          last_span_q[c].valid <= 1'b1;
+          last_valid_q[c] <= 1'b1;
         end else if (fe_disp_search_start) begin
-          last_span_q[c].valid <= 1'b0;
+          last_valid_q[c] <= 1'b0;
         end
       end
     end

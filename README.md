@@ -174,6 +174,7 @@ In `make synth` the worst paths start at the result queue macro in lmt_dl (regis
 
 Layout and timing:
 
+- Recovery and removal of the synchronized reset are now timed in every unit build but lmt_reset_sync (Layout, Builds), but only core_idle has been routed with them so far (`make pnr-core_idle`: +14.952 / +0.324 ns slow, +15.066 / +0.233 ns fast). The other passing builds were routed with the reset cut and have not been timed again. The six congested builds now take 30 % utilization and a 0.40 placement density, and none of them has run to the end with it yet.
 - Layout (`make pnr`): 35 of the 45 builds pass on this revision, so the routed builds do not cover the block. Layout, Results, gives every build's state, and the 10 misses are below with their best figures.
 - csr_dl routes with 0 DRC and every net on its third attempt, but misses hold by 0.071 ns (slow corner) and 0.022 ns (fast) at one endpoint, the address of the result queue macro.
 - msg_rows and psum_slot missed on their second attempts: msg_rows was stopped in global routing with overflow between its macros, and psum_slot had −0.007 ns setup after global routing before it was stopped in detailed routing.
@@ -224,6 +225,10 @@ Proofs and mutants:
 - At a load average of about 40 on eight cores llr_ptr reached its 600 s timeout in a serial `make formal`, so a busy CI machine can fail the formal stage on time alone.
 - The eqy proof of mutant M17 holds only with lmt_search_rec driving the search start, so it must be run again after a change to that module.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
+
+Work in progress:
+
+- rtl/lmt_core_dispatch.sv and its checker rtl/chk/lmt_core_dispatch_chk.sv (the core router, route FIFO and result merge of the planned two-core lmt_dl) are written but in no file list, so no top builds them. They have not been simulated. Verilator's lint of the unit with its checker gives one SYNCASYNCNET warning on rst_n, and slang's is clean. Whether every dispatched job returns exactly one result, early drops included, has not been checked against the search controller.
 
 ## Repository layout
 

@@ -1023,7 +1023,13 @@ llr_buffer_dl is the build that checks the macro power grid. Every shape of VDD 
 
 Two small builds were routed again with the timed reset, each alone on one core (``make pnr-core_idle`` and ``make pnr-reset_sync`` with ``PNR_CORES=1``). core_idle passes with +14.952 / +0.324 ns slow recovery / removal and +15.066 / +0.233 ns fast, at 4 reset pins, in 2.2 minutes. reset_sync passes with its reset cut, as described under Builds. The other builds that pass were routed with the reset cut, so their recovery and removal are not timed yet.
 
-The other 10 builds have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows, psum_slot, code_ctor, code_ctor_dl, leaf_reduce, psum_ptr, search_cand and result_writer_dl have missed twice or more. llr_slice has had one attempt and was not run again, for machine time. Each is listed with its best figures.
+With 30 % utilization and a 0.40 placement density, search_cand, psum_ptr and result_writer_dl ran to the end of their flows, each with two cores beside two other builds, and the detailed router reached 0 violations in each. Their summaries with ``make pnr-recheck-<build>``, slow setup / hold, slow recovery / removal, fast setup / hold and fast recovery / removal, in ns:
+
+- search_cand passes: 24,248 cells at 29.8 %, +5.102 / +0.938, no reset pin, +8.512 / +0.704, 0 DRC, 121.8 minutes.
+- psum_ptr passes: 19,646 cells at 29.2 %, +2.590 / +0.479, +11.663 / +0.882, +6.921 / +0.199, +13.786 / +0.443, 0 DRC, 148.4 minutes.
+- result_writer_dl misses: 23,449 cells at 32.9 %, +3.609 / +0.404, +12.046 / +0.905, +8.664 / −0.054 (−0.341 total), +13.936 / +0.429, 0 DRC, 104.3 minutes. Its third attempt, listed below.
+
+So 37 of the 45 builds pass. The other 8 builds have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows, psum_slot, code_ctor, code_ctor_dl, leaf_reduce, psum_ptr, search_cand and result_writer_dl have missed twice or more. llr_slice has had one attempt and was not run again, for machine time. Each is listed with its best figures.
 
 .. list-table:: Builds without a pass on this revision
    :header-rows: 1
@@ -1054,7 +1060,7 @@ The other 10 builds have no pass on this revision. A build that was stopped befo
      - second attempt stopped in detailed routing, a miss
      - The first attempt was stopped in detailed routing, after +4.774 / +0.724 ns slow setup / hold after global routing (24,192 instances at 39.7 %). The second, started late in the round, had +4.774 ns setup and no hold violation after global routing and was stopped in its second iteration of detailed routing, at about 20,000 violations, when the round closed.
    * - result_writer_dl
-     - second attempt stopped in detailed routing, a miss
+     - third attempt routed with 0 DRC, misses fast hold by 0.054 ns (above); the earlier attempts follow
      - The first attempt, earlier on this revision, was stopped in placement or after clock tree synthesis. The second had +3.001 ns setup and no hold violation after global routing (23,365 instances at 44 %), and was stopped when the round closed, in the detailed router's repair of its last violation (one left after 31 iterations on stubborn tiles).
    * - psum_ptr
      - second attempt stopped in detailed routing, a miss

@@ -2,7 +2,7 @@
 
 Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar codes, written in SystemVerilog for IHP SG13G2 at 64 MHz. The code is a run-time property of each job: list size 1, 2, 4 or 8, mother code length 32 to 1024 and any 3GPP TS 38.212 rate-matching mode (puncturing, shortening, repetition). Two variants share one decoder core. lmt_dl serves a UE modem and decodes a whole downlink control search space from one descriptor. lmt_ul serves a base-station receiver and walks a ring of uplink control jobs in memory. A fixed-point Python model is the bit-exact reference for every decision, metric and result.
 
-This is release 1.0, which the VERSION register reports as 0x00010000. Every feature is built and tested at the top level, and no data corruption or hang is known. The layout is not complete: 35 of the 45 unit builds of `make pnr` pass, and the others are listed under Known issues with their best figures.
+This is release 1.0, which the VERSION register reports as 0x00010000. Every feature is built and tested at the top level, and no data corruption or hang is known. The layout is not complete: 37 of the 45 unit builds of `make pnr` pass, and the others are listed under Known issues with their best figures.
 
 ```
   lmt_dl                                       lmt_ul
@@ -163,7 +163,7 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 | largest units, lmt_dl / lmt_ul (`make synth`, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +4.55 / +6.15 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +4.53 / +4.53 / +7.14 / +6.82 ns, no failing endpoint, no input-to-output path | no negative slack |
-| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 35 of 45 on this revision | all 45 |
+| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 37 of 45 on this revision | all 45 |
 | synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | 30 of the 30 builds with a reset and a control output | all |
 | the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | 9 and 16 control outputs, none unknown | all known |
 | one L = 8 search test (low_half_then_bit_zero_list_size_8, 2,031 cycles) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top`) | passes, 228 s of simulation | passes |
@@ -174,12 +174,12 @@ In `make synth` the worst paths start at the result queue macro in lmt_dl (regis
 
 Layout and timing:
 
-- Recovery and removal of the synchronized reset are now timed in every unit build but lmt_reset_sync (Layout, Builds), but only core_idle has been routed with them so far (`make pnr-core_idle`: +14.952 / +0.324 ns slow, +15.066 / +0.233 ns fast). The other passing builds were routed with the reset cut and have not been timed again. The six congested builds now take 30 % utilization and a 0.40 placement density, and none of them has run to the end with it yet.
-- Layout (`make pnr`): 35 of the 45 builds pass on this revision, so the routed builds do not cover the block. Layout, Results, gives every build's state, and the 10 misses are below with their best figures.
+- Recovery and removal of the synchronized reset are now timed in every unit build but lmt_reset_sync (Layout, Builds), but only core_idle, psum_ptr and result_writer_dl have been timed with them so far (Layout, Results). The other passing builds were routed with the reset cut and have not been timed again. The six congested builds now take 30 % utilization and a 0.40 placement density. search_cand, psum_ptr and result_writer_dl ran to the end with it, with 0 DRC, and code_ctor, code_ctor_dl and llr_slice have not been run with it yet.
+- Layout (`make pnr`): 37 of the 45 builds pass on this revision, so the routed builds do not cover the block. Layout, Results, gives every build's state, and the 8 misses are below with their best figures.
 - csr_dl routes with 0 DRC and every net on its third attempt, but misses hold by 0.071 ns (slow corner) and 0.022 ns (fast) at one endpoint, the address of the result queue macro.
 - msg_rows and psum_slot missed on their second attempts: msg_rows was stopped in global routing with overflow between its macros, and psum_slot had −0.007 ns setup after global routing before it was stopped in detailed routing.
 - code_ctor, code_ctor_dl and leaf_reduce were stopped in detailed routing on both attempts, with +6.19, +6.07 and +0.018 ns setup and no hold violation after global routing, and their detailed routers still at 33,000 to 41,000 violations after two hours.
-- psum_ptr, search_cand and result_writer_dl were stopped in detailed routing at the end of their second attempts, with +2.59, +4.77 and +3.00 ns setup and no hold violation after global routing (result_writer_dl with one violation left).
+- result_writer_dl, on its third attempt at 30 % utilization and a 0.40 placement density, routes with 0 DRC and every net, but misses fast hold by 0.054 ns (−0.341 ns total), with +3.609 ns slow setup (`make pnr-result_writer_dl`). psum_ptr and search_cand pass with the same floorplan.
 - llr_slice has had one attempt, stopped in detailed routing with +2.73 ns setup after global routing, and was not run again for machine time.
 - pm_commit passes with 0.4 ns of hold margin instead of the flow's 0.2 ns, because the repair after global routing saw its output ports' hold about 0.3 ns better than the routed build has it.
 - The lmt_dl builds that passed on an intermediate revision took their port budgets from its netlist and have not been timed again with this revision's, which are at most 0.23 ns tighter, less than each build's slack.

@@ -1029,7 +1029,7 @@ With 30 % utilization and a 0.40 placement density, search_cand, psum_ptr and re
 - psum_ptr passes: 19,646 cells at 29.2 %, +2.590 / +0.479, +11.663 / +0.882, +6.921 / +0.199, +13.786 / +0.443, 0 DRC, 148.4 minutes.
 - result_writer_dl misses: 23,449 cells at 32.9 %, +3.609 / +0.404, +12.046 / +0.905, +8.664 / −0.054 (−0.341 total), +13.936 / +0.429, 0 DRC, 104.3 minutes. Its third attempt, listed below.
 
-So 37 of the 45 builds pass. The other 8 builds have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows, psum_slot, code_ctor, code_ctor_dl, leaf_reduce, psum_ptr, search_cand and result_writer_dl have missed twice or more. llr_slice has had one attempt and was not run again, for machine time. Each is listed with its best figures.
+So 37 of the 45 builds pass. The other 8 builds have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows, psum_slot, code_ctor, code_ctor_dl, leaf_reduce and result_writer_dl have missed twice or more. llr_slice has had one attempt and was not run again, for machine time. Each is listed with its best figures.
 
 .. list-table:: Builds without a pass on this revision
    :header-rows: 1
@@ -1056,15 +1056,9 @@ So 37 of the 45 builds pass. The other 8 builds have no pass on this revision. A
    * - llr_slice
      - first attempt stopped in detailed routing
      - +2.729 ns setup after global routing, with hold repaired at one endpoint, 29,245 instances at 42 %. It was stopped after 1 h 40 min in the first iteration of detailed routing, at 39,702 violations, to give the machine to the builds closer to the end. Not run again.
-   * - search_cand
-     - second attempt stopped in detailed routing, a miss
-     - The first attempt was stopped in detailed routing, after +4.774 / +0.724 ns slow setup / hold after global routing (24,192 instances at 39.7 %). The second, started late in the round, had +4.774 ns setup and no hold violation after global routing and was stopped in its second iteration of detailed routing, at about 20,000 violations, when the round closed.
    * - result_writer_dl
      - third attempt routed with 0 DRC, misses fast hold by 0.054 ns (above); the earlier attempts follow
      - The first attempt, earlier on this revision, was stopped in placement or after clock tree synthesis. The second had +3.001 ns setup and no hold violation after global routing (23,365 instances at 44 %), and was stopped when the round closed, in the detailed router's repair of its last violation (one left after 31 iterations on stubborn tiles).
-   * - psum_ptr
-     - second attempt stopped in detailed routing, a miss
-     - The first attempt, earlier on this revision, was stopped in placement or after clock tree synthesis. The second had +2.594 ns setup and no hold violation after global routing (19,618 instances at 39 %), and was stopped at the end of the round in detailed routing, in its third iteration at about 23,000 violations.
 
 .. list-table:: Synthesized, with the Yosys cell count of the flow's synthesis (``make pnr-synth-<build>`` or the synthesis step of ``make pnr-<build>``)
    :header-rows: 1

@@ -228,7 +228,7 @@ Proofs and mutants:
 
 Work in progress:
 
-- rtl/lmt_core_dispatch.sv and its checker rtl/chk/lmt_core_dispatch_chk.sv (the core router, route FIFO and result merge of the planned two-core lmt_dl) are written but in no file list, so no top builds them. They have not been simulated. Verilator's lint of the unit with its checker gives one SYNCASYNCNET warning on rst_n, and slang's is clean. Whether every dispatched job returns exactly one result, early drops included, has not been checked against the search controller.
+- rtl/lmt_core_dispatch.sv and its checker rtl/chk/lmt_core_dispatch_chk.sv (the core router, route FIFO and result merge of the planned two-core lmt_dl) are written but in no file list, so no top builds them. Their unit test (dv/unit/core_dispatch, in `make test-unit`) checks the unit against its own rules from its ports on two 2,000-token random runs and directed cases at two cores and one. It does not check the unit inside lmt_dl. Verilator's lint of the unit with its checker gives one SYNCASYNCNET warning on rst_n, and slang's is clean. Whether every dispatched job returns exactly one result, early drops included, has not been checked against the search controller.
 
 ## Repository layout
 

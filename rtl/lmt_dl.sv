@@ -46,10 +46,11 @@ module lmt_dl
   output logic irq
 );
 
-  // Tokens that both cores can hold from intake to result, seven each with
-  // the router's output slot, so that the route FIFO never fills while a core
-  // could take one.
-  localparam int ROUTE_DEPTH = 14;
+  // Tokens that both cores can hold from intake to result, six each, so that
+  // the route FIFO never fills while a core could take one. A router slot is
+  // loaded only when its core's code construction is idle, so the slot adds
+  // nothing to a core's six.
+  localparam int ROUTE_DEPTH = 12;
 
   logic rst_sync_n;
 

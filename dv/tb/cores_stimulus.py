@@ -10,7 +10,7 @@ from lmt_model.search import Config
 from dl_stimulus import Transmission, make_search
 
 CORES = 2
-ROUTE_DEPTH = 14
+ROUTE_DEPTH = 12
 RESULT_QUEUE = 16
 RUN_IDLE = 0
 LLR_BUFFER = 8192

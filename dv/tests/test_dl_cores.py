@@ -144,17 +144,16 @@ async def short_behind_long(dut):
 @cocotb.test()
 async def route_fifo_full(dut):
     """Forty short candidates on one span with the result reads held back: the result queue fills with hits,
-    both cores stall at their result ports, and the route FIFO holds its fourteen tokens while the next token
+    both cores stall at their result ports, and the route FIFO holds its twelve tokens while the next token
     waits in the search controller.
 
     The FIFO's fill level is not visible at the ports, and the dispatch unit has no public signals. We count
     it as tokens offered to a core less results merged, from the cores' job handshakes and the record stage's
-    count, and require it at fourteen for at least 2,000 cycles with a token waiting."""
+    count, and require it at twelve for at least 2,000 cycles with a token waiting."""
     env, generator, watch = await start(dut, 604)
     env.pause_reader()
-    # Jobs on distinct spans hold at most six tokens a core, because rate
-    # recovery waits for a free channel half. Reuse jobs need no half, so
-    # every candidate here has the same span and each core holds seven.
+    # Every candidate has the same span, so that every job after a core's
+    # first reuses that core's channel LLRs and reads nothing.
     spans = [(108, 0)] * 40
     case = make_search(generator, tag=4, rnti=RNTI, k_size=36, spans=spans,
                        transmissions=hits(RNTI, 0, snr_db=None))
@@ -524,10 +523,7 @@ CASES = [
 ]
 
 # failing cases stay in the suite, each with its reason
-XFAIL = {
-    "route_fifo_full": "with the result path stalled the two cores hold twelve tokens of these short one-span "
-                       "candidates, so the route FIFO of fourteen does not fill in this case",
-}
+XFAIL = {}
 
 
 @pytest.mark.parametrize("case", marked(CASES, XFAIL))

@@ -100,7 +100,7 @@ search_dup_BUDGET_FROM = lmt_dl
 PNR_BUILDS += core_dispatch
 core_dispatch_TOP = lmt_core_dispatch
 core_dispatch_FLIST = rtl/lmt_dl.f
-core_dispatch_PARAMS = CORES 2 ROUTE_DEPTH 14
+core_dispatch_PARAMS = CORES 2 ROUTE_DEPTH 12
 core_dispatch_LAYOUT = PNR_UTILIZATION=40
 core_dispatch_BUDGET_FROM = lmt_dl
 

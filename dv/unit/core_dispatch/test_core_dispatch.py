@@ -18,7 +18,7 @@ for folder in (ROOT / "dv" / "tb",):
         sys.path.insert(0, str(folder))
 
 CORES = int(os.environ.get("LMT_DISPATCH_CORES", "2"))
-ROUTE_DEPTH = int(os.environ.get("LMT_DISPATCH_ROUTE_DEPTH", "14"))
+ROUTE_DEPTH = int(os.environ.get("LMT_DISPATCH_ROUTE_DEPTH", "12"))
 RES_DATA_W = 64
 
 # lmt_job_t and lmt_res_hdr_t, first field at the top

@@ -367,18 +367,21 @@ older token, so the waits cannot form a cycle.
 
 The FIFO is as deep as the number of tokens that both cores and their slots can
 hold, so that it never fills while a core could still take a token. The router
-stops dispatch when it is full. We count the tokens that one core can hold from
-the acceptance of the token (``fe_core_job_valid`` and ``core_fe_job_ready``)
-to the handshake of its last result beat. Code construction takes a token only
-when idle and keeps it until rate recovery and the tree sequencer have both
-taken their prepared tokens. Rate recovery keeps an in-flight count from its
-token to the decode start and takes no token at two. Every job that has left
-code construction but not started decoding is therefore in rate recovery, and
-the sequencer's second schedule half adds nothing. From the decode start a job
-holds a message half of the partial sums until the result writer's traceback
-releases it, and there are two halves. The CRC unit's output queue of two lies
-inside that span. The result writer takes one job at a time and keeps it after
-the traceback until the last beat has left.
+stops dispatch when it is full. We count the tokens that one core and its slot
+can hold from the push into the FIFO to the handshake of the last result beat.
+A core's ready is its code construction's idle state (``ctor_fe_job_ready``),
+and the router loads a slot only when the core is free, so code construction is
+idle whenever its slot holds a token. Code construction takes tokens from the
+slot alone, and the two therefore hold at most one token between them. Code
+construction keeps its token until rate recovery and the tree sequencer have
+both taken their prepared tokens. Rate recovery keeps an in-flight count from
+its token to the decode start and takes no token at two. Every job that has
+left code construction but not started decoding is therefore in rate recovery,
+and the sequencer's second schedule half adds nothing. From the decode start a
+job holds a message half of the partial sums until the result writer's
+traceback releases it, and there are two halves. The CRC unit's output queue of
+two lies inside that span. The result writer takes one job at a time and keeps
+it after the traceback until the last beat has left.
 
 .. list-table::
    :header-rows: 1
@@ -386,9 +389,9 @@ the traceback until the last beat has left.
    * - Where
      - Tokens
      - Bound
-   * - Code construction
+   * - Router slot or code construction
      - 1
-     - Ready only when idle
+     - The slot is loaded only while code construction is idle
    * - Rate recovery, walk to output queue
      - 2
      - In-flight count, ``PREP_DEPTH`` = 2
@@ -402,27 +405,27 @@ the traceback until the last beat has left.
    * - Result writer after the traceback
      - 1
      - One job at a time
-   * - Router slot
-     - 1
-     - Pushed into the route FIFO when taken
    * - One core with its slot
-     - 7
+     - 6
      - Sum of the rows above
    * - Both cores, ``ROUTE_DEPTH``
-     - 14
+     - 12
      - Twice one core
 
 The rows of one core are all reached at once when the merge takes nothing from
 it (the other core is at the head, or the result queue is full). Job A is in the
 result writer after its traceback, B and C wait in the CRC unit's output queue
-with both message halves, D and E are recovered with their schedules built, F is
-in code construction waiting for rate recovery, and G waits in the slot. We
-worked this case through the RTL, and the cover point ``c_route_full`` of ``make
-coverage`` shows whether a test reaches the full FIFO. The read port computes
-ages modulo 16 from the 4-bit job id. That is exact while at most 16 tokens are
-in flight, and here there are at most 15, the 14 in the FIFO and one in the
-search controller's issue register. A deeper FIFO would need a wider
-``JOB_ID_W``.
+with both message halves, D and E are recovered with their schedules built, and
+F is in code construction waiting for rate recovery. The slot stays empty,
+because the core has not been ready since it took F, so the next token waits in
+the search controller's issue register until the other core is free or F moves
+on. test_dl_cores[route_fifo_full] holds the result reads back and measures
+twelve tokens in the FIFO with a token waiting, and the cover point
+``c_route_full`` of ``make coverage`` records the full FIFO. The read port
+computes ages modulo 16 from the 4-bit job id. That is exact while at most 16
+tokens are in flight, and here there are at most 13, the 12 in the FIFO and one
+in the search controller's issue register. A FIFO deeper than 15 would need a
+wider ``JOB_ID_W``.
 
 LLR buffer read port
 ^^^^^^^^^^^^^^^^^^^^

@@ -42,7 +42,7 @@ A unit's ports become the build's pins. A unit that faces the block's ports or a
      - lmt_search_dup
      - duplicate table of the first eight hits and its comparators
    * - core_dispatch
-     - lmt_core_dispatch, CORES = 2, ROUTE_DEPTH = 14
+     - lmt_core_dispatch, CORES = 2, ROUTE_DEPTH = 12
      - router of job tokens to the two cores, route FIFO and result merge
    * - llr_port
      - lmt_llr_port, CORES = 2
@@ -1199,7 +1199,7 @@ In this round code_ctor and code_ctor_dl ran to the end of their flows at 30 % u
      - this revision
    * - core_dispatch
      - 1,811
-     - this revision at ROUTE_DEPTH = 8 (the build is at 14), 258 of them in the route FIFO, 679 pins
+     - this revision at ROUTE_DEPTH = 8, 258 of them in the route FIFO, 679 pins. The build is now at 12. Its routed row above was routed at 14, and the build will be routed again
    * - llr_port
      - 210
      - this revision, 332 pins

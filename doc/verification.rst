@@ -459,7 +459,7 @@ The test plan's cover points are SystemVerilog cover properties in four cover mo
 
 Verilator counts a cover property under ``--coverage-user`` on the page v_user/<module>, with its label as the comment. It merges the points of one source line over every instance, so a property that several units need (a reset while busy) is written once for each unit, and the points of lmt_core_cov and lmt_pm_unit_cov add up over both tops. The report names a point by its instance and label, for example u_core_cov.c_leaf_spc_l8.
 
-dv/cover_points.txt lists every cover property of the tops, 131 in all, and ``make coverage`` requires the 128 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and the report fails if it is ever hit, because its reason is then wrong.
+dv/cover_points.txt lists every cover property of the tops, 131 in all, and ``make coverage`` requires the 129 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and the report fails if it is ever hit, because its reason is then wrong.
 
 .. list-table::
    :header-rows: 1
@@ -589,7 +589,7 @@ Results
      - 905 of 905 (100 %)
      - 1,606 of 1,606 (100 %)
 
-These are the figures of the test stage of one ``bash .ci/run`` with eight workers, on the two-core revision before the traceback's pair walk got its reset, counted from the first reset release. All 535 cases of ``make test`` passed but the one expected failure (test_dl_cores[route_fifo_full]), every line and branch point that is not excluded was hit, all 128 cover points that are listed and not excluded were hit, no excluded point was hit, and each of the 30 lines of dv/coverage_exclusions.txt matches at least one point. The first report of that run failed on the cover point of a full route FIFO, which no test reached, and on the check of ``CORES`` at time 0 in lmt_dl, and both are now excluded with their reasons. The one-core and two-core builds of lmt_dl are merged, so a point of lmt_dl counts when either reaches it. Only test_ul_cover[halt_flushes_rejected_jobs] reaches the arm of the uplink writeback that drops the record of a job that never reached the core when the engine halts (lmt_ul_writeback line 256).
+These are the figures of the test stage of one ``bash .ci/run`` with eight workers, on the two-core revision before the traceback's pair walk got its reset, counted from the first reset release. That revision still had a route FIFO of 14. All 535 cases of ``make test`` passed but the one expected failure of the time (test_dl_cores[route_fifo_full]), every line and branch point that is not excluded was hit, all 128 cover points that were listed and not excluded were hit, no excluded point was hit, and each of the 30 lines of dv/coverage_exclusions.txt matches at least one point. The first report of that run failed on the cover point of a full route FIFO, which no test reached at 14, and on the check of ``CORES`` at time 0 in lmt_dl, and both were then excluded with their reasons. The check of ``CORES`` stays excluded. The route FIFO is now 12 deep, test_dl_cores[route_fifo_full] fills it and passes, and ``c_route_full`` is no longer excluded. The one-core and two-core builds of lmt_dl are merged, so a point of lmt_dl counts when either reaches it. Only test_ul_cover[halt_flushes_rejected_jobs] reaches the arm of the uplink writeback that drops the record of a job that never reached the core when the engine halts (lmt_ul_writeback line 256).
 
 Invariants
 ----------

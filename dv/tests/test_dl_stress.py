@@ -486,7 +486,7 @@ async def reset_with_packet_held(dut):
     config = Config(list_size=8)
     await env.configure(config)
     for round_index in range(2):
-        # Two cores hold up to fourteen tokens and read eight spans within the
+        # Two cores hold up to twelve tokens and read eight spans within the
         # second round's wait, which frees the buffer, so the first search has
         # fifteen candidates and the later ones wait for a core.
         await env.search(long_search(generator, 1, 0x1111, config, levels=HELD_LEVELS))

@@ -80,7 +80,7 @@ The interface specification gives the ports, registers and records. sw/lmt_regs.
 - 64 min-sum PEs in eight groups shared by the active paths. Path LLRs of every stage of 32 or more sit in eight banks of SRAM macros with copy-on-write pointers for eight slots. Message rows and the slot log are double-buffered, so the traceback of one job overlaps the decode of the next.
 - Per-path CRC-24C with the RNTI mask, CRC-11 and CRC-6, early termination on the interleaved CRC, and a CRC-aided final choice with a PM gap.
 - lmt_dl: search descriptors through AXI4-Lite, LLR packets on AXI4-Stream bound to their search by tag, candidate dispatch by span end, shared LLR reuse, early drop, a duplicate check against the first eight hits, and exactly one summary per search, also for a search whose packet never comes.
-- lmt_dl with two decoder cores: one token at a time to the core that holds the candidate's channel LLRs or else to core 0, a route FIFO of 14 that restores dispatch order, the LLR buffer's read port shared span by span with the older token first, CAPS[11:9] with the core count and STATUS.busy while either core works.
+- lmt_dl with two decoder cores: one token at a time to the core that holds the candidate's channel LLRs or else to core 0, a route FIFO of 12 that restores dispatch order, the LLR buffer's read port shared span by span with the older token first, CAPS[11:9] with the core count and STATUS.busy while either core works.
 - lmt_ul: descriptor ring walk with prefetch, up to four LLR bursts in flight, the coded-bit interleaver (ilv = 1) for every E up to 8,192, write-back in ring order overlapping the next job, and halt and restart on AXI errors.
 
 ### Uplink subset
@@ -236,8 +236,7 @@ Proofs and mutants:
 
 Two decoder cores (lmt_dl):
 
-- The route FIFO filled in no test, so its cover point (c_route_full) is excluded with that reason. test_dl_cores[route_fifo_full] is an expected failure. With the result path stalled, the two cores hold 12 tokens of its short one-span candidates, so the route FIFO of 14 does not fill in this case. The depth is derived in Lumut-SCL microarchitecture, Two decoder cores, as the most tokens two cores and their router slots can hold.
-- make formal proves the router, route FIFO and merge with free cores at a route FIFO of 4 and two tokens a core, not at lmt_dl's 14 (a proof at 8 did not finish in 1,200 s), and counts searches modulo 4. It assumes that no search starts while a token is offered, which lmt_dl_chk asserts in every two-core simulation.
+- make formal proves the router, route FIFO and merge with free cores at a route FIFO of 4 and two tokens a core, not at lmt_dl's 12 (a proof at 8 did not finish in 1,200 s), and counts searches modulo 4. It assumes that no search starts while a token is offered, which lmt_dl_chk asserts in every two-core simulation.
 - The read port's wait bound is proved only in formal/llr_port.sby, and no simulation assertion bounds a core's wait for the port.
 - The early-drop and column-table cover points of lmt_dl_cov watch core 0 only.
 - test_dl_control[busy_while_a_core_works] reads STATUS.busy while cores work, but in these runs no core was busy after its search had left the job queue, so it checks the job-queue part of busy more than the core part.

@@ -3,14 +3,14 @@
 import pytest
 
 import cocotb
-from cocotb.triggers import RisingEdge, with_timeout
+from cocotb.triggers import FallingEdge, RisingEdge, with_timeout
 from lmt_model.search import Config, Features
 
 from axil import ADDRESS_FIRST, DATA_FIRST, OKAY, SLVERR, TOGETHER
-from core_trace import top_cores
+from core_trace import getter, top_cores
 from dl_env import CAPS, CLOCK_PS, MISSING_SUMMARY_CYCLES, TIMEOUT_UNIT, DlEnv, start_env
 from dl_stimulus import Transmission, aggregation_spans, make_search
-from regs import REGS
+from regs import REGS, put_field
 from top_cases import run_case
 from top_env import VERSION, expect_read, handshake_cycles
 
@@ -45,6 +45,10 @@ SD_CAND_FIELDS = REGS.LMT_DL_SD_CAND_E_MASK | REGS.LMT_DL_SD_CAND_OFF_MASK
 # A write with the address or the data three cycles ahead is answered in about ten cycles, so a write that
 # takes 24 has lost its address or data, which would otherwise show only at the 400,000-cycle watchdog.
 WRITE_CYCLES = 24
+
+# reads a STATUS window must hold, and how long STATUS is read after a search has finished
+MIN_WINDOW_READS = 8
+QUIET_CYCLES = 200
 
 
 def hits(*indices, rnti=RNTI, snr_db=HIGH_SNR):
@@ -270,45 +274,142 @@ async def table_reuse_under_backpressure(dut):
     await env.finish()
 
 
+class CoreActivity:
+    """Which cores are not idle in every cycle, the job tokens the cores take and the job queue's pops.
+
+    Signals are read at the falling edge. STATUS reads are timed by their address handshake, and a read is
+    matched against the two cycles either side of it, so the one-cycle difference does not matter."""
+
+    def __init__(self, env):
+        self.env = env
+        self.cores = top_cores(env.dut)
+        self.working = {}
+        self.taken = {}
+        self.owners = []
+        self.pops = []
+        self.last = None
+        self.task = cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.env.dut
+        idle = [getter(core.core_fe_idle) for core in self.cores]
+        offers = [(getter(core.fe_core_job_valid), getter(core.core_fe_job_ready)) for core in self.cores]
+        pop = getter(dut.csr_fe_jobq_pop)
+        falling = FallingEdge(dut.clk)
+        while True:
+            await falling
+            cycle = self.env.cycle
+            for index, (valid, ready) in enumerate(offers):
+                if valid() and ready():
+                    self.owners.append((cycle, index))
+            if pop():
+                self.pops.append(cycle)
+            self.working[cycle] = tuple(not flag() for flag in idle)
+            self.taken[cycle] = len(self.owners)
+            self.last = cycle
+
+    def throughout(self, cycle, condition):
+        return all(moment in self.working and condition(moment) for moment in range(cycle - 2, cycle + 3))
+
+    def history(self, since):
+        """Token owners and the cycles where the set of working cores changes, relative to since."""
+        owners = [(cycle - since, core) for cycle, core in self.owners if cycle >= since]
+        changes = []
+        previous = None
+        for cycle in range(since, self.last + 1):
+            now = self.working.get(cycle)
+            if now is not None and now != previous:
+                changes.append((cycle - since, [index for index, busy in enumerate(now) if busy]))
+                previous = now
+        pops = [cycle - since for cycle in self.pops if cycle >= since]
+        return f"tokens taken (cycle, core) {owners}, working cores from cycle {changes}, job queue pops {pops}"
+
+
+async def status_until_quiet(env, activity, accepted):
+    """STATUS read back to back until QUIET_CYCLES after it shows an empty job queue with both cores idle."""
+    reads = []
+    quiet = None
+    while quiet is None or env.cycle - quiet < QUIET_CYCLES:
+        data = await env.read_value(REGS.LMT_STATUS)
+        reads.append((accepted["ar"][-1], data))
+        if data & REGS.LMT_DL_STATUS_JOBQ_MASK or any(activity.working[activity.last]):
+            quiet = None
+        elif quiet is None:
+            quiet = env.cycle
+        assert len(reads) < 20_000, "the search did not finish"
+    return reads
+
+
 @cocotb.test()
 async def busy_while_a_core_works(dut):
-    """STATUS is read back to back while two searches decode with the reader stopped: every read taken while a
-    core is not idle, two cycles either side included, shows STATUS.busy."""
+    """STATUS is read back to back through two L = 8 searches with the reader stopped. Every read taken while a
+    core is not idle, two cycles either side included, must show busy. Each search ends with one core decoding
+    alone after the last token has been taken, and every read in that window must show busy. Once the summary
+    is queued and both cores are idle, busy must read 0 while the records still wait in the result queue.
+
+    Search 1 has c0 (E = 108, N = 128) and c1 (E = 864, N = 512) with the same span end, so c1 is dispatched
+    three cycles after c0, while core 0 builds c0's tables and is not free. c1 goes to core 1, which decodes it
+    alone for about 290 cycles after core 0 has finished. Search 2 has one N = 512 candidate, which goes to
+    core 0 by the router's rule. The case fails when either window holds fewer than MIN_WINDOW_READS reads.
+
+    Note that a search leaves the job queue only when its summary is queued, after its last result, so in
+    these windows the job-queue part of busy is set as well. The two parts cannot be told apart at the ports.
+    The log counts the reads in which a core worked while the job queue read empty."""
     env, generator = await start_env(dut, 54, reader=False)
-    idle = [core.core_fe_idle for core in top_cores(dut)]
-    working = set()
-
-    async def sample():
-        while True:
-            await RisingEdge(dut.clk)
-            if not all(int(flag.value) for flag in idle):
-                working.add(env.cycle)
-
-    sampler = cocotb.start_soon(sample())
+    activity = CoreActivity(env)
     accepted = {"ar": []}
     watcher = cocotb.start_soon(handshake_cycles(env, accepted))
     config = Config(list_size=8)
     await env.configure(config)
-    for tag in (1, 2):
-        await env.search(simple_search(generator, tag, levels=(4, 2, 1, 1, 2, 8), config=config))
-    # reads go on for 200 cycles after the job queue is seen empty
-    reads = []
-    drained = None
-    while drained is None or env.cycle - drained < 200:
-        data = await env.read_value(REGS.LMT_STATUS)
-        reads.append((accepted["ar"][-1], data))
-        if data & REGS.LMT_DL_STATUS_JOBQ_MASK:
-            drained = None
-        elif drained is None:
-            drained = env.cycle
-        assert len(reads) < 20_000, "the job queue did not drain"
+    plans = [(1, [(108, 756), (864, 0)], 1), (2, [(864, 0)], 0)]
+    records = 0
+    problems = []
+    for tag, spans, alone in plans:
+        # the long candidate carries the DCI, and c0 of search 1 lies inside it
+        case = make_search(generator, tag=tag, rnti=RNTI, k_size=64, spans=spans,
+                           transmissions=[Transmission(len(spans) - 1, RNTI, None)], config=config)
+        since = env.cycle
+        first = len(activity.owners)
+        entry = await env.search(case)
+        reads = await status_until_quiet(env, activity, accepted)
+        records += len(entry.expected)
+        last = first + len(spans)
+        only = tuple(index == alone for index in range(len(activity.cores)))
+
+        def working(moment):
+            return any(activity.working[moment])
+
+        def alone_after_dispatch(moment):
+            return activity.taken[moment] >= last and activity.working[moment] == only
+
+        def quiet(moment):
+            return not working(moment) and activity.pops and moment > activity.pops[-1] + 2
+
+        busy_reads = [(cycle, data) for cycle, data in reads if activity.throughout(cycle, working)]
+        window = [(cycle, data) for cycle, data in reads if activity.throughout(cycle, alone_after_dispatch)]
+        idle_reads = [(cycle, data) for cycle, data in reads if activity.throughout(cycle, quiet)]
+        history = activity.history(since)
+        cocotb.log.info(f"search {tag}: {len(reads)} STATUS reads, {len(busy_reads)} while a core worked, "
+                        f"{len(window)} while core {alone} alone worked after the last token was taken, "
+                        f"{len(idle_reads)} after the summary with both cores idle; reads while a core worked "
+                        f"and the job queue read empty: "
+                        f"{sum(not data & REGS.LMT_DL_STATUS_JOBQ_MASK for _, data in busy_reads)}\n{history}")
+        if len(window) < MIN_WINDOW_READS:
+            problems.append(f"search {tag}: {len(window)} reads while core {alone} alone worked after dispatch, "
+                            f"at least {MIN_WINDOW_READS} needed; {history}")
+        if len(idle_reads) < MIN_WINDOW_READS:
+            problems.append(f"search {tag}: {len(idle_reads)} reads after the summary with both cores idle; {history}")
+        wrong = [(cycle - since, f"{data:#x}") for cycle, data in busy_reads if not data & REGS.LMT_DL_STATUS_BUSY]
+        if wrong:
+            problems.append(f"search {tag}: STATUS.busy clear while a core worked, (cycle, STATUS) {wrong[:8]}")
+        want = put_field(records, REGS.LMT_DL_STATUS_RESQ_MASK)
+        wrong = [(cycle - since, f"{data:#x}") for cycle, data in idle_reads if data != want]
+        if wrong:
+            problems.append(f"search {tag}: STATUS after the summary with both cores idle should read {want:#x}, "
+                            f"(cycle, STATUS) {wrong[:8]}")
     watcher.cancel()
-    sampler.cancel()
-    covered = [(cycle, data) for cycle, data in reads if all(c in working for c in range(cycle - 2, cycle + 3))]
-    wrong = [(cycle, f"{data:#x}") for cycle, data in covered if not data & REGS.LMT_DL_STATUS_BUSY]
-    cocotb.log.info(f"{len(reads)} STATUS reads, {len(covered)} of them while a core was not idle")
-    assert covered, "no STATUS read was taken while a core was not idle"
-    assert not wrong, f"STATUS.busy clear while a core was not idle, (cycle, STATUS): {wrong[:8]}"
+    activity.task.cancel()
+    assert not problems, "\n".join(problems)
     env.start_reader()
     await env.finish()
 

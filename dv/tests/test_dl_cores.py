@@ -230,35 +230,48 @@ async def early_drop_while_other_reads(dut):
 # cores freeing together
 @cocotb.test()
 async def both_cores_free_together(dut):
-    """Searches of 32 K = 64 candidates of random E, back to back, until both cores have raised their job
-    ready in the same cycle with a token waiting (at most 40 searches). A core's ready rises a few
-    cycles after its rate recovery or at its next decode start, and the read port serializes recoveries, so
-    the coincidence needs decodes of different lengths to line up, and it cannot be created from the ports:
-    the probe finds it. The router must still offer each token to one core and hold it there, which the
-    handshake checkers assert, and no record may change."""
+    """Both cores raise their job ready in the same cycle while the next token waits in the search controller.
+    The router must then offer that token to one core and hold it there, which the handshake checkers assert.
+    Both cores are free, and neither had the token's span last, so the token must go to core 0. No record may
+    change.
+
+    A core's ready is its code construction's idle state. We run a warm-up search of the same K first, so
+    that neither core rebuilds its column table, and then c0 (E = 864, N = 512), c1 (E = 108, N = 128) and c2
+    (E = 432), whose spans end together. c0 goes to core 0, and c1 to core 1 three cycles later, because the
+    router waits a cycle after an acceptance and core 0 is busy with c0's tables. c2 waits, since neither
+    core is free. In the measurement run code construction took 26 cycles at N = 512 and 23 at N = 128 or
+    256, so the two readies rose together 26 cycles after core 0 took c0, and c2 went to core 0 two cycles
+    later.
+
+    The coincidence depends on those two latencies and the three-cycle gap. When either changes, the case
+    fails with the cycles it saw, and a pair of lengths whose latencies differ by the new gap must be chosen."""
     env, generator, watch = await start(dut, 607)
-    cases = []
-    for tag in range(40):
-        sizes = [int(e_size) for e_size in generator.integers(72, 400, 32)]
-        spans, offset = [], 0
-        for e_size in sizes:
-            if offset + e_size > 8192:
-                break
-            spans.append((e_size, offset))
-            offset += e_size
-        case = make_search(generator, tag=tag + 1, rnti=RNTI, k_size=64, spans=spans,
-                           transmissions=hits(RNTI, *range(0, len(spans), 4), snr_db=None))
-        cases.append(case)
-        await env.search(case)
-        await env.wait_idle()
-        if any(waiting for _, waiting in watch.both_ready_rises):
-            break
+    config = Config(list_size=8)
+    await env.configure(config)
+    warm = make_search(generator, tag=1, rnti=RNTI, k_size=64, spans=[(108, 756), (864, 0)],
+                       transmissions=hits(RNTI, 1, snr_db=None), config=config)
+    await env.search(warm)
+    await env.wait_idle()
+    case = make_search(generator, tag=2, rnti=RNTI, k_size=64, spans=[(864, 0), (108, 756), (432, 432)],
+                       transmissions=hits(RNTI, 0, snr_db=None), config=config)
+    since = env.cycle
+    await env.search(case)
     await env.finish()
-    finish_checks(watch, cases)
-    cocotb.log.info(f"both readies rising together (cycle, token waiting) after {len(cases)} searches: "
-                    f"{watch.both_ready_rises}")
-    assert any(waiting for _, waiting in watch.both_ready_rises), \
-        "the cores never raised their job ready in the same cycle with a token waiting"
+    finish_checks(watch, [warm, case])
+    tokens = {token.cand: token for token in watch.of_search(2)}
+    rises = [(cycle, waiting) for cycle, waiting in watch.both_ready_rises if cycle >= since]
+    base = tokens[0].taken if 0 in tokens and tokens[0].taken is not None else since
+    seen = (f"relative to core 0 taking c0: tokens (candidate, core, offered, taken) "
+            f"{[(token.cand, token.core, token.offered - base, token.taken - base) for token in tokens.values()]}, "
+            f"ready rises of core 0 {[cycle - base for cycle in watch.logs[0].ready_rises if cycle >= since]} "
+            f"and core 1 {[cycle - base for cycle in watch.logs[1].ready_rises if cycle >= since]}, "
+            f"both together (cycle, token waiting) {[(cycle - base, waiting) for cycle, waiting in rises]}")
+    cocotb.log.info(seen)
+    assert [tokens[cand].core for cand in (0, 1)] == [0, 1], f"c0 and c1 should go to cores 0 and 1; {seen}"
+    together = [cycle for cycle, waiting in rises if waiting]
+    assert together, f"the cores never raised their job ready in the same cycle with a token waiting; {seen}"
+    assert tokens[2].core == 0 and tokens[2].offered > together[0], \
+        f"c2 should go to core 0 after both readies rose; {seen}"
 
 
 # buffer release

@@ -239,8 +239,8 @@ Two decoder cores (lmt_dl):
 - make formal proves the router, route FIFO and merge with free cores at a route FIFO of 4 and two tokens a core, not at lmt_dl's 12 (a proof at 8 did not finish in 1,200 s), and counts searches modulo 4. It assumes that no search starts while a token is offered, which lmt_dl_chk asserts in every two-core simulation.
 - The read port's wait bound is proved only in formal/llr_port.sby, and no simulation assertion bounds a core's wait for the port.
 - The early-drop and column-table cover points of lmt_dl_cov watch core 0 only.
-- test_dl_control[busy_while_a_core_works] reads STATUS.busy while cores work, but in these runs no core was busy after its search had left the job queue, so it checks the job-queue part of busy more than the core part.
-- test_dl_cores[both_cores_free_together] runs up to 40 random searches until both cores raise ready in the same cycle with a token waiting, and fails if none does, so a change of the core's timing can make it fail without a fault.
+- The core part of STATUS.busy cannot be seen at the ports. A search leaves the job queue only when its summary is queued, after its last result, so the job-queue part of busy covers every cycle in which a core works. test_dl_control[busy_while_a_core_works] reads busy in windows where only core 0 or only core 1 works and after both are idle, but it would still pass if busy left out the cores.
+- test_dl_cores[both_cores_free_together] lines up the two cores' readies with code construction latencies measured on this RTL (26 cycles at N = 512, 23 at N = 128) and the three-cycle gap between the two dispatches. A change of either makes it fail with the cycles it saw, without a fault, and its lengths must then be chosen again.
 - The result merge passes the head core's result to the record stage through logic only, without a register.
 - A core can take a token only every third cycle, because the router waits a cycle after every acceptance before it counts the core free again. This is far above the decode rate.
 - The scheduling durations of dv/conftest.py for the lmt_dl cases were measured at one core and are high at two.

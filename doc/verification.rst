@@ -403,7 +403,7 @@ The list map is exact. After every fork step the valid positions are 0 to a-1 an
 
 The copy-on-write rule is stated against a ghost. For every slot and stage the ghost keeps the copy holding the rows that the slot's path wrote or inherited, and whether another path has written that copy since. Every read of a stage by a valid group must use that copy (``copy_s1_q``), its rows must be intact, and ``ptr_q`` must name the same copy for as long as they are. For example, after a fork at L = 2 slot 4 shares slot 0's rows at every stage. The next G step writes both slots' own copies of its stage, and from then on slot 4 reads its own rows at that stage and slot 0's rows above it.
 
-Each property is also a concurrent assertion in the unit's bound checker, which every simulation with the unit runs: the sorter order, count and permutation in lmt_child_sort_chk, the exact merge, the split set and the set ranks in lmt_survivor_sel_chk (at every list size), the list map and the composed sources in lmt_path_mgr_chk, and the copy-on-write rule in lmt_llr_mem_chk, where RAM stages are checked too. Yosys takes only single-expression properties, so the harnesses state the same properties as immediate assertions. The ghosts in the checkers build their next state in variables and register it whole, because Verilator let a later iteration of a loop of nonblocking writes to a packed array read an earlier iteration's value (seen in test_dl_search[list_size_8] after the second fork step of an SPC leaf). The two-core proofs have theirs too: lmt_core_dispatch_chk asserts the held offers, the FIFO bound, the reuse rule and that every merged result carries the FIFO head's id, and lmt_llr_port_chk the single reader, the owner's hold, the older-first grant and the stable request. The read port's wait bound has no assertion.
+Each property is also a concurrent assertion in the unit's bound checker, which every simulation with the unit runs: the sorter order, count and permutation in lmt_child_sort_chk, the exact merge, the split set and the set ranks in lmt_survivor_sel_chk (at every list size), the list map and the composed sources in lmt_path_mgr_chk, and the copy-on-write rule in lmt_llr_mem_chk, where RAM stages are checked too. Yosys takes only single-expression properties, so the harnesses state the same properties as immediate assertions. The ghosts in the checkers build their next state in variables and register it whole, because Verilator let a later iteration of a loop of nonblocking writes to a packed array read an earlier iteration's value (seen in test_dl_search[list_size_8] after the second fork step of an SPC leaf). The two-core proofs have theirs too: lmt_core_dispatch_chk asserts the held offers, the FIFO bound, the reuse rule and that every merged result carries the FIFO head's id, and lmt_llr_port_chk the single reader, the owner's hold, the older-first grant, the stable request and a core's wait for the port. A waiting core sits out at most one span of the other core (8,192 LLRs at eight a cycle) plus the grant cycle and the cycle in which the owner drops its request, 1,026 cycles.
 
 Two limits apply. A proof of both sorters and the merge together did not finish in 200 s with any of the solvers, so the sorter and the merge are proved apart, and the merge proof assumes ordered inputs. The set ranks are proved only for inputs with distinct valid children. With two identical children the network may order the copy that the split did not pick, and then a rank can be wrong. The PM unit never makes such inputs, and the path manager's checker asserts distinct (parent, kind) survivors.
 
@@ -483,8 +483,8 @@ dv/cover_points.txt lists every cover property of the tops, 131 in all, and ``ma
      - An early drop finds the next job prepared, and a prepared next job takes its first step exactly at the bound of eight cycles (see Targets).
    * - u_core_cov.c_early_drop_dec_queued, c_early_drop_dec_queued_at_bound
      - The same two with a decision in the PM unit's queue to the CRC unit in the drop cycle.
-   * - u_dl_cov.c_early_drop_resq_full, c_early_drop_resq_full_at_bound
-     - The same two with the result queue of csr_dl full in the drop cycle. These read the sequencer's checker inside the core, because the core's cover module cannot see the result queue.
+   * - u_dl_cov.c_early_drop_resq_full, c_early_drop_resq_full_at_bound, and the same with _core1
+     - The same two with the result queue of csr_dl full in the drop cycle, on core 0 and on core 1. These read the sequencer's checker inside each core, because the core's cover module cannot see the result queue.
    * - u_core_cov.c_shared_llr, c_next_job_other_n, c_result_stall
      - A job reuses the channel LLRs of the one before. The next job, of another search or descriptor and with another N, is ready while a decode runs. The front end holds off a result beat.
    * - u_core_cov.c_compact_split_word
@@ -493,8 +493,8 @@ dv/cover_points.txt lists every cover property of the tops, 131 in all, and ``ma
      - Reset is asserted in the cycle after one in which the unit was busy, for code construction, rate recovery, the sequencer, the datapath, the PM unit, the CRC unit and the result writer, the registers, search controller and ingest of lmt_dl, and the registers, fetch and writeback of lmt_ul.
    * - u_dl_cov.c_jobq_full, c_submit_full, c_submit_mid_search, c_resq_full
      - Both job queue entries are in use, a submit finds the queue full, a descriptor is submitted while a search runs, and a record waits on a full result queue.
-   * - u_dl_cov.c_cols_same_k_grant, c_cols_rebuild_waited
-     - The column table is granted to a job of its K while another job still uses it, and a job of another K waits for the table's users to leave before the table is rebuilt (excluded, below).
+   * - u_dl_cov.c_cols_same_k_grant, c_cols_same_k_grant_core1, c_cols_rebuild_waited
+     - The column table of core 0 or core 1 is granted to a job of its K while another job still uses it, and a job of another K waits for the table's users to leave before the table is rebuilt, on either core (excluded, below).
    * - u_dl_cov.c_same_dci, c_dup_flagged, c_dup_unchecked
      - A hit's payload matches an earlier hit of its search, and a hit record carries the duplicate or the not-checked flag.
    * - u_dl_cov.c_summary_header_invalid, c_summary_overflow, c_summary_missing, c_summary_invalid_candidate, c_summary_span_error, c_orphan_packet, c_overflow_packet, c_missing_packet, c_axil_write_error, c_axil_read_error

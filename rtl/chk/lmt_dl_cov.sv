@@ -13,9 +13,6 @@ module lmt_dl_cov
   input logic [RESQ_CNT_W-1:0] resq_count,
   input logic ctrl_csr_rec_valid,
   input logic csr_ctrl_rec_ready,
-  input logic seq_dp_abort,
-  input logic drop_ready,
-  input logic drop_at_bound,
   input logic [1:0][31:0] rec_head,
   input logic dup_check,
   input logic dup_found,
@@ -30,11 +27,6 @@ module lmt_dl_cov
   input logic s_axil_rvalid,
   input logic s_axil_rready,
   input logic [1:0] s_axil_rresp,
-  input logic ctor_cols_req_valid,
-  input logic cols_ctor_req_ready,
-  input logic cols_k_match,
-  input logic cols_build_start,
-  input logic [2:0] cols_users,
   input logic [CORES-1:0] disp_core_job_valid,
   input logic [CORES-1:0] core_disp_job_ready,
   input lmt_job_t [CORES-1:0] disp_core_job,
@@ -76,25 +68,88 @@ module lmt_dl_cov
   c_resq_full :
   cover property (resq_count == RESQ_CNT_W'(RESQ_DEPTH) && ctrl_csr_rec_valid && !csr_ctrl_rec_ready);
 
+  // per-core signals
+  logic [CORES_MAX-1:0] drop_abort;
+  logic [CORES_MAX-1:0] drop_ready;
+  logic [CORES_MAX-1:0] drop_at_bound;
+  logic [CORES_MAX-1:0] cols_req_valid;
+  logic [CORES_MAX-1:0] cols_req_ready;
+  logic [CORES_MAX-1:0] cols_k_match;
+  logic [CORES_MAX-1:0] cols_build_start;
+  logic [CORES_MAX-1:0] cols_in_use;
+  logic [CORES_MAX-1:0] share_take;
+  logic [CORES_MAX-1:0] port_owner;
+  logic [CORES_MAX-1:0] port_wait;
+  logic [CORES_MAX-1:0] res_valid;
+  logic [CORES_MAX-1:0] res_ready;
+  logic [CORES_MAX-1:0] decoding;
+
+  // The second core and the router exist only with CORES = 2, which the bind
+  // port list cannot test, so we reach them by name from inside a generate.
+  // A one-core build ties the core 1 covers off, and its zero counts add nothing.
+  for (genvar c = 0; c < CORES_MAX; c++) begin : g_core_state
+    if (c < CORES) begin : g_built
+      assign drop_abort[c] = g_core[c].u_core.seq_dp_abort;
+      assign drop_ready[c] = g_core[c].u_core.u_tree_seq.u_lmt_tree_seq_chk.drop_ready;
+      assign drop_at_bound[c] = g_core[c].u_core.u_tree_seq.u_lmt_tree_seq_chk.drop_at_bound;
+      assign cols_req_valid[c] = g_core[c].u_core.ctor_cols_req_valid;
+      assign cols_req_ready[c] = g_core[c].u_core.cols_ctor_req_ready;
+      assign cols_k_match[c] = g_core[c].u_core.g_cols.u_crc_cols.u_ctrl.k_match;
+      assign cols_build_start[c] = g_core[c].u_core.g_cols.u_crc_cols.u_ctrl.build_start;
+      assign cols_in_use[c] = g_core[c].u_core.g_cols.u_crc_cols.u_ctrl.users_q != '0;
+      assign share_take[c] = disp_core_job_valid[c] && core_disp_job_ready[c]
+          && disp_core_job[c].share_llr;
+      assign port_owner[c] = port_core_llr_loaded[c] != '0;
+      assign port_wait[c] = core_port_req[c] && !port_owner[c];
+      assign res_valid[c] = core_disp_res_valid[c];
+      assign res_ready[c] = disp_core_res_ready[c];
+      assign decoding[c] = g_core[c].u_core.u_tree_seq.run_state_q != '0;
+    end else begin : g_absent
+      assign drop_abort[c] = 1'b0;
+      assign drop_ready[c] = 1'b0;
+      assign drop_at_bound[c] = 1'b0;
+      assign cols_req_valid[c] = 1'b0;
+      assign cols_req_ready[c] = 1'b0;
+      assign cols_k_match[c] = 1'b0;
+      assign cols_build_start[c] = 1'b0;
+      assign cols_in_use[c] = 1'b0;
+      assign share_take[c] = 1'b0;
+      assign port_owner[c] = 1'b0;
+      assign port_wait[c] = 1'b0;
+      assign res_valid[c] = 1'b0;
+      assign res_ready[c] = 1'b0;
+      assign decoding[c] = 1'b0;
+    end
+  end
+
   // Early drops while the result queue is full, with the next candidate
-  // prepared, and that candidate's first step at the bound.
+  // prepared, and that candidate's first step at the bound. Each core drops
+  // on its own, so each core has its own pair.
   logic resq_full;
-  logic drop_resq_full_q;
+  logic [CORES_MAX-1:0] drop_resq_full_q;
 
   assign resq_full = (resq_count == RESQ_CNT_W'(RESQ_DEPTH));
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      drop_resq_full_q <= 1'b0;
-    end else if (seq_dp_abort) begin
-      drop_resq_full_q <= resq_full;
+      drop_resq_full_q <= '0;
+    end else begin
+      for (int c = 0; c < CORES_MAX; c++) begin
+        if (drop_abort[c]) begin
+          drop_resq_full_q[c] <= resq_full;
+        end
+      end
     end
   end
 
   c_early_drop_resq_full :
-  cover property (seq_dp_abort && drop_ready && resq_full);
+  cover property (drop_abort[0] && drop_ready[0] && resq_full);
   c_early_drop_resq_full_at_bound :
-  cover property (drop_at_bound && drop_resq_full_q);
+  cover property (drop_at_bound[0] && drop_resq_full_q[0]);
+  c_early_drop_resq_full_core1 :
+  cover property (drop_abort[1] && drop_ready[1] && resq_full);
+  c_early_drop_resq_full_at_bound_core1 :
+  cover property (drop_at_bound[1] && drop_resq_full_q[1]);
 
   // records
   logic rec_fire;
@@ -134,56 +189,34 @@ module lmt_dl_cov
   c_axil_read_error :
   cover property (s_axil_rvalid && s_axil_rready && s_axil_rresp == RESP_SLVERR);
 
-  // column table
-  logic cols_waited_q;
+  // column table, one per core
+  logic [CORES_MAX-1:0] cols_waited_q;
 
   // set while a request for another K waits for the users of the old table
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      cols_waited_q <= 1'b0;
-    end else if (cols_build_start) begin
-      cols_waited_q <= 1'b0;
-    end else if (ctor_cols_req_valid && !cols_k_match && (cols_users != '0)) begin
-      cols_waited_q <= 1'b1;
+      cols_waited_q <= '0;
+    end else begin
+      for (int c = 0; c < CORES_MAX; c++) begin
+        if (cols_build_start[c]) begin
+          cols_waited_q[c] <= 1'b0;
+        end else if (cols_req_valid[c] && !cols_k_match[c] && cols_in_use[c]) begin
+          cols_waited_q[c] <= 1'b1;
+        end
+      end
     end
   end
 
   c_cols_same_k_grant :
-  cover property (ctor_cols_req_valid && cols_ctor_req_ready && (cols_users != '0));
+  cover property (cols_req_valid[0] && cols_req_ready[0] && cols_in_use[0]);
+  c_cols_same_k_grant_core1 :
+  cover property (cols_req_valid[1] && cols_req_ready[1] && cols_in_use[1]);
   c_cols_rebuild_waited :
-  cover property (cols_build_start && cols_waited_q);
+  cover property (|(cols_build_start & cols_waited_q));
 
   // two cores
-  logic [CORES_MAX-1:0] share_take;
-  logic [CORES_MAX-1:0] port_owner;
-  logic [CORES_MAX-1:0] port_wait;
   logic [CORES_MAX-1:0] port_waited_q;
-  logic [CORES_MAX-1:0] res_valid;
-  logic [CORES_MAX-1:0] res_ready;
-  logic [CORES_MAX-1:0] decoding;
   logic route_full;
-
-  // The second core and the router exist only with CORES = 2, which the bind
-  // port list cannot test, so we reach them by name from inside the generate.
-  // A one-core build ties these covers off, and its zero counts add nothing.
-  for (genvar c = 0; c < CORES_MAX; c++) begin : g_core_state
-    if (c < CORES) begin : g_built
-      assign share_take[c] = disp_core_job_valid[c] && core_disp_job_ready[c]
-          && disp_core_job[c].share_llr;
-      assign port_owner[c] = port_core_llr_loaded[c] != '0;
-      assign port_wait[c] = core_port_req[c] && !port_owner[c];
-      assign res_valid[c] = core_disp_res_valid[c];
-      assign res_ready[c] = disp_core_res_ready[c];
-      assign decoding[c] = g_core[c].u_core.u_tree_seq.run_state_q != '0;
-    end else begin : g_absent
-      assign share_take[c] = 1'b0;
-      assign port_owner[c] = 1'b0;
-      assign port_wait[c]  = 1'b0;
-      assign res_valid[c]  = 1'b0;
-      assign res_ready[c]  = 1'b0;
-      assign decoding[c]   = 1'b0;
-    end
-  end
 
   if (CORES > 1) begin : g_route
     assign route_full = !g_two_cores.u_dispatch.route_in_ready;
@@ -236,9 +269,6 @@ bind lmt_dl lmt_dl_cov #(
   .resq_count(u_csr.resq_count_q),
   .ctrl_csr_rec_valid(ctrl_csr_rec_valid),
   .csr_ctrl_rec_ready(csr_ctrl_rec_ready),
-  .seq_dp_abort(g_core[0].u_core.seq_dp_abort),
-  .drop_ready(g_core[0].u_core.u_tree_seq.u_lmt_tree_seq_chk.drop_ready),
-  .drop_at_bound(g_core[0].u_core.u_tree_seq.u_lmt_tree_seq_chk.drop_at_bound),
   .rec_head(ctrl_csr_rec[1:0]),
   .dup_check(u_search_ctrl.u_rec.check_q),
   .dup_found(u_search_ctrl.u_dup.dup_found),
@@ -253,11 +283,6 @@ bind lmt_dl lmt_dl_cov #(
   .s_axil_rvalid(s_axil_rvalid),
   .s_axil_rready(s_axil_rready),
   .s_axil_rresp(s_axil_rresp),
-  .ctor_cols_req_valid(g_core[0].u_core.ctor_cols_req_valid),
-  .cols_ctor_req_ready(g_core[0].u_core.cols_ctor_req_ready),
-  .cols_k_match(g_core[0].u_core.g_cols.u_crc_cols.u_ctrl.k_match),
-  .cols_build_start(g_core[0].u_core.g_cols.u_crc_cols.u_ctrl.build_start),
-  .cols_users(g_core[0].u_core.g_cols.u_crc_cols.u_ctrl.users_q),
   .disp_core_job_valid(disp_core_job_valid),
   .core_disp_job_ready(core_disp_job_ready),
   .disp_core_job(disp_core_job),

@@ -27,7 +27,33 @@ module lmt_llr_port_chk
     end
   end
 
+  // A waiting core sits out at most one span of the other core (E_LIMIT LLRs
+  // at one word per bank a cycle, and the owner never stalls), the grant cycle
+  // and the cycle in which the owner drops its request.
+  localparam int SPAN_CYCLES_MAX = E_LIMIT / BUF_BANKS;
+  localparam int WAIT_MAX = SPAN_CYCLES_MAX + 2;
+  localparam int WAIT_W = $clog2(WAIT_MAX + 1);
+
+  logic [CORES-1:0] port_wait;
+  logic [CORES-1:0][WAIT_W-1:0] wait_cycles_q;
+
   for (genvar c = 0; c < CORES; c++) begin : g_core
+    // wait for the port
+    assign port_wait[c] = core_port_req[c] && !(owner_valid_q && owner_q == CORE_W'(c));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        wait_cycles_q[c] <= '0;
+      end else if (!port_wait[c]) begin
+        wait_cycles_q[c] <= '0;
+      end else if (wait_cycles_q[c] != '1) begin
+        wait_cycles_q[c] <= wait_cycles_q[c] + 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      port_wait[c] |-> wait_cycles_q[c] < WAIT_W'(WAIT_MAX));
+
     // only the owner reads the banks
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       core_port_rd_en[c] != '0 |-> owner_valid_q && owner_q == CORE_W'(c));

@@ -237,8 +237,8 @@ Proofs and mutants:
 Two decoder cores (lmt_dl):
 
 - make formal proves the router, route FIFO and merge with free cores at a route FIFO of 4 and two tokens a core, not at lmt_dl's 12 (a proof at 8 did not finish in 1,200 s), and counts searches modulo 4. It assumes that no search starts while a token is offered, which lmt_dl_chk asserts in every two-core simulation.
-- The read port's wait bound is proved only in formal/llr_port.sby, and no simulation assertion bounds a core's wait for the port.
-- The early-drop and column-table cover points of lmt_dl_cov watch core 0 only.
+- lmt_llr_port_chk bounds a core's wait for the read port by the longest span (E = 8,192 at eight LLRs a cycle) and two cycles, 1,026 cycles. The test spans take at most 216 cycles, so a port that slowed its owner moderately would still pass it.
+- The early-drop cover points of core 1 are hit almost only by test_dl_drop[drop_with_full_result_queue] (26 of 27 hits in a partial coverage run).
 - The core part of STATUS.busy cannot be seen at the ports. A search leaves the job queue only when its summary is queued, after its last result, so the job-queue part of busy covers every cycle in which a core works. test_dl_control[busy_while_a_core_works] reads busy in windows where only core 0 or only core 1 works and after both are idle, but it would still pass if busy left out the cores.
 - test_dl_cores[both_cores_free_together] lines up the two cores' readies with code construction latencies measured on this RTL (26 cycles at N = 512, 23 at N = 128) and the three-cycle gap between the two dispatches. A change of either makes it fail with the cycles it saw, without a fault, and its lengths must then be chosen again.
 - The result merge passes the head core's result to the record stage through logic only, without a register.

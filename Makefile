@@ -286,8 +286,10 @@ $(GL_RESET): gl-reset-%:
 	$(PYTHON) dv/gl/reset_from_x.py --top $($*_TOP) --netlist $$netlist --cells $(GL_CELLS) \
 	  --macros $(GL_MACROS) --out $(BUILD)/gl/reset_$*
 
-# The whole tops start from X on the netlists that make synth writes. Each
-# needs about 10 GB in Icarus, so run them one at a time.
+# The whole tops start from X on the netlists that make synth writes. Icarus
+# takes about 10 kB a cell to compile a netlist and 3.5 kB a cell to run it,
+# 13 GB and 5 GB for the 1.4 million cells of the two-core lmt_dl, so run
+# them one at a time.
 GL_RESET_TOPS := $(addprefix gl-reset-,$(TOPS))
 
 $(GL_RESET_TOPS): gl-reset-%:
@@ -300,9 +302,9 @@ $(GL_RESET_TOPS): gl-reset-%:
 # gl-top runs one top-level case on the netlist of each whole top, by
 # default the one that make synth-<top> writes, and GL_TOP_NETLIST_<top>
 # names another. lmt_dl runs a short L = 8 search of the downlink tests and
-# lmt_ul one N = 1024 job at L = 8 (dv/gl/top_ul_job.py). Icarus took over
-# 7 GB to compile the lmt_ul netlist, so gl-top runs the two one after the
-# other, and it fails when either fails.
+# lmt_ul one N = 1024 job at L = 8 (dv/gl/top_ul_job.py). Each netlist takes
+# gigabytes in Icarus (see gl-reset above), so gl-top runs the two one after
+# the other, and it fails when either fails.
 GL_TOP := $(addprefix gl-top-,$(TOPS))
 GL_TOP_NETLIST_lmt_dl ?= $(BUILD)/synth/lmt_dl/results/ihp-sg13g2/lmt_dl/base/1_2_yosys.v
 GL_TOP_NETLIST_lmt_ul ?= $(BUILD)/synth/lmt_ul/results/ihp-sg13g2/lmt_ul/base/1_2_yosys.v

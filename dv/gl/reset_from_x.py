@@ -116,13 +116,17 @@ def main():
     (args.out / "reset_from_x.log").write_text(run.stdout + run.stderr)
     summary = [line for line in run.stdout.splitlines() if line.startswith("reset_from_x: ")]
     unknown = [line for line in run.stdout.splitlines() if line.startswith("unknown ")]
-    for line in unknown[:20]:
+    # a failed assertion of a macro model only prints, and the simulation goes on
+    errors = [line for line in (run.stdout + run.stderr).splitlines() if line.startswith("ERROR: ")]
+    for line in (unknown + errors)[:20]:
         print(line)
     if len(summary) != 1:
         print(f"reset_from_x: {args.top}: FAILED, the simulation did not finish (log in {args.out})")
         return 1
+    if errors:
+        print(f"reset_from_x: {args.top}: FAILED, {len(errors)} assertion messages from the simulation")
     print(f"{summary[0]} ({args.top}: {' '.join(controls)})")
-    return 1 if unknown else 0
+    return 1 if unknown or errors else 0
 
 
 if __name__ == "__main__":

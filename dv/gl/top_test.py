@@ -5,6 +5,7 @@ import argparse
 import sys
 import time
 from pathlib import Path
+from xml.etree import ElementTree
 
 from cocotb_tools.runner import get_results, get_runner
 
@@ -54,7 +55,17 @@ def main():
     if tests != 1 or failed:
         print(f"top_test: FAILED, {tests} tests ran and {failed} failed ({minutes}), log in {args.out}/test.log")
         return 1
-    print(f"top_test: {args.module}.{args.case} passed on {args.netlist} ({minutes})")
+
+    # Icarus prints a failed assertion of a macro model and goes on, so cocotb never sees it
+    log_lines = (args.out / "test.log").read_text(errors="replace").splitlines()
+    errors = [line for line in log_lines if line.startswith("ERROR: ")]
+    if errors:
+        print("\n".join(errors[:20]))
+        print(f"top_test: FAILED, {len(errors)} assertion messages from the simulation, log in {args.out}/test.log")
+        return 1
+    stop = ElementTree.parse(results).find(".//property[@name='sim_time_stop']")
+    simulated = f"{float(stop.get('value')) / 1000:.2f} us simulated, " if stop is not None else ""
+    print(f"top_test: {args.module}.{args.case} passed on {args.netlist} ({simulated}{minutes})")
     return 0
 
 

@@ -536,7 +536,7 @@ Both checks run outside CI, in Icarus, on the PDK's cell models without timing (
 
 ``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the path LLR banks, the PE array, the leaf evaluation, the partial sums of one slot, the message rows, the channel memory's column slice, the path LLR slices, the column table's RAM banks, the search candidate checks and the groups of the leaf reduction. So are the partial sums' pointers, which have a reset but no control output.
 
-``make gl-top`` runs ``make gl-top-lmt_dl`` and then ``make gl-top-lmt_ul``, each one top-level case through cocotb on a netlist of the whole top, and fails when either fails. The two run one after the other because Icarus took over 7 GB to compile the lmt_ul netlist. By default each takes the netlist that ``make synth-<top>`` writes, and ``GL_TOP_NETLIST_<top>`` names another one. lmt_dl runs ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64). lmt_ul runs ``one_job_list_size_8`` of dv/gl/top_ul_job.py, one job at K = 120, E = 1,600 and CRC-11 (N = 1024) at L = 8 on an idle core. A netlist keeps none of the core's internal signals, so that case has no core trace and checks the result record, the status word and the latency from the last LLR beat to the result response against its target. The job takes about 1,000 cycles in RTL, and the case fails if it is not consumed within 4,000.
+``make gl-top`` runs ``make gl-top-lmt_dl`` and then ``make gl-top-lmt_ul``, each one top-level case through cocotb on a netlist of the whole top, and fails when either fails. The two run one after the other because Icarus takes about 10 kB a cell to compile a netlist (13.3 GB for the two-core lmt_dl) and 3.5 kB a cell to run it. By default each takes the netlist that ``make synth-<top>`` writes, and ``GL_TOP_NETLIST_<top>`` names another one. lmt_dl runs ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64). lmt_ul runs ``one_job_list_size_8`` of dv/gl/top_ul_job.py, one job at K = 120, E = 1,600 and CRC-11 (N = 1024) at L = 8 on an idle core. A netlist keeps none of the core's internal signals, so that case has no core trace and checks the result record, the status word and the latency from the last LLR beat to the result response against its target. The job takes about 1,000 cycles in RTL, and the case fails if it is not consumed within 4,000.
 
 Results
 -------
@@ -1420,8 +1420,8 @@ Every build that was checked passes. leaf_fold has not been checked yet, and the
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
 
-``make synth`` of the two-core lmt_dl (the revision with the split leaf reduction, before the reset pair walk of the traceback) gave 1,376,388 cells with 79,414 flip-flops and 123 macros of 7.10 mm², 22.62 mm² in all, against the 23 to 24 mm² that the architecture expects, with +3.881 ns worst setup slack after fanout buffering and no failing endpoint. Each core is 10.23 mm², the router 0.03 mm² and the read port 0.003 mm². Its gate-level reset check and ``make gl-top-lmt_dl`` have not been run on it. The one-core netlist took about 10 GB in Icarus, so the two-core one can be expected to take about twice that, which the machine did not have free beside the layout runs and CI.
+``make synth`` of the two-core lmt_dl of this revision gave 1,376,162 cells with 79,404 flip-flops and 123 macros of 7.10 mm², 22.62 mm² in all, against the 23 to 24 mm² that the architecture expects, with +3.881 ns worst setup slack after fanout buffering and no failing endpoint. Each core is 10.23 mm², the router 0.03 mm² and the read port 0.003 mm². On that netlist ``make gl-reset-lmt_dl`` finds its 9 control outputs known in all 16 cycles, in 3 minutes, and ``make gl-top-lmt_dl`` passes (below). Icarus peaks at 13.3 GB while it compiles the netlist and takes 4.8 GB to run it. Its options change little of that: compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
 
 Before the two-core revision, when ``make gl-top`` ran lmt_dl only, it passed on the one-core lmt_dl netlist of ``make synth``. The case ran its 31,742 ns (2,031 cycles) in 228 s of Icarus simulation after about a minute of compilation, with every check of the test as in RTL, and cocotb's results file gives one test and no failure. ``make gl-top`` with both tops on this revision:
 
-``make gl-top-lmt_ul`` passes on the lmt_ul netlist of ``make synth`` of this revision: the job (K = 120, E = 1,600, CRC-11, N = 1024, L = 8) is bit-exact, with 710 cycles from the last LLR beat to the result's write response and 666 cycles of decode, as in RTL, after 1.1 minutes of compilation and 4.5 minutes of Icarus simulation. Its first run, on the netlist of the revision before, never finished the job. The traceback's pair address register (lmt_rw_trace) had no reset, and its synthesized next-state logic reads the old value even while it loads a new one, so in four-valued simulation its X survived the load and spread to the result valid. The pair walk registers now have a reset. ``make gl-top-lmt_dl`` has not been run on the two-core netlist (see above).
+``make gl-top-lmt_ul`` passes on the lmt_ul netlist of ``make synth`` of this revision: the job (K = 120, E = 1,600, CRC-11, N = 1024, L = 8) is bit-exact, with 710 cycles from the last LLR beat to the result's write response and 666 cycles of decode, as in RTL, after 1.1 minutes of compilation and 4.5 minutes of Icarus simulation. Its first run, on the netlist of the revision before, never finished the job. The traceback's pair address register (lmt_rw_trace) had no reset, and its synthesized next-state logic reads the old value even while it loads a new one, so in four-valued simulation its X survived the load and spread to the result valid. The pair walk registers now have a reset. ``make gl-top-lmt_dl`` passes on the two-core netlist: the search ends at 26,148 ns (1,673 cycles), exactly as in the RTL run of the same case, with every check of the test, after 1.8 minutes of compilation and 6.4 minutes of simulation. The case checks the ports only, and a netlist keeps no core signals, so it does not show which core decoded each candidate.

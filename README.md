@@ -174,9 +174,9 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 | lmt_ul, the same (`make synth`) | +5.47 / +5.47 / +7.14 / +6.82 ns, no failing endpoint, no input-to-output path | no negative slack |
 | layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 42 of 48, four of them (rate_recovery, search_issue, csr_ul, result_writer) routed on the revision before the two-core change | all 48 |
 | synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | 30 of the 30 builds with a reset and a control output | all |
-| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | 9 and 16 control outputs, none unknown, on the netlists of release 1.0 (one core). Not run on this revision's | all known |
+| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_dl: 9 control outputs, none unknown, on the two-core netlist (3 minutes, 13.3 GB in Icarus). lmt_ul: 16, none unknown, on the netlist of release 1.0 | all known |
 | one N = 1024, L = 8 job (K = 120, E = 1,600, CRC-11) on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly, 710 cycles from the last LLR beat to the result's write response, 4.5 minutes of simulation | passes |
-| one L = 8 search test (low_half_then_bit_zero_list_size_8, 2,031 cycles) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passed on the one-core netlist of release 1.0 (228 s of simulation), not run on the two-core netlist | passes |
+| one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the two-core netlist, 1,673 cycles as in the RTL run (2,031 at one core), 1.8 minutes to compile and 6.4 to run, 13.3 GB peak | passes |
 
 In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). The two-core figures are of the revision with the split leaf reduction, before the reset pair walk of the traceback, and the lmt_ul figures are of this revision. The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
 
@@ -197,7 +197,8 @@ Layout and timing:
 - Both tops are routed only unit by unit, because each is well over 40,000 cells and has no N_MAX parameter for a reduced build, so the wires between units are routed by no build.
 - psum_ptr has a reset but no control output, so the gate-level reset check has nothing to look at in it.
 - `make synth` times the netlist after fanout buffering only, before placement and timing repair, so its slack is an estimate.
-- `make gl-top-lmt_dl` and `make gl-reset-lmt_dl` have not been run on the two-core netlist. The one-core netlist took about 10 GB in Icarus, so the two-core one can be expected to take about twice that, which the machine did not have free beside the layout runs.
+- Icarus needs about 10 kB a cell to compile a netlist, 13.3 GB for the two-core lmt_dl, so the gate-level checks of the tops must run one at a time. `make gl-top-lmt_dl` checks the ports only, so it does not show that core 1 decoded, and the full route FIFO and the read-port contention are not reached at gate level.
+- `make gl-reset` checks the control outputs during the 16 cycles after the reset release with every input at 0, not while reset is held.
 - The top-level RTL tests build the tops with `IHP_MACRO = 0`, so the SRAM macro path of both tops is simulated at top level only by `make gl-top`.
 
 Area and cycles:

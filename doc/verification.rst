@@ -364,7 +364,7 @@ Each downlink soak case reached all 44 (N, mode, L) combinations of lmt_dl, and 
 Formal proofs
 -------------
 
-``make formal`` runs six SymbiYosys proofs and two cover runs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has its own timeout (300 s for survivor_sel_l4 and the two cover runs, 600 s for llr_ptr, core_dispatch and llr_port, 900 s for child_sort and 1,800 s for path_mgr), and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The timeouts are set for a shared machine, and the inductions run their base case and step side by side on two cores. ``make -j2 formal`` runs two proofs at a time, the longest (path_mgr) first, and took 479 s on two cores at a load average of about 25 on eight cores. The path_mgr proof at L = 8 takes 2.5 to 13 minutes on two cores, depending on the load, for about 150 s of processor time. At a load average of about 40, llr_ptr reached its 600 s timeout in a serial ``make formal`` and passed after 570 s in ``make -j2 formal``, so a machine that busy can fail the formal stage on time alone. Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
+``make formal`` runs seven SymbiYosys proofs and two cover runs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has its own timeout (300 s for survivor_sel_l4 and the two cover runs, 600 s for llr_ptr, core_dispatch, core_dispatch_pdr and llr_port, 900 s for child_sort and 1,800 s for path_mgr), and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The timeouts are set for a shared machine, and the inductions run their base case and step side by side on two cores. ``make -j2 formal`` runs two proofs at a time, the longest (path_mgr) first, and took 479 s on two cores at a load average of about 25 on eight cores. The path_mgr proof at L = 8 takes 2.5 to 13 minutes on two cores, depending on the load, for about 150 s of processor time. At a load average of about 40, llr_ptr reached its 600 s timeout in a serial ``make formal`` and passed after 570 s in ``make -j2 formal``, so a machine that busy can fail the formal stage on time alone. Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
 
 .. list-table::
    :header-rows: 1
@@ -391,9 +391,9 @@ Formal proofs
      - Property-directed reachability (abc pdr), unbounded.
      - A depth-first walk of F and G steps over aligned leaves of 1 to 16 bits, every block covering all valid list positions, with any stalls. A forking leaf is followed by one commit whose paths come from any slots that held a path before the leaf, and the list grows by at most two fork steps a leaf.
    * - core_dispatch
-     - lmt_core_dispatch at two cores and a route FIFO of 4 returns every result in dispatch order, each exactly once and whole, whatever core takes each token. A token offered to a core keeps valid and its fields until that core accepts, and only share_llr changes on the way. share_llr is set only when the core's own last token of the same search had the same span. Outstanding tokens and the FIFO count never exceed the depth, and nothing is taken or offered in reset.
-     - Property-directed reachability after scorr and dc2 (abc), unbounded. The order is checked on one token that the solver picks anywhere in the stream. formal/core_dispatch_cover.sby reaches both cores busy, a full FIFO and a result of core 1 waiting behind core 0 within 12 cycles.
-     - Free cores that take tokens at will, hold at most two each and return one result per token in the order they took them, with the token's id, in one to a few beats with valid and data held. Tokens come with valid held and ids counting up. No search starts while a token is offered (lmt_dl_chk asserts this in every two-core simulation). Searches are counted modulo 4, and e, llr_base and the result data vary in a few bits only. Reset only in the first cycle.
+     - lmt_core_dispatch at two cores and lmt_dl's route FIFO of 12 returns every result in dispatch order, each exactly once and whole, whatever core takes each token. A token offered to a core keeps valid and its fields until that core accepts, and only share_llr changes on the way. share_llr is set only when the core's own last token of the same search had the same span. Outstanding tokens and the FIFO count never exceed the depth, and nothing is taken or offered in reset.
+     - One-step induction with smtbmc and Bitwuzla, unbounded, in about 10 s. The harness states what the route FIFO, the output slots and the cores hold, entry by entry in dispatch order, so that the induction closes in one step. The order is checked on one token that the solver picks anywhere in the stream. formal/core_dispatch_pdr.sby proves the same harness at a route FIFO of 4 and two tokens a core by property-directed reachability after scorr and dc2 (abc), which does not depend on those invariants (about 60 s). formal/core_dispatch_cover.sby reaches both cores busy, a full FIFO and a result of core 1 waiting behind core 0 at the size of 12 within 24 cycles.
+     - Free cores that take tokens at will, hold at most six each (two in the proof at 4) and return one result per token in the order they took them, with the token's id, in one to a few beats with valid and data held. Tokens come with valid held and ids counting up. No search starts while a token is offered (lmt_dl_chk asserts this in every two-core simulation). Searches are counted modulo 4, and e, llr_base and the result data vary in a few bits only. Reset only in the first cycle.
    * - llr_port
      - lmt_llr_port at two cores has at most one owner, and the buffer sees exactly the owner's read enables and addresses. The owner keeps the port while its request is raised, a grant goes only to a requesting core and to the older of two waiting tokens (ids wrapping past 15 included), and a request waits for at most one span of the other core and two more cycles.
      - Property-directed reachability (abc pdr), unbounded. formal/llr_port_cover.sby reaches a handover with the other core waiting and the longest wait within 10 cycles.

@@ -1,10 +1,11 @@
-# core dispatch at two cores, route depth 4 and two tokens a core, unbounded by property-directed reachability
+# core dispatch at two cores, route depth 12 and six tokens a core, unbounded by one-step induction
 [options]
 mode prove
+depth 1
 timeout 600
 
 [engines]
-abc scorr; dc2; pdr
+smtbmc bitwuzla
 
 [script]
 read_slang lmt_pkg.sv lmt_fifo.sv lmt_core_dispatch.sv lmt_core_dispatch_fv.sv --top lmt_core_dispatch_fv

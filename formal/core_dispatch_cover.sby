@@ -1,7 +1,7 @@
-# reachability of the core dispatch proof's interesting states, within 12 cycles of reset
+# reachability of the core dispatch proof's interesting states at route depth 12, within 24 cycles of reset
 [options]
 mode cover
-depth 12
+depth 24
 timeout 300
 
 [engines]

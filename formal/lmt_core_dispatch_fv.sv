@@ -2,7 +2,7 @@
 module lmt_core_dispatch_fv
   import lmt_pkg::*;
 #(
-  parameter int ROUTE_DEPTH = 4,
+  parameter int ROUTE_DEPTH = 12,
   parameter int CORE_DEPTH = ROUTE_DEPTH / 2,
   parameter int BEAT_W = 2
 ) (
@@ -220,10 +220,12 @@ module lmt_core_dispatch_fv
         if (core_take[c]) begin
           core_ids_q[c][core_wr_q[c]] <= disp_core_job[c].id;
           core_marks_q[c][core_wr_q[c]] <= disp_core_job[c].cand[0];
-          core_wr_q[c] <= core_wr_q[c] + QUEUE_W'(1);
+          core_wr_q[c] <= (core_wr_q[c] == QUEUE_W'(CORE_DEPTH - 1)) ? '0
+              : core_wr_q[c] + QUEUE_W'(1);
         end
         if (core_pop[c]) begin
-          core_rd_q[c] <= core_rd_q[c] + QUEUE_W'(1);
+          core_rd_q[c] <= (core_rd_q[c] == QUEUE_W'(CORE_DEPTH - 1)) ? '0
+              : core_rd_q[c] + QUEUE_W'(1);
         end
         core_count_q[c] <= core_count_q[c] + COUNT_W'(core_take[c]) - COUNT_W'(core_pop[c]);
         if (core_beat_done[c]) begin
@@ -432,6 +434,149 @@ module lmt_core_dispatch_fv
       end
       if (out_done && !out_watch && watch_pending_q) begin
         assert (watch_ahead_q != '0);
+      end
+    end
+  end
+
+  // invariants for induction
+  // We restate what the route FIFO, the output slots and the cores hold, entry
+  // by entry in dispatch order, so that the properties are inductive in one
+  // step at any route depth. The k-th FIFO entry from the head that names core c
+  // is that core's rank-th token, counting its queue from the read pointer and
+  // then its output slot. The watched token is the entry at watch_ahead_q.
+  localparam int ROUTE_PTR_W = (ROUTE_DEPTH > 1) ? $clog2(ROUTE_DEPTH) : 1;
+
+  logic [ROUTE_DEPTH-1:0] route_live;
+  logic [ROUTE_DEPTH-1:0] route_core;
+  logic [ROUTE_DEPTH-1:0][JOB_ID_W-1:0] route_id;
+  logic [ROUTE_DEPTH-1:0][ROUTE_CNT_W-1:0] route_rank;
+  logic [ROUTE_DEPTH-1:0] route_marked;
+  logic [ROUTE_CNT_W-1:0] route_ones;
+  logic [ROUTE_PTR_W-1:0] route_rd;
+  logic [ROUTE_PTR_W-1:0] route_wr;
+  logic [ROUTE_CNT_W-1:0] route_cnt;
+  logic [CORES-1:0][ROUTE_CNT_W-1:0] core_tokens;
+
+  always_comb begin
+    route_rd   = u_dut.u_route_fifo.rd_ptr_q;
+    route_wr   = u_dut.u_route_fifo.wr_ptr_q;
+    route_cnt  = u_dut.u_route_fifo.count_q;
+    route_ones = '0;
+    for (int k = 0; k < ROUTE_DEPTH; k++) begin
+      automatic int position = int'(route_rd) + k;
+      automatic logic [JOB_ID_W:0] entry;
+      if (position >= ROUTE_DEPTH) begin
+        position -= ROUTE_DEPTH;
+      end
+      entry = u_dut.u_route_fifo.entry_q[position];
+      route_live[k] = ROUTE_CNT_W'(k) < route_cnt;
+      route_core[k] = entry[JOB_ID_W];
+      route_id[k] = entry[JOB_ID_W-1:0];
+      route_rank[k] = route_core[k] ? route_ones : ROUTE_CNT_W'(k) - route_ones;
+      route_marked[k] = watch_pending_q && (watch_ahead_q == (ROUTE_CNT_W + 1)'(k));
+      if (route_live[k] && route_core[k]) begin
+        route_ones = route_ones + ROUTE_CNT_W'(1);
+      end
+    end
+    for (int c = 0; c < CORES; c++) begin
+      core_tokens[c] = ROUTE_CNT_W'(core_count_q[c]) + ROUTE_CNT_W'(u_dut.slot_valid_q[c]);
+    end
+  end
+
+  // route FIFO against the cores and the output slots
+  always_comb begin
+    if (rst_n) begin
+      assert (int'(route_rd) < ROUTE_DEPTH);
+      assert (int'(route_wr) < ROUTE_DEPTH);
+      if (int'(route_rd) + int'(route_cnt) < ROUTE_DEPTH) begin
+        assert (int'(route_wr) == int'(route_rd) + int'(route_cnt));
+      end else begin
+        assert (int'(route_wr) == int'(route_rd) + int'(route_cnt) - ROUTE_DEPTH);
+      end
+      assert (outstanding_q == (ROUTE_CNT_W + 1)'(route_cnt));
+      assert (core_tokens[1] == route_ones);
+      assert (core_tokens[0] == route_cnt - route_ones);
+      for (int k = 0; k < ROUTE_DEPTH; k++) begin
+        if (route_live[k]) begin
+          automatic int c = int'(route_core[k]);
+          automatic int slot = int'(core_rd_q[c]) + int'(route_rank[k]);
+          if (slot >= CORE_DEPTH) begin
+            slot -= CORE_DEPTH;
+          end
+          if (route_rank[k] < ROUTE_CNT_W'(core_count_q[c])) begin
+            assert (core_ids_q[c][slot] == route_id[k]);
+            assert (core_marks_q[c][slot] == route_marked[k]);
+          end else begin
+            assert (route_rank[k] == ROUTE_CNT_W'(core_count_q[c]));
+            assert (u_dut.slot_valid_q[c]);
+            assert (u_dut.slot_job_q[c].id == route_id[k]);
+            assert (u_dut.slot_job_q[c].cand[0] == route_marked[k]);
+          end
+        end
+        if (route_marked[k]) begin
+          assert (route_live[k]);
+          assert (route_id[k] == watch_id_q);
+        end
+      end
+    end
+  end
+
+  // cores, beats and the watched record
+  always_comb begin
+    if (rst_n) begin
+      if (watch_pending_q) begin
+        assert (watch_seen_q);
+        assert (watch_ahead_q < outstanding_q);
+      end
+      assert (watch_open_q == (watch_pending_q && (watch_ahead_q == '0) && (out_beat_q != '0)));
+      if (route_cnt == '0) begin
+        assert (out_beat_q == '0);
+      end else begin
+        assert (out_beat_q == core_beat_q[route_core[0]]);
+      end
+      for (int c = 0; c < CORES; c++) begin
+        assert (int'(core_rd_q[c]) < CORE_DEPTH);
+        assert (int'(core_wr_q[c]) < CORE_DEPTH);
+        assert (core_count_q[c] <= COUNT_W'(CORE_DEPTH));
+        if (int'(core_rd_q[c]) + int'(core_count_q[c]) < CORE_DEPTH) begin
+          assert (int'(core_wr_q[c]) == int'(core_rd_q[c]) + int'(core_count_q[c]));
+        end else begin
+          assert (int'(core_wr_q[c]) == int'(core_rd_q[c]) + int'(core_count_q[c]) - CORE_DEPTH);
+        end
+        if (core_hold_q[c]) begin
+          assert (core_count_q[c] != '0);
+          assert (core_last_q[c] || (core_beat_q[c] != '1));
+        end
+        if ((route_cnt == '0) || (route_core[0] != 1'(c))) begin
+          assert (core_beat_q[c] == '0);
+        end
+      end
+    end
+  end
+
+  // router state against the ghost offers and spans
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < CORES; c++) begin
+        assert (u_dut.core_ready_q[c] == offer_ready_q[c]);
+        assert (u_dut.core_took_q[c] == (offer_valid_q[c] && offer_ready_q[c]));
+        if (u_dut.core_took_q[c]) begin
+          assert (!u_dut.slot_valid_q[c]);
+        end
+        if (u_dut.slot_valid_q[c]) begin
+          assert (u_dut.slot_job_q[c].e == u_dut.last_span_q[c].e);
+          assert (u_dut.slot_job_q[c].llr_base == u_dut.last_span_q[c].llr_base);
+          if (u_dut.last_valid_q[c]) begin
+            assert (core_tag[c] == epoch_q);
+          end
+        end else if (u_dut.last_valid_q[c]) begin
+          assert (span_valid_q[c]);
+          assert (span_tag_q[c] == epoch_q);
+          assert (span_e_q[c] == {u_dut.last_span_q[c].e[E_W-1], u_dut.last_span_q[c].e[0]});
+          assert (span_base_q[c] == {
+            u_dut.last_span_q[c].llr_base[BUF_ADDR_W-1], u_dut.last_span_q[c].llr_base[0]
+          });
+        end
       end
     end
   end

@@ -159,7 +159,7 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 |---|---|---|
 | coverage of rtl/ by the 191 top-level cases, line / branch points counted from the first reset release, 76 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 905 of 905 (100 %) / 1,606 of 1,606 (100 %) | 90 % |
 | the test plan's cover points, three excluded with their reasons (`make coverage`) | 128 of 128 hit | every point |
-| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at a FIFO of 4 and read port at two cores (PDR, unbounded), with two cover runs | 6 of 6 proofs and 2 of 2 cover runs pass. The four older proofs passed in the formal stage of `bash .ci/run`, and core_dispatch took 99 s, llr_port 3 s and the cover runs 4 and 1 s with `make -j2 formal-<name>` at a load average of about 15 | all pass |
+| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at lmt_dl's FIFO of 12 (induction, unbounded) and at 4 (PDR, unbounded), read port at two cores (PDR, unbounded), with two cover runs | 7 of 7 proofs and 2 of 2 cover runs pass. The four older proofs passed in the formal stage of `bash .ci/run`. core_dispatch took 9 s, core_dispatch_pdr 60 s and its cover run 11 s with `make formal-<name>` on one core beside three layout runs, llr_port 3 s and its cover run 1 s | all pass |
 | mutant table, 35 rows (`make mutants`, in CI) | 33 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
 
 ### Synthesis and layout
@@ -237,7 +237,7 @@ Proofs and mutants:
 
 Two decoder cores (lmt_dl):
 
-- make formal proves the router, route FIFO and merge with free cores at a route FIFO of 4 and two tokens a core, not at lmt_dl's 12 (a proof at 8 did not finish in 1,200 s), and counts searches modulo 4. It assumes that no search starts while a token is offered, which lmt_dl_chk asserts in every two-core simulation.
+- make formal proves the router, route FIFO and merge at lmt_dl's route FIFO of 12 with the cores modelled as free, without the one-cycle lag of their registered ready, and its reuse check counts searches modulo 4. The proof at 12 needs invariants that read the router's internal names and closes in time only with Bitwuzla (Yices did not finish in 600 s). It assumes that no search starts while a token is offered, which lmt_dl_chk asserts in every two-core simulation.
 - lmt_llr_port_chk bounds a core's wait for the read port by the longest span (E = 8,192 at eight LLRs a cycle) and two cycles, 1,026 cycles. The test spans take at most 216 cycles, so a port that slowed its owner moderately would still pass it.
 - The early-drop cover points of core 1 are hit almost only by test_dl_drop[drop_with_full_result_queue] (26 of 27 hits in a partial coverage run).
 - The core part of STATUS.busy cannot be seen at the ports. A search leaves the job queue only when its summary is queued, after its last result, so the job-queue part of busy covers every cycle in which a core works. test_dl_control[busy_while_a_core_works] reads busy in windows where only core 0 or only core 1 works and after both are idle, but it would still pass if busy left out the cores.

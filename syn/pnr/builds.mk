@@ -286,11 +286,18 @@ llr_ctrl_dl_PARAMS = N_MAX 512 RAM_ADDR_W 5
 llr_ctrl_dl_LAYOUT = PNR_UTILIZATION=40
 llr_ctrl_dl_BUDGET_FROM = lmt_dl
 
+# Every operand mux and write lane reaches across the slice, so its wiring
+# grows with the core and a lower density does not help. At 30 % global
+# routing used 41 % of Metal2 and 42 % of Metal3 but only 6 % of Metal4 and
+# Metal5, and detailed routing stopped with 36,000 violations, nearly all of
+# them Metal2 shorts and spacing. Taking 60 % of Metal2 and 50 % of Metal3
+# out of the global router's count halves the Metal2 wiring and moves it up
+# to Metal4 and Metal5.
 PNR_BUILDS += llr_slice
 llr_slice_TOP = lmt_llr_slice
 llr_slice_FLIST = rtl/lmt_core.f
 llr_slice_PARAMS = BITS 2
-llr_slice_LAYOUT = PNR_UTILIZATION=30 PNR_PLACE_DENSITY=0.40
+llr_slice_LAYOUT = PNR_UTILIZATION=30 PNR_PLACE_DENSITY=0.40 PNR_LAYER_ADJUSTMENT="Metal2 0.6 Metal3 0.5"
 llr_slice_BUDGET_FROM = lmt_ul
 
 # The path LLR banks, each one-port RAM of 128-bit words on two 64 x 64

@@ -43,6 +43,17 @@ export PRE_CTS_TCL = $(LMT_ROOT)/syn/pnr/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(LMT_ROOT)/syn/pnr/hold_buffers.tcl
 endif
 
+# The platform takes 5 % off the capacity of every routing layer, and global
+# routing keeps a net on Metal2 and Metal3 as long as they have room on that
+# count, although detailed routing also needs Metal2 for the cells' pin vias.
+# A build whose wiring piles up there while Metal4 and Metal5 stay empty
+# takes more off the lower layers (PNR_LAYER_ADJUSTMENT, pairs of layer and
+# fraction, for example "Metal2 0.6 Metal3 0.5").
+ifneq ($(PNR_LAYER_ADJUSTMENT),)
+export PNR_LAYER_ADJUSTMENT
+export FASTROUTE_TCL = $(LMT_ROOT)/syn/pnr/layer_adjust.tcl
+endif
+
 # A build whose output ports need more hold than the flow's margin covers
 # raises the margin (PNR_HOLD_SLACK_MARGIN): the repair after global routing
 # sees the clock tree through estimated parasitics, which put it later than

@@ -14,13 +14,20 @@ foreach corner $::env(CORNERS) {
 }
 
 # Recovery and removal at the asynchronous reset pins, per corner. A build
-# whose flip-flops have no reset pin, or whose reset is cut (lmt_reset_sync's
-# asynchronous input), says so instead of giving a slack.
+# whose flip-flops have no reset pin, a unit without a reset port, or one whose
+# reset is cut (lmt_reset_sync's asynchronous input), says so instead of giving
+# a slack.
 set reset_pins [get_pins -quiet -hierarchical -filter "direction == input" */RESET_B]
 foreach corner $::env(CORNERS) {
   foreach {check min_max} {recovery max removal min} {
     if { [llength $reset_pins] == 0 } {
       puts $out "corner $corner $check none no asynchronous reset pin"
+      continue
+    }
+
+    # flip-flops without reset are mapped with their reset pin tied off
+    if { [llength [get_ports -quiet rst_n]] == 0 } {
+      puts $out "corner $corner $check none no reset port"
       continue
     }
     set paths [find_timing_paths -to $reset_pins -path_delay $min_max -scenes [sta::find_scene $corner] \

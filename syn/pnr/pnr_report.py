@@ -9,7 +9,7 @@ from pathlib import Path
 CORNERS = ("slow", "fast")
 CHECK_LINE = re.compile(r"^corner (\w+) (setup|hold) worst (-?\d+\.\d+) total (-?\d+\.\d+)$")
 RESET_LINE = re.compile(r"^corner (\w+) (recovery|removal) worst (-?\d+\.\d+) pins (\d+)$")
-RESET_NONE_LINE = re.compile(r"^corner (\w+) (recovery|removal) none (no asynchronous reset pin|reset cut at rst_n)$")
+RESET_NONE_LINE = re.compile(r"^corner (\w+) (recovery|removal) none (no asynchronous reset pin|no reset port|reset cut at rst_n)$")
 UNROUTED_LINE = re.compile(r"^unrouted nets (\d+)$")
 GRID_LINE = re.compile(r"^power grid (VDD|VSS) connected ([01])$")
 # one violation in the detailed router's marker report

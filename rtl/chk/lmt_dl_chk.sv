@@ -17,6 +17,7 @@ module lmt_dl_chk
   input logic ctrl_disp_search_start,
   input logic fe_core_job_valid,
   input logic [CORES_MAX-1:0] disp_core_job_valid,
+  input logic core_csr_idle,
   input logic [BUF_BANKS-1:0] core_buf_rd_en,
   input logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_addr
 );
@@ -65,6 +66,12 @@ module lmt_dl_chk
   assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen)
     ctrl_disp_search_start |-> !fe_core_job_valid && disp_core_job_valid == '0);
 
+  // STATUS.busy takes the cores' idle flags too, but a working core always has
+  // its search in the job queue, which the ports cannot show.
+  a_core_busy_in_search :
+  assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen)
+    !core_csr_idle |-> csr_fe_jobq_valid[0]);
+
   for (genvar bank = 0; bank < BUF_BANKS; bank++) begin : g_bank
     // bank address range
     assert property (@(posedge clk) disable iff (!rst_sync_n || !reset_seen)
@@ -96,6 +103,7 @@ bind lmt_dl lmt_dl_chk u_chk (
   .ctrl_disp_search_start(ctrl_disp_search_start),
   .fe_core_job_valid(fe_core_job_valid),
   .disp_core_job_valid(CORES_MAX'(disp_core_job_valid)),
+  .core_csr_idle(core_csr_idle),
   .core_buf_rd_en(port_buf_rd_en),
   .core_buf_rd_addr(port_buf_rd_addr)
 );

@@ -166,7 +166,7 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 
 | what | measured | target |
 |---|---|---|
-| full-size synthesis of the two-core lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,376,388 cells, 79,414 flip-flops, 123 macros of 7.10 mm², 22.62 mm², against about 23 to 24 mm² that the architecture expects. Each core is 10.23 mm², the router 0.03 mm² | none |
+| full-size synthesis of the two-core lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,376,162 cells, 79,404 flip-flops, 123 macros of 7.10 mm², 22.62 mm², against about 23 to 24 mm² that the architecture expects. Each core is 10.23 mm², the router 0.03 mm² | none |
 | the one-core lmt_dl of release 1.0, the same (`make synth` before the two-core revision) | 732,445 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm² | none |
 | the same for lmt_ul | 790,823 cells, 47,074 flip-flops, 78 macros of 4.68 mm², 13.67 mm², against about 16 to 18 mm² that the architecture expects | none |
 | largest units of one core, lmt_dl / lmt_ul (`make synth` of release 1.0, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
@@ -178,7 +178,7 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 | one N = 1024, L = 8 job (K = 120, E = 1,600, CRC-11) on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly, 710 cycles from the last LLR beat to the result's write response, 4.5 minutes of simulation | passes |
 | one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the two-core netlist, 1,673 cycles as in the RTL run (2,031 at one core), 1.8 minutes to compile and 6.4 to run, 13.3 GB peak | passes |
 
-In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). The two-core figures are of the revision with the split leaf reduction, before the reset pair walk of the traceback, and the lmt_ul figures are of this revision. The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
+In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). Both tops' figures are of this revision. The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
 
 ## Known issues
 

@@ -557,9 +557,8 @@ def _run(testcase, cores=2):
 
     import build
 
-    names = ["lmt_pkg.sv", "lmt_fifo.sv", "lmt_core_router.sv", "lmt_res_merge.sv", "lmt_core_dispatch.sv",
-             "chk/lmt_core_dispatch_chk.sv"]
-    sources = [ROOT / "rtl" / name for name in names if (ROOT / "rtl" / name).is_file()]
+    names = ["lmt_pkg.sv", "lmt_fifo.sv", "lmt_core_dispatch.sv", "chk/lmt_core_dispatch_chk.sv"]
+    sources = [ROOT / "rtl" / name for name in names]
     name = "unit_core_dispatch"
     build_dir = ROOT / "build" / name
     build_dir.mkdir(parents=True, exist_ok=True)

@@ -80,7 +80,7 @@ The interface specification gives the ports, registers and records. sw/lmt_regs.
 - 64 min-sum PEs in eight groups shared by the active paths. Path LLRs of every stage of 32 or more sit in eight banks of SRAM macros with copy-on-write pointers for eight slots. Message rows and the slot log are double-buffered, so the traceback of one job overlaps the decode of the next.
 - Per-path CRC-24C with the RNTI mask, CRC-11 and CRC-6, early termination on the interleaved CRC, and a CRC-aided final choice with a PM gap.
 - lmt_dl: search descriptors through AXI4-Lite, LLR packets on AXI4-Stream bound to their search by tag, candidate dispatch by span end, shared LLR reuse, early drop, a duplicate check against the first eight hits, and exactly one summary per search, also for a search whose packet never comes.
-- lmt_dl with two decoder cores: one token at a time to the core that holds the candidate's channel LLRs or else to core 0, a route FIFO of 12 that restores dispatch order, the LLR buffer's read port shared span by span with the older token first, CAPS[11:9] with the core count and STATUS.busy while either core works.
+- lmt_dl with two decoder cores: one token at a time to a free core, and when both are free to the one that holds the candidate's channel LLRs or else to core 0, a route FIFO of 12 that restores dispatch order, the LLR buffer's read port shared span by span with the older token first, CAPS[11:9] with the core count and STATUS.busy while either core works.
 - lmt_ul: descriptor ring walk with prefetch, up to four LLR bursts in flight, the coded-bit interleaver (ilv = 1) for every E up to 8,192, write-back in ring order overlapping the next job, and halt and restart on AXI errors.
 
 ### Uplink subset
@@ -96,7 +96,7 @@ The test command is `make test`, which is also the test stage of CI, and plain `
 | `make lint` | Verilator `-Wall` and slang on both tops with their checkers, and `make lint-tables`, which checks that the generated tables match their generator | yes |
 | `make test` | the model, unit and top-level tests in one pytest run, all but the soak, sweep and bler cases (`make test-model`, `make test-unit` and `make test-top` run one group) | yes |
 | `make elab` | Yosys reads both tops and looks for latches, combinational loops and undriven or multiply driven nets | yes |
-| `make formal` | the four SymbiYosys proofs of formal/ (`make -j2 formal` runs two at a time, the longest first) | yes |
+| `make formal` | the SymbiYosys proofs and cover runs of formal/, one run a file (`make -j2 formal` runs two at a time, the longest first) | yes |
 | `make coverage` | the top-level tests again on coverage builds of both tops, counted from the first reset release, failing below 90 % of line or branch points, on an exclusion that matches no point or a point that was hit, or on a missed cover point | as `make coverage-report` |
 | `make mutants` | each row of the mutant table on its own copy of the tree, against the test the row names | yes |
 | `make perf` | the cycle measurements, which `make test` also runs | within `make test` |
@@ -238,7 +238,7 @@ Proofs and mutants:
 Two decoder cores (lmt_dl):
 
 - make formal proves the router, route FIFO and merge at lmt_dl's route FIFO of 12 with the cores modelled as free, without the one-cycle lag of their registered ready, and its reuse check counts searches modulo 4. The proof at 12 needs invariants that read the router's internal names and closes in time only with Bitwuzla (Yices did not finish in 600 s). It assumes that no search starts while a token is offered, which lmt_dl_chk asserts in every two-core simulation.
-- lmt_llr_port_chk bounds a core's wait for the read port by the longest span (E = 8,192 at eight LLRs a cycle) and two cycles, 1,026 cycles. The test spans take at most 216 cycles, so a port that slowed its owner moderately would still pass it.
+- lmt_llr_port_chk bounds a core's wait for the read port by the longest span (E = 8,192 at eight LLRs a cycle) and two cycles, 1,026 cycles. Only test_dl_stress[largest_spans_and_full_counts] has spans near that length (E = 8,192 and 8,191 on the two cores). The other tests' spans take at most about 220 cycles, so in them a port that slowed its owner moderately would still pass.
 - The early-drop cover points of core 1 are hit almost only by test_dl_drop[drop_with_full_result_queue] (26 of 27 hits in a partial coverage run).
 - The core part of STATUS.busy cannot be seen at the ports. A search leaves the job queue only when its summary is queued, after its last result, so the job-queue part of busy covers every cycle in which a core works. test_dl_control[busy_while_a_core_works] reads busy in windows where only core 0 or only core 1 works and after both are idle, but it would still pass if busy left out the cores.
 - test_dl_cores[both_cores_free_together] lines up the two cores' readies with code construction latencies measured on this RTL (26 cycles at N = 512, 23 at N = 128) and the three-cycle gap between the two dispatches. A change of either makes it fail with the cycles it saw, without a fault, and its lengths must then be chosen again.

@@ -181,7 +181,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - Candidates 1 to 20 are dispatched and read while 21 to 36 wait for their LLRs, so "every dispatched span has been read" holds and the next search's packet loads over spans 21 to 36.
      - serious
      - The buffer is released only when every candidate of the search has been dispatched or skipped and every dispatched span has been read, with the search controller counting up to two span-read pulses a cycle.
-     - test_dl_cores[packet_trails_decode] passes: the first search's packet trails its early candidates' decode, every dispatched span is read while later candidates still wait (the test sees this state), the next search's packet is presented at once and is taken only after the first search's last read, and every record is bit-exact. test_dl_stress[reset_with_packet_held] holds the next packet behind a 15-candidate search.
+     - test_dl_cores[packet_trails_decode] passes: the first search's packet trails its early candidates' decode, the next search's packet is presented at once and is taken only after the first search's last read, and every record is bit-exact. The test asserts that in some cycle of the search, which may come before the first packet's last beat, every span dispatched so far has been read while a later candidate still waits. It does not assert such a cycle after the last beat and only logs how many it saw there. test_dl_stress[reset_with_packet_held] holds the next packet behind a 15-candidate search.
    * - Router valid depending on the cores' ready
      - Offering a token to whichever core is ready makes valid depend on ready. If core 0 drops ready without a transfer, the token moves to core 1, which breaks the handshake rule, or forms a loop when ready depends on valid.
      - serious

@@ -107,11 +107,11 @@ Every result record must carry the model's status, PM gap and payload, and the c
 Top-level tests
 ---------------
 
-Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The twelve modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_dl_probe.py, test_dl_drop.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py, test_ul_stress.py and test_ul_probe.py, each with its cases as pytest parameters. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak). test_dl_drop holds the early drops with a decision queued in the PM unit and with a full result queue (see Targets). The two probe modules hold short directed cases, written from the interface specification alone, for promises that the other modules leave unchecked: when the register port first takes a transfer after reset, the low address bits and the protection signals, interrupt edges and masks, staging registers, packet binding and the pausing packet timeout, ring registers at their limits, long stalls on every manager channel, what a halt shows and how it restarts, the fetch stop at a failed descriptor, the drain behind a write error (which jobs it holds, up to its bound of nine, and which reads and writes it may still start), status words one at a time, the summary bound of searches closed without a packet behind another search, and exact search cycles.
+Each top-level test drives lmt_dl or lmt_ul through its real ports with AXI models that apply random backpressure, and a scoreboard compares every record with the model. The fifteen modules are dv/tests/test_dl_search.py, test_dl_tables.py, test_dl_control.py, test_dl_cover.py, test_dl_stress.py, test_dl_probe.py, test_dl_drop.py, test_dl_cores.py, test_dl_one_core.py, test_dl_perf.py, test_ul_jobs.py, test_ul_control.py, test_ul_cover.py, test_ul_stress.py and test_ul_probe.py. Each has its cases as pytest parameters, except test_dl_perf, which is a single test. lmt_dl is built with two decoder cores (``CORES = 2``) for every module but two. test_dl_one_core runs a subset of the other modules' cases on a build with ``CORES = 1``, and test_dl_perf builds both. The two cover modules hold the cases written for cover points and coverage holes that the others leave (see Coverage). The two stress modules hold random job mixes on fixed seeds over the whole parameter range of each top, with stalls, register traffic and resets, and the soak cases (see Soak). test_dl_drop holds the early drops with a decision queued in the PM unit and with a full result queue (see Targets). test_dl_cores holds the directed and random cases written for the two cores: which core takes a token and when it reuses LLRs, results that end out of order, full queues, the shared read port of the LLR buffer, the buffer's release, back-to-back searches, packet errors and a reset with both cores busy. Besides the scoreboard and the trace monitor, every case checks that the tokens of each search are its dispatchable candidates, each once and in the specified order, and that a token reuses LLRs exactly when its own core's last token of the same search had the same span. The probe behind these checks (dv/tb/cores_stimulus.py) follows the job handshakes, decode starts and ends, early drops and buffer reads of both cores, and it confirms the internal states that the ports do not show, such as the fill of the route FIFO and which core holds a result. The two probe modules hold short directed cases, written from the interface specification alone, for promises that the other modules leave unchecked: when the register port first takes a transfer after reset, the low address bits and the protection signals, interrupt edges and masks, staging registers, packet binding and the pausing packet timeout, ring registers at their limits, long stalls on every manager channel, what a halt shows and how it restarts, the fetch stop at a failed descriptor, the drain behind a write error (which jobs it holds, up to its bound of nine, and which reads and writes it may still start), status words one at a time, the summary bound of searches closed without a packet behind another search, and exact search cycles.
 
 test_tb_cycles.py checks the testbench itself on both tops. The environments wait with ``cycles(n)``, which must return at the n-th rising edge after the call from any point in the clock period, because the polling intervals and the waits before a register check are counted in it. Each case calls it for n = 1 to 12 and 100 at seven points of the period, among them a rising and a falling edge, and counts the edges it took.
 
-Every case of the twelve modules runs the core trace monitor. This is the monitor of the core testbench (dv/tb/core_trace.py), placed on the core instance ``u_core`` of the top, and it compares the leaf LLRs, selections, leaf PMs and CRC state of every job the core decodes with the model's trace, with the same rules as in the core testbench. The environment hands it the model's decode of every job it expects the core to run: on lmt_dl every decoded candidate of a search in dispatch order, with early-dropped candidates checked up to their drop and candidates that reuse shared LLRs checked like any other, and on lmt_ul every decoded job, ilv = 1 included. The monitor pairs them with the job tokens the core accepts, by search tag and candidate on lmt_dl and in ring order on lmt_ul, and checks K, E and L of each token. While the core is idle and no token waits, the monitor sleeps until a token is offered.
+Every case of the fifteen modules runs the core trace monitor. This is the monitor of the core testbench (dv/tb/core_trace.py), placed on every core instance of the top (``g_core[c].u_core`` on lmt_dl, ``u_core`` on lmt_ul), and it compares the leaf LLRs, selections, leaf PMs and CRC state of every job the core decodes with the model's trace, with the same rules as in the core testbench. The environment hands it the model's decode of every job it expects the core to run: on lmt_dl every decoded candidate of a search in dispatch order, with early-dropped candidates checked up to their drop and candidates that reuse shared LLRs checked like any other, and on lmt_ul every decoded job, ilv = 1 included. The monitor pairs them with the job tokens the cores accept, by search tag and candidate on lmt_dl, whichever core takes the token, and in ring order on lmt_ul, and checks K, E and L of each token. Each core's events are then compared with the decodes of its own tokens. While every core is idle and no token waits, the monitor sleeps until a token is offered to one of them.
 
 Three situations need more than this pairing:
 
@@ -130,7 +130,7 @@ The monitor does not follow a job with an LLR read error when a buffer entry the
    * - test_ul_control[status_priority_and_exokay], ring index 0 (K = 120, E = 1,600, ilv = 1, SLVERR on every LLR read)
      - The first LLR read was answered SLVERR, so the fetch issued no further LLR reads and most of the job's span was not loaded. It is the first job after power-on, so some buffer entries the core read had never been written and held values outside [-31, 31].
 
-The monitor reads these signals below ``u_core``. All but the PM unit's and the CRC unit's trace signals are nets of lmt_core itself. It reads them every cycle through a private handle of cocotb 2.1.0 (``_handle``), which skips the conversion through a LogicArray, so .ci/run pins that version.
+The monitor reads these signals below each core instance. All but the PM unit's and the CRC unit's trace signals are nets of lmt_core itself. It reads them every cycle through a private handle of cocotb 2.1.0 (``_handle``), which skips the conversion through a LogicArray, so .ci/run pins that version.
 
 .. list-table::
    :header-rows: 1
@@ -279,8 +279,38 @@ The monitor reads these signals below ``u_core``. All but the PM unit's and the 
      - Resets at random points of random traffic under random memory timing, each followed by a STATUS read and a RING_BASE write in the first cycle after reset and a new ring of random size.
    * - test_ul_stress[short_jobs_alternating_codes]
      - 48 short jobs (N = 32 and 64, CRC-6 and CRC-11) whose code repeats or changes in runs, at random list sizes and ilv, with fast reads and write responses 20 to 90 cycles late, so that decoded jobs wait for write-back while tables are reused and rebuilt.
+   * - test_dl_cores[same_span_on_both_cores]
+     - Two candidates on one span behind 0 to 7 candidates of their own spans, which carry another RNTI's DCI. Some pair must land on both cores, and then neither token may reuse LLRs, both cores decode the same DCI and the second hit must carry DUP.
+   * - test_dl_cores[same_span_twice_on_one_core]
+     - Runs of one span at L = 4, and the candidates c0 (E = 216 at offset 0), c1 (108 at 108) and c2 (216 at 0), where c2 reuses c0's LLRs only when the two share a core and c1 went to the other. At least one token must reuse its core's LLRs.
+   * - test_dl_cores[short_behind_long]
+     - One N = 512 candidate at L = 8 followed by ten short ones. A candidate on core 1 must end its decode before an older one on core 0, while the records still come in dispatch order.
+   * - test_dl_cores[route_fifo_full]
+     - Forty K = 36 candidates on one span with the reader stopped, so the result queue fills and both cores stall at their result ports. The route FIFO must hold its twelve tokens for at least 2,000 cycles with the next token waiting. Its fill is counted as tokens offered to a core less results merged.
+   * - test_dl_cores[result_queue_full_both_holding]
+     - Hits of mixed lengths at L = 8 with the reader stopped. For at least 1,000 cycles the result queue must be full while both cores hold an ended decode behind it, and then everything drains in dispatch order.
+   * - test_dl_cores[early_drop_while_other_reads]
+     - Noise candidates at L = 8 with early termination, between spans of 1,728 LLRs. At least one early drop (``seq_dp_abort``) on one core must come while the other core reads a span through the buffer's read port.
+   * - test_dl_cores[both_cores_free_together]
+     - Both cores raise their job ready in the same cycle while the next token waits. The token must go to core 0, because neither core had its span last, and no record may change. The case relies on the code construction latencies (26 cycles at N = 512 and 23 at N = 128) and on the router's three-cycle gap between the first two tokens, and it fails with the cycles it saw when either changes.
+   * - test_dl_cores[packet_trails_decode]
+     - 48 short candidates in a packet sent with gaps, and the next search's packet over the same LLRs with other values presented right behind it. A candidate must be decoded and a candidate must still wait for dispatch at the first packet's last beat, and the second packet's first beat may be taken only after the first search's last read. The probe must also find a cycle in which every span offered so far had been read while a later candidate still waited.
+   * - test_dl_cores[different_k_back_to_back]
+     - Searches of K = 140, 40, 164 and 36 at L = 4, each submitted while the one before it decodes. Every search but the last must use both cores, so each core rebuilds its column table at every K change.
+   * - test_dl_cores[one_candidate_search]
+     - One-candidate searches behind a search whose last span is theirs, back to back with different K (one at offset 8,156), and one at L = 8 on noise with early termination. The first token of a search never reuses LLRs.
+   * - test_dl_cores[missing_packet_and_invalid_header]
+     - Beside long L = 8 searches on both cores: a search without its packet, closed within 64 cycles of the next packet binding, a search with an invalid header whose packet is consumed at once, and a search without its packet closed by the timeout after the search ahead.
+   * - test_dl_cores[reset_with_both_cores_busy]
+     - Reset in the cycle after both cores were seen decoding, with a STATUS read or a CFG write in the first cycle after reset, then searches at L = 2 with early termination that must decode as if nothing came before. No search from before the reset may report.
+   * - test_dl_cores[random_seed_701], [random_seed_702]
+     - Ten random two-core searches each (below), under AXI4-Lite gaps that also hold back rready, stream gaps, and the reader stopped for 1,000 to 6,000 cycles after about a quarter of the searches. Both cores must take tokens.
+   * - test_dl_one_core
+     - The build with ``CORES = 1``. CAPS must show one core and the build must contain exactly one core instance, and 14 cases of the two-core modules run unchanged on it: test_dl_search[smoke] and [perf_search_mix_target], both cases of test_dl_drop, test_dl_control[reset_mid_search_list_size_8], test_dl_cover[reset_in_busy_states] and eight test_dl_probe cases (the first register transfer after reset, low address bits and protection, interrupt masks, the summary's search cycles, exact and without the wait for room in the result queue, a first candidate that never reuses, the pausing timeout and a missing packet behind a decoding search).
+   * - test_dl_perf
+     - Marked ``perf``. The 36-candidate search mix at L = 8 on a one-core and on a two-core build, with early_stop = 1 and then 0 on the same stimulus (see Targets). It prints each core's tokens and busy cycles beside the figures.
 
-The random downlink search draws K with 36 and 164 often, 1 to 12 candidates with E from the boundary list above, random E up to 3,000 and now and then an invalid E, spans back to back, overlapping or repeating the previous one (shared LLRs), a random list size, early_stop, pm_gap_min (0, 1 to 24, or 200 and 1,023) and RNTI (the edge values often), and per candidate a DCI to the RNTI (clean, or noisy from -1 to 4 dB), a DCI to another RNTI, noise, or nothing, with the same DCI repeated on some candidates. One search in 20 has a short packet, so some spans end past it. The random uplink job draws CRC-6 or CRC-11 with the edges of A often (12, 19, 20, 21, 359, 360, 1,011, 1,012), E from the boundary list, random E up to 2,200 and now and then up to 8,192, ilv, a list size, AWGN LLRs from -2 to 6 dB, noise-free, random or zero bytes, or bytes past +-31, and about one job in 14 invalid (E below K or past 8,192, a CRC length other than 6 or 11, A outside the CRC-6 range, or an LLR address that is not 8-byte aligned) or segmented.
+The random downlink search draws K with 36 and 164 often, 1 to 12 candidates with E from the boundary list above, random E up to 3,000 and now and then an invalid E, spans back to back, overlapping or repeating the previous one (shared LLRs), a random list size, early_stop, pm_gap_min (0, 1 to 24, or 200 and 1,023) and RNTI (the edge values often), and per candidate a DCI to the RNTI (clean, or noisy from -1 to 4 dB), a DCI to another RNTI, noise, or nothing, with the same DCI repeated on some candidates. One search in 20 has a short packet, so some spans end past it. The random uplink job draws CRC-6 or CRC-11 with the edges of A often (12, 19, 20, 21, 359, 360, 1,011, 1,012), E from the boundary list, random E up to 2,200 and now and then up to 8,192, ilv, a list size, AWGN LLRs from -2 to 6 dB, noise-free, random or zero bytes, or bytes past +-31, and about one job in 14 invalid (E below K or past 8,192, a CRC length other than 6 or 11, A outside the CRC-6 range, or an LLR address that is not 8-byte aligned) or segmented. The random two-core search of test_dl_cores draws K from 36 to 164, a list size, early_stop and pm_gap_min, and up to 24 candidates of 108 to 1,728 LLRs, some of them overlapping earlier spans and about a quarter repeating the span before (reuse on one core or recovery on both). Each candidate carries a clean or noisy DCI to the RNTI, another RNTI's DCI or noise.
 
 The top-level tests run with special leaves and list decoding at every list size, and none of them is an expected failure.
 
@@ -294,8 +324,11 @@ Targets
    * - Target
      - Limit
      - Measured by
-   * - lmt_dl, 36-candidate search mix at L = 8 with special leaves, early_stop = 0 and 1, first beat to summary (test_dl_search[perf_search_mix_target], which also reports the decoder's idle cycles and the schedule waits)
+   * - lmt_dl, 36-candidate search mix at L = 8 with special leaves, early_stop = 0 and 1, first beat to summary (test_dl_search[perf_search_mix_target] at two cores and test_dl_one_core[perf_search_mix_target] at one, which also report the decoders' idle cycles and the schedule waits, and test_dl_perf at both)
      - 32,000 cycles
+     - make perf
+   * - lmt_dl, the two-core figure of the same mix against the one-core figure of the same run, early_stop = 1 and 0 (test_dl_perf)
+     - at most 60 %
      - make perf
    * - lmt_ul, N = 1024, L = 8, idle core, last LLR beat to result write response, for (K, E) = (120, 1,600, ilv = 1), (370, 1,600) and (512, 1,060) (test_ul_perf[perf_target], which also reports the three jobs back to back)
      - 1,600 cycles each
@@ -403,7 +436,7 @@ The list map is exact. After every fork step the valid positions are 0 to a-1 an
 
 The copy-on-write rule is stated against a ghost. For every slot and stage the ghost keeps the copy holding the rows that the slot's path wrote or inherited, and whether another path has written that copy since. Every read of a stage by a valid group must use that copy (``copy_s1_q``), its rows must be intact, and ``ptr_q`` must name the same copy for as long as they are. For example, after a fork at L = 2 slot 4 shares slot 0's rows at every stage. The next G step writes both slots' own copies of its stage, and from then on slot 4 reads its own rows at that stage and slot 0's rows above it.
 
-Each property is also a concurrent assertion in the unit's bound checker, which every simulation with the unit runs: the sorter order, count and permutation in lmt_child_sort_chk, the exact merge, the split set and the set ranks in lmt_survivor_sel_chk (at every list size), the list map and the composed sources in lmt_path_mgr_chk, and the copy-on-write rule in lmt_llr_mem_chk, where RAM stages are checked too. Yosys takes only single-expression properties, so the harnesses state the same properties as immediate assertions. The ghosts in the checkers build their next state in variables and register it whole, because Verilator let a later iteration of a loop of nonblocking writes to a packed array read an earlier iteration's value (seen in test_dl_search[list_size_8] after the second fork step of an SPC leaf). The two-core proofs have theirs too: lmt_core_dispatch_chk asserts the held offers, the FIFO bound, the reuse rule and that every merged result carries the FIFO head's id, and lmt_llr_port_chk the single reader, the owner's hold, the older-first grant, the stable request and a core's wait for the port. A waiting core sits out at most one span of the other core (8,192 LLRs at eight a cycle) plus the grant cycle and the cycle in which the owner drops its request, 1,026 cycles.
+Each property of child_sort, survivor_sel_l4, path_mgr and llr_ptr is also a concurrent assertion in the unit's bound checker, which every simulation with the unit runs: the sorter order, count and permutation in lmt_child_sort_chk, the exact merge, the split set and the set ranks in lmt_survivor_sel_chk (at every list size), the list map and the composed sources in lmt_path_mgr_chk, and the copy-on-write rule in lmt_llr_mem_chk, where RAM stages are checked too. Yosys takes only single-expression properties, so the harnesses state the same properties as immediate assertions. The ghosts in the checkers build their next state in variables and register it whole, because Verilator let a later iteration of a loop of nonblocking writes to a packed array read an earlier iteration's value (seen in test_dl_search[list_size_8] after the second fork step of an SPC leaf). The two-core proofs are only partly repeated in simulation. lmt_core_dispatch_chk asserts the handshakes (an offer to a core and the merged result hold until taken), the FIFO bound, the head id of every merged result and each core's reuse rule. lmt_llr_port_chk asserts the single reader, the owner's hold, the older-first grant, a stable request id and a core's wait for the port. A waiting core sits out at most one span of the other core (8,192 LLRs at eight a cycle) plus the grant cycle and the cycle in which the owner drops its request, 1,026 cycles. Three proved properties have no copy in simulation: that a token's fields reach the core unchanged except share_llr, that nothing is taken or offered in reset, and that the buffer's read enables and addresses equal the owner's. The request staying raised until its span's last read is an assumption of the llr_port proof, and no simulation checks it either.
 
 Two limits apply. A proof of both sorters and the merge together did not finish in 200 s with any of the solvers, so the sorter and the merge are proved apart, and the merge proof assumes ordered inputs. The set ranks are proved only for inputs with distinct valid children. With two identical children the network may order the copy that the split did not pick, and then a rank can be wrong. The PM unit never makes such inputs, and the path manager's checker asserts distinct (parent, kind) survivors.
 
@@ -455,11 +488,11 @@ Toggle and expression coverage are not collected. rtl/chk is left out because th
 Cover points
 ~~~~~~~~~~~~
 
-The test plan's cover points are SystemVerilog cover properties in four cover modules in rtl/chk: lmt_core_cov, bound to lmt_core in both tops, lmt_pm_unit_cov, bound to lmt_pm_unit, and lmt_dl_cov and lmt_ul_cov, bound to the tops. They sit in the tops' checker lists (rtl/chk/lmt_dl_chk.f and lmt_ul_chk.f), so every top-level simulation and both lint runs include them, and the unit testbenches do not. They read ports of lmt_core and the tops, and internal signals of the units below them, for example the sequencer's run state, the result writer's state and the column table's user count. A property counts from the first reset on, because the state before it is random.
+The test plan's cover points are SystemVerilog cover properties in four cover modules in rtl/chk: lmt_core_cov, bound to lmt_core in both tops, lmt_pm_unit_cov, bound to lmt_pm_unit, and lmt_dl_cov and lmt_ul_cov, bound to the tops. They sit in the tops' checker lists (rtl/chk/lmt_dl_chk.f and lmt_ul_chk.f), so every top-level simulation and both lint runs include them, and the unit testbenches do not. They read ports of lmt_core and the tops, and internal signals of the units below them, for example the sequencer's run state, the result writer's state and the column table's user count. lmt_dl_cov reaches each core (``g_core[c].u_core``) and the router by name. A one-core build ties the points of core 1 and of the router to 0, so only the two-core cases hit them. A property counts from the first reset on, because the state before it is random.
 
 Verilator counts a cover property under ``--coverage-user`` on the page v_user/<module>, with its label as the comment. It merges the points of one source line over every instance, so a property that several units need (a reset while busy) is written once for each unit, and the points of lmt_core_cov and lmt_pm_unit_cov add up over both tops. The report names a point by its instance and label, for example u_core_cov.c_leaf_spc_l8.
 
-dv/cover_points.txt lists every cover property of the tops, 131 in all, and ``make coverage`` requires the 129 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and the report fails if it is ever hit, because its reason is then wrong.
+dv/cover_points.txt lists every cover property of the tops, 136 in all, and ``make coverage`` requires the 134 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and the report fails if it is ever hit, because its reason is then wrong.
 
 .. list-table::
    :header-rows: 1
@@ -499,6 +532,18 @@ dv/cover_points.txt lists every cover property of the tops, 131 in all, and ``ma
      - A hit's payload matches an earlier hit of its search, and a hit record carries the duplicate or the not-checked flag.
    * - u_dl_cov.c_summary_header_invalid, c_summary_overflow, c_summary_missing, c_summary_invalid_candidate, c_summary_span_error, c_orphan_packet, c_overflow_packet, c_missing_packet, c_axil_write_error, c_axil_read_error
      - The downlink error outcomes of the specification's error table, and SLVERR on a register write and read.
+   * - u_dl_cov.c_cores_both_decoding
+     - Both cores decode in the same cycle (neither sequencer is idle).
+   * - u_dl_cov.c_port_handover_waiting
+     - The read port of the LLR buffer passes to a core that asked for it while the other core owned it.
+   * - u_dl_cov.c_share_llr_core1
+     - Core 1 takes a token that reuses its channel LLRs. u_core_cov.c_shared_llr merges both cores, so it cannot show this.
+   * - u_dl_cov.c_result_wait_core1
+     - A result of core 1 waits while a result of core 0 is merged.
+   * - u_dl_cov.c_route_full
+     - The route FIFO is full.
+   * - u_dl_cov.c_early_drop_other_owns_port, c_early_drop_other_owns_port_core1
+     - An early drop on one core while the other core owns the LLR buffer read port, with the drop on core 0 and on core 1.
    * - u_ul_cov.c_axi_read_slverr, c_axi_read_decerr, c_axi_write_slverr, c_axi_write_decerr
      - The memory answers a read or a write with SLVERR or DECERR.
    * - u_ul_cov.c_jobq_full, c_job_decoded, c_job_invalid, c_job_segmented, c_job_llr_error, c_job_desc_error

@@ -237,6 +237,10 @@ module lmt_dl_cov
   cover property (&decoding);
   c_port_handover_waiting :
   cover property (|(port_owner & port_waited_q));
+  c_early_drop_other_owns_port :
+  cover property (drop_abort[0] && port_owner[1]);
+  c_early_drop_other_owns_port_core1 :
+  cover property (drop_abort[1] && port_owner[0]);
   c_share_llr_core1 :
   cover property (share_take[1]);
   c_result_wait_core1 :

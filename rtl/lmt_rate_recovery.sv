@@ -436,7 +436,10 @@ module lmt_rate_recovery
   // A walk asks for the buffer's read port from its first read to its last,
   // so the fill walk of a shortened job and a reuse job leave it free.
   assign rr_fe_llr_req = (state_q == RR_RUN) && !walk_share_q && !walk_fill_q && !llr_done_sent_q;
-  assign rr_fe_llr_req_id = job_q.job.id;
+
+  // job_q has no reset, and the id leaves for the read port, so it reads 0
+  // while no request is raised
+  assign rr_fe_llr_req_id = rr_fe_llr_req ? job_q.job.id : '0;
 
   // buffer span done
   always_ff @(posedge clk or negedge rst_n) begin

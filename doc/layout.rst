@@ -588,20 +588,20 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 7 min
-   * - csr_ul
-     - previous
-     - 1,472
-     - 21,635
-     - 38,309
-     - 56.5 %
-     - 1.835 / 0
-     - 0.237 / 0
-     - 2.614 / 0
-     - 0.155 / 0
+   * - csr_ul (routed again after the two-core change)
+     - this one
+     - 1,477
+     - 21,648
+     - 39,060
+     - 55.4 %
+     - 1.784 / 0
+     - 0.220 / 0
+     - 2.594 / 0
+     - 0.165 / 0
      - 0
      - 0
      - connected
-     - 25 min after the restart
+     - 5 min
    * - crc_pay_ram (port budget from lmt_dl)
      - this one
      - 1,591
@@ -658,20 +658,20 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 89 min after the restart
-   * - search_issue (second attempt, port budget from lmt_dl)
-     - previous
-     - 6,613
-     - 60,283
+   * - search_issue (routed again after the two-core change, port budget from lmt_dl)
+     - this one
+     - 6,680
+     - 60,732
      - 247,432
-     - 24.4 %
-     - 8.507 / 0
-     - 0.450 / 0
-     - 11.620 / 0
-     - 0.190 / 0
+     - 24.5 %
+     - 7.671 / 0
+     - 0.353 / 0
+     - 11.745 / 0
+     - 0.193 / 0
      - 0
      - 0
      - connected
-     - 109 min after the restart
+     - 29 min
    * - search_order (port budget from lmt_dl)
      - this one
      - 11,563
@@ -982,18 +982,18 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 147 min
    * - rate_recovery (port budget from lmt_ul)
      - previous
-     - 20,083
-     - 222,839
-     - 507,568
-     - 43.9 %
-     - 4.942 / 0
-     - 0.457 / 0
-     - 7.937 / 0
-     - 0.040 / 0
+     - 19,907
+     - 219,782
+     - 507,226
+     - 43.3 %
+     - 5.013 / 0
+     - 0.431 / 0
+     - 7.956 / 0
+     - 0.070 / 0
      - 0
      - 0
      - connected
-     - 34 min
+     - 42 min
    * - pe_array (port budget from lmt_ul)
      - this one
      - 20,780
@@ -1078,15 +1078,15 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 169 min
-   * - core_dispatch (port budget from lmt_dl)
+   * - core_dispatch (routed again at ROUTE_DEPTH = 12, port budget from lmt_dl)
      - this one
-     - 3,225
-     - 39,342
-     - 69,232
-     - 56.8 %
-     - 9.272 / 0
-     - 0.240 / 0
-     - 12.170 / 0
+     - 3,129
+     - 37,992
+     - 67,242
+     - 56.5 %
+     - 9.770 / 0
+     - 0.210 / 0
+     - 12.343 / 0
      - 0.191 / 0
      - 0
      - 0
@@ -1120,6 +1120,76 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 8 min
+   * - result_writer_dl (fourth attempt, port budget from lmt_dl)
+     - this one
+     - 25,542
+     - 300,191
+     - 821,317
+     - 36.5 %
+     - 3.119 / 0
+     - 0.675 / 0
+     - 8.343 / 0
+     - 0.228 / 0
+     - 0
+     - 0
+     - connected
+     - 63 min
+   * - leaf_fold (port budget from lmt_ul)
+     - this one
+     - 19,754
+     - 200,660
+     - 460,210
+     - 43.6 %
+     - 1.814 / 0
+     - 0.371 / 0
+     - 7.047 / 0
+     - 0.192 / 0
+     - 0
+     - 0
+     - connected
+     - 83 min after the restart
+   * - msg_rows (third attempt, 16 macros, 807,826 µm², port budget from lmt_ul)
+     - this one
+     - 9,411
+     - 89,368
+     - 3,991,040
+     - 22.5 %
+     - 1.514 / 0
+     - 0.570 / 0
+     - 9.256 / 0
+     - 0.418 / 0
+     - 0
+     - 0
+     - connected
+     - 29 min
+   * - csr_dl (fourth attempt, 1 macro, 96,267 µm²)
+     - this one
+     - 48,927
+     - 720,934
+     - 2,278,980
+     - 35.9 %
+     - 0.057 / 0
+     - 0.425 / 0
+     - 1.830 / 0
+     - 0.197 / 0
+     - 0
+     - 0
+     - connected
+     - 174 min
+   * - llr_slice (third attempt, port budget from lmt_ul)
+     - this one
+     - 29,364
+     - 269,092
+     - 855,323
+     - 31.5 %
+     - 2.920 / 0
+     - 0.470 / 0
+     - 5.132 / 0
+     - 0.188 / 0
+     - 0
+     - 0
+     - connected
+     - 61 min
 
 That round left 35 of the 45 builds of the time passing, and the routed builds do not cover the block. In that round pm_commit, llr_ctrl, ch_slice, crc_unit_dl, rate_recovery, pe_array, result_writer, crc_unit and llr_ctrl_dl passed on the committed budgets, with up to nine builds sharing seven or eight cores. code_ctor, code_ctor_dl, leaf_reduce (then one build) and llr_slice were stopped in detailed routing after about two hours, to give the machine to the builds closer to the end, and psum_ptr, search_cand and result_writer_dl when the round closed. llr_ingest and axi_mgr were routed again after the fixes of the packet timeout (lmt_llr_ingest) and of the restart during the drain (lmt_ul_fetch). The path LLR banks needed three changes of their floorplan. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and at 1,200 to 1,600 µm with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router). With a 100 µm halo on a 1,400 µm core all three route. pm_lane's first run stopped at pin placement, because its 3,057 pins need a longer die edge than 40 % utilization gives, so its core side is now set by its pins. The wall times of the builds routed in the latest round were taken with five to eight builds sharing six cores.
 
@@ -1135,11 +1205,26 @@ With 30 % utilization and a 0.40 placement density, search_cand, psum_ptr and re
 - psum_ptr passes: 19,646 cells at 29.2 %, +2.590 / +0.479, +11.663 / +0.882, +6.921 / +0.199, +13.786 / +0.443, 0 DRC, 148.4 minutes.
 - result_writer_dl misses: 23,449 cells at 32.9 %, +3.609 / +0.404, +12.046 / +0.905, +8.664 / −0.054 (−0.341 total), +13.936 / +0.429, 0 DRC, 104.3 minutes. Its third attempt, listed below.
 
-Five units changed in the two-core revision after their builds were run: lmt_rate_recovery (two new outputs, the read-port request and its job number), lmt_search_issue (span-read pulses per core), lmt_csr_ul (the CAPS and VERSION constants), lmt_csr_dl, and lmt_rw_trace, whose pair walk registers now have a reset (lmt_rw_trace is part of result_writer and result_writer_dl). rate_recovery, search_issue, csr_ul and result_writer passed on the revision before these changes and have not been routed again, so their rows above say previous. They count among the passes below, although their figures are not of this RTL.
+Five units changed in the two-core revision after their builds were run: lmt_rate_recovery (two new outputs, the read-port request and its job number), lmt_search_issue (span-read pulses per core), lmt_csr_ul (the CAPS and VERSION constants), lmt_csr_dl, and lmt_rw_trace, whose pair walk registers now have a reset (lmt_rw_trace is part of result_writer and result_writer_dl). search_issue and csr_ul are routed again on this revision and pass, with the timed reset. result_writer passed on the revision before these changes and has not been routed again, so its row above says previous, and it counts among the passes although its figures are not of this RTL. The route FIFO of lmt_core_dispatch went from 14 to 12 entries, and core_dispatch is routed again at 12.
 
-So 42 of the 48 builds pass. The other 6 have no pass on this revision. A build that was stopped before the end of its flow is counted as an attempt, and the slack of a stopped build is the last one the flow reported (slow corner). csr_dl, msg_rows, psum_slot, llr_slice and result_writer_dl have missed, and the next attempts for csr_dl, msg_rows, psum_slot and result_writer_dl are prepared in syn/pnr/builds.mk but have not been run. leaf_group passes on its first build. leaf_fold had +1.32 ns setup after global routing and was in the first iteration of detailed routing when the session ended, so it is listed with that state. Each is listed with its best figures. code_ctor, code_ctor_dl and llr_slice were run again in this round at 30 % utilization and a 0.40 placement density.
+In the latest round each build ran to the end of its flow with two cores, three builds at a time on eight cores, and a build that had been stopped was continued from its last finished step. Slow setup / hold, slow recovery / removal, fast setup / hold and fast recovery / removal, in ns (``make pnr-<build>``):
 
-In this round code_ctor and code_ctor_dl ran to the end of their flows at 30 % utilization and a 0.40 placement density, each with two cores beside two other builds, and both pass (``make pnr-code_ctor``, ``make pnr-code_ctor_dl``). After global routing they had +5.87 and +5.25 ns setup, and the detailed router ended at 0 violations. Their recovery / removal slack is +9.096 / +2.026 and +8.682 / +1.765 ns at the slow corner and +12.735 / +0.874 and +12.594 / +0.724 ns at the fast corner. The two-core units pass on their first builds (``make pnr-core_dispatch``, ``make pnr-llr_port``), with +13.961 / +0.876 and +15.036 / +0.242 ns slow recovery / removal and +14.673 / +0.459 and +15.094 / +0.206 ns fast. Hold repair adds most of their cells (3,225 against 1,811 synthesized in core_dispatch, 699 against 210 in llr_port), because the port budget asks hold at inputs that reach outputs or registers through little logic. llr_port's first attempt stopped in the repair after clock tree synthesis at the flow's buffer cap, and the second raises the cap (``PNR_MAX_BUFFER_PERCENT=100``). llr_slice, at the same floorplan, had +2.88 ns setup after global routing at 31 % utilization, but its detailed router was still at 35,947 violations after its second iteration, more than at 40 %, when the session ended after about three and a half hours of detailed routing. It is counted as this round's first attempt, a miss.
+- result_writer_dl passes on its fourth attempt, with the 0.4 ns hold margin: 25,542 cells at 36.5 %, +3.119 / +0.675, +11.476 / +1.666, +8.343 / +0.228, +13.711 / +0.742, 0 DRC, 63 minutes. The margin took the fast hold from −0.054 to +0.228 ns.
+- leaf_fold passes on its first attempt, continued from its global route: 19,754 cells at 43.6 %, +1.814 / +0.371, +14.096 / +1.182, +7.047 / +0.192, +14.724 / +0.576, 0 DRC, 83 minutes of detailed routing and the steps after it.
+- msg_rows passes on its third attempt, with its macros placed by syn/pnr/msg_rows_macros.tcl: 9,411 cells and 16 macros on a 2,000 µm core, +1.514 / +0.570, +9.256 / +0.418, 0 DRC, 29 minutes. lmt_msg_rows has no reset port. The report of this run said that the reset was cut, because the flip-flops without reset are mapped to cells whose reset pin is tied off. The report now says that the unit has no reset port.
+- search_issue passes: 6,680 cells at 24.5 %, +7.671 / +0.353, +13.838 / +1.008, +11.745 / +0.193, +14.619 / +0.502, 0 DRC, 29 minutes.
+- csr_ul passes: 1,477 cells at 55.4 %, +1.784 / +0.220, +12.662 / +0.821, +2.594 / +0.165, +14.171 / +0.424, 0 DRC, 5 minutes.
+- core_dispatch passes at ROUTE_DEPTH = 12: 3,129 cells at 56.5 %, +9.770 / +0.210, +13.991 / +0.841, +12.343 / +0.191, +14.683 / +0.445, 0 DRC, 9 minutes.
+
+``make gl-reset-<build>`` finds every control output known on the routed netlists of core_dispatch (5 outputs), search_issue (2), csr_ul (11), result_writer_dl (15) and leaf_fold (3).
+
+Of the 48 builds, 47 pass and psum_slot has no pass yet. csr_dl passes on its fourth attempt, with the 0.4 ns hold margin: 48,927 cells at 35.9 % with the result queue macro, +0.057 / +0.425, +9.112 / +1.956, +1.830 / +0.197, +12.785 / +0.838, 0 DRC, 174 minutes. The margin moved the hold misses of the third attempt at the macro's address pin to +0.425 and +0.197 ns, and the slow setup slack came down from +0.179 to +0.057 ns, the least of any build. Its detailed router reached 0 violations in its first pass and then spent about an hour in five rounds of antenna repair (78, 8, 4, 4 and 2 antenna violations), each followed by another detailed route, before it ended clean. llr_slice passes on its third attempt, the second of this round. The change aims at the layer use that its earlier runs showed: at 30 % utilization global routing put 41 % of Metal2 and 42 % of Metal3 to use against 6 % of Metal4 and Metal5, and nearly all of the detailed router's violations were Metal2 shorts and spacing. The build now takes 60 % of Metal2 and 50 % of Metal3 out of the global router's capacity (``PNR_LAYER_ADJUSTMENT``, syn/pnr/layer_adjust.tcl), which moves about half of the Metal2 wiring up to Metal4 and Metal5. Its detailed router then came down from 5,844 violations to 1 in four iterations and to 0 soon after: 29,364 cells at 31.5 %, +2.920 / +0.470, +5.132 / +0.188, 0 DRC, 61 minutes. lmt_llr_slice has no reset port (its report line of this run still says reset cut, as msg_rows' did). ``make gl-reset-csr_dl`` finds its 12 control outputs known.
+
+rate_recovery was routed again after the two-core change and passed (the row above, 42 minutes, with +12.780 / +1.003 slow and +14.226 / +0.471 fast recovery / removal), but ``make gl-reset-rate_recovery`` on that netlist found the read-port request id (rr_fe_llr_req_id) unknown in all 16 cycles after the reset, because it was taken straight from the job register, which has no reset. The id now reads 0 while no request is raised, which changes no decision of the read port, because the port looks only at the ids of requesting cores. The routed row above is of the RTL before that change, so it says previous. result_writer has not been routed again since the traceback's pair walk got its reset, and its row says previous too.
+
+Recovery and removal are timed in the builds routed since the reset timing came in: core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery, all with positive slack at both corners. reset_sync keeps its cut, and msg_rows, llr_slice and leaf_group have no reset port. The other passing builds were routed with the reset cut, and their routed databases were not kept, so timing them needs a new route of each. That is about 30 builds of machine time, which this round did not have.
+
+In this round code_ctor and code_ctor_dl ran to the end of their flows at 30 % utilization and a 0.40 placement density, each with two cores beside two other builds, and both pass (``make pnr-code_ctor``, ``make pnr-code_ctor_dl``). After global routing they had +5.87 and +5.25 ns setup, and the detailed router ended at 0 violations. Their recovery / removal slack is +9.096 / +2.026 and +8.682 / +1.765 ns at the slow corner and +12.735 / +0.874 and +12.594 / +0.724 ns at the fast corner. The two-core units passed on their first builds (``make pnr-core_dispatch`` then at a route FIFO of 14, ``make pnr-llr_port``), with +13.961 / +0.876 and +15.036 / +0.242 ns slow recovery / removal and +14.673 / +0.459 and +15.094 / +0.206 ns fast. Hold repair adds most of their cells (3,225 against 1,811 synthesized in core_dispatch, 699 against 210 in llr_port), because the port budget asks hold at inputs that reach outputs or registers through little logic. llr_port's first attempt stopped in the repair after clock tree synthesis at the flow's buffer cap, and the second raises the cap (``PNR_MAX_BUFFER_PERCENT=100``). llr_slice, at the same floorplan, had +2.88 ns setup after global routing at 31 % utilization, but its detailed router was still at 35,947 violations after its second iteration, more than at 40 %, when the session ended after about three and a half hours of detailed routing. It is counted as this round's first attempt, a miss, and its second attempt passes (above).
 
 .. list-table:: Builds without a pass on this revision
    :header-rows: 1
@@ -1148,24 +1233,9 @@ In this round code_ctor and code_ctor_dl ran to the end of their flows at 30 % u
    * - build
      - state
      - best figures and reason
-   * - csr_dl
-     - third attempt routed, misses hold, fourth prepared and not run
-     - The first attempt stopped in global routing with 1,821 overflows around the result queue macro, and the second, with a 70 µm halo and 30 % utilization, was stopped in the detailed router's antenna repair. The third ran to the end in 180 min: 40,895 cells at 28.4 %, 0 DRC, no unrouted net, a connected grid and +0.179 / +1.932 ns slow / fast setup, but −0.071 / −0.022 ns hold at the slow and fast corners at one endpoint, the A_ADDR[0] pin of the result queue macro from resq_word_q[0] (the macro's clock arrives 1.19 ns late and asks for 0.57 ns of hold). The fourth attempt raises the hold margin to 0.4 ns (``PNR_HOLD_SLACK_MARGIN=0.4``) and builds the new lmt_csr_dl with its CORES parameter and core_csr_idle input.
-   * - msg_rows
-     - second attempt, global routing overflow, a miss, third prepared and not run
-     - The first attempt, on an earlier revision, was stopped after 20 of 30 extra iterations of global routing with overflow in the channels between its 16 macros. The second, with a 70 µm macro halo above and below, still had overflow after 25 of 30 extra iterations at the cut. After clock tree synthesis it had no setup or hold violation. The third places the macros with syn/pnr/msg_rows_macros.tcl (Floorplan and power), and ``make pnr-synth-msg_rows`` gives 3,495 cells and the 16 macros. A run of the flow's floorplan and placement steps kept all 16 macros where the script puts them, and a global route of that placed database, before clock tree synthesis and repair, reached 0 overflow on Metal2 to Metal5. That is only an indication, because the full flow has not been run.
    * - psum_slot
-     - second attempt stopped in detailed routing, a miss, third prepared and not run
+     - third attempt running when this revision was committed
      - The first attempt, earlier on this revision, was stopped after clock tree synthesis. The second was stopped in detailed routing. After global routing it had −0.007 ns setup and +0.173 ns hold at the slow corner, with 24,814 instances at 5.1 % utilization (a 2,300 µm core set by its 9,364 pins). Both were at N_MAX = 1024. The third is at N_MAX = 512 on a 1,200 µm core, where ``make pnr-synth-psum_slot`` gives 7,687 cells and 4,750 pins. Pin placement fits the 4,750 pins in 5,520 slots, and the utilization is still about 6 %. Its port budget is still the one taken at N_MAX = 1024.
-   * - leaf_fold
-     - first attempt, in detailed routing at the session's end
-     - +1.32 ns setup after global routing, 9,752 violations in the first iteration of detailed routing when the session ended. ``make pnr-synth-<build>`` gives 2,583 and 17,590 cells for leaf_group, which passes, and leaf_fold. They replace the leaf_reduce build, whose two attempts as one module of 43,320 cells were stopped, the first in global routing (+0.514 / +0.200 ns slow setup / hold after clock tree synthesis, 40,243 instances at 32.1 %) and the second after two hours of detailed routing, in its second iteration at 41,206 violations (+0.018 ns setup after global routing).
-   * - llr_slice
-     - second attempt, the first at 30 % utilization and a 0.40 placement density, stopped in detailed routing at the session's end, a miss
-     - The first attempt, at 40 %, had +2.729 ns setup after global routing, with hold repaired at one endpoint, 29,245 instances at 42 %, and was stopped after 1 h 40 min in the first iteration of detailed routing, at 39,702 violations. The second had +2.88 ns setup after global routing at 31 % and 35,947 violations after the second iteration of detailed routing.
-   * - result_writer_dl
-     - third attempt routed with 0 DRC, misses fast hold by 0.054 ns (above), fourth prepared and not run
-     - The first attempt, earlier on this revision, was stopped in placement or after clock tree synthesis. The second had +3.001 ns setup and no hold violation after global routing (23,365 instances at 44 %), and was stopped when the round closed, in the detailed router's repair of its last violation (one left after 31 iterations on stubborn tiles). The fourth raises the hold margin to 0.4 ns (``PNR_HOLD_SLACK_MARGIN=0.4``) and builds lmt_rw_trace with the reset of its pair walk.
 
 .. list-table:: Synthesized, with the Yosys cell count of the flow's synthesis (``make pnr-synth-<build>`` or the synthesis step of ``make pnr-<build>``)
    :header-rows: 1
@@ -1300,11 +1370,11 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 10
      - 0
    * - csr_ul
-     - routed, previous revision
+     - routed, this revision
      - 11
      - 0
    * - csr_dl
-     - routed (missing hold by 0.071 ns), previous revision
+     - routed, this revision
      - 12
      - 0
    * - axi_mgr
@@ -1316,7 +1386,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 5
      - 0
    * - search_issue
-     - synthesized, previous revision
+     - routed, this revision
      - 2
      - 0
    * - search_dup
@@ -1328,7 +1398,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 4
      - 0
    * - core_dispatch
-     - synthesized, this revision
+     - routed, this revision
      - 5
      - 0
    * - llr_port
@@ -1372,7 +1442,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 15
      - 0
    * - result_writer_dl
-     - synthesized, previous revision
+     - routed, this revision
      - 15
      - 0
    * - tree_seq
@@ -1408,15 +1478,19 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 4
      - 0
    * - rate_recovery
-     - routed, previous revision
-     - 8
-     - 0
+     - routed, the revision before the request id change
+     - 10
+     - 1 (rr_fe_llr_req_id), fixed in the RTL and not checked again
    * - child_sort
      - routed, this revision
      - 1
      - 0
+   * - leaf_fold
+     - routed, this revision
+     - 3
+     - 0
 
-Every build that was checked passes. leaf_fold has not been checked yet, and the check of leaf_reduce as one module (1 control output, none unknown) no longer has a target, since leaf_reduce is now only wiring. A previous revision in the table means the netlist predates the two-core changes to that unit. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops passed the same check on their ``make synth`` netlists of the revision before the two-core changes (``make gl-reset-lmt_dl``, 9 control outputs on the one-core lmt_dl, and ``make gl-reset-lmt_ul``, 16, none unknown), in about 10 GB of Icarus each. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
+Every build that was checked passes but rate_recovery. Its routed netlist of the revision before the last change left the read-port request id unknown after the reset, and the id now reads 0 while no request is raised (Results). The check of leaf_reduce as one module (1 control output, none unknown) no longer has a target, since leaf_reduce is now only wiring. A previous revision in the table means the netlist predates the two-core changes to that unit. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops pass the same check on their ``make synth`` netlists (``make gl-reset-lmt_dl``, 9 control outputs on the two-core lmt_dl of the revision before the request id change, 13.3 GB of Icarus, and ``make gl-reset-lmt_ul``, 16 on this revision's lmt_ul, 7.7 GB), none unknown. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
 

@@ -172,11 +172,11 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 | largest units of one core, lmt_dl / lmt_ul (`make synth` of release 1.0, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.48 / +6.08 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +5.47 / +5.47 / +7.14 / +6.82 ns, no failing endpoint, no input-to-output path | no negative slack |
-| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 42 of 48, four of them (rate_recovery, search_issue, csr_ul, result_writer) routed on the revision before the two-core change | all 48 |
-| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | 30 of the 30 builds with a reset and a control output | all |
-| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_dl: 9 control outputs, none unknown, on the two-core netlist (3 minutes, 13.3 GB in Icarus). lmt_ul: 16, none unknown, on the netlist of release 1.0 | all known |
+| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 47 of 48 (psum_slot has no pass), two of them (rate_recovery, result_writer) routed on an earlier revision of their RTL | all 48 |
+| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | 30 of the 31 builds with a reset and a control output. The routed rate_recovery of the revision before the last change left its read-port request id unknown, and the id now reads 0 without a request (not checked again) | all |
+| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_dl: 9 control outputs, none unknown, on the two-core netlist of the revision before the request id change (3 minutes, 13.3 GB in Icarus). lmt_ul: 16, none unknown, on this revision's netlist (2 minutes, 7.7 GB) | all known |
 | one N = 1024, L = 8 job (K = 120, E = 1,600, CRC-11) on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly, 710 cycles from the last LLR beat to the result's write response, 4.5 minutes of simulation | passes |
-| one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the two-core netlist, 1,673 cycles as in the RTL run (2,031 at one core), 1.8 minutes to compile and 6.4 to run, 13.3 GB peak | passes |
+| one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the two-core netlist of the revision before the request id change, 1,673 cycles as in the RTL run (2,031 at one core), 1.8 minutes to compile and 6.4 to run, 13.3 GB peak | passes |
 
 In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). Both tops' figures are of this revision. The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
 
@@ -184,13 +184,12 @@ In `make synth` the worst paths start at the result queue macro in lmt_dl (regis
 
 Layout and timing:
 
-- Recovery and removal of the synchronized reset are now timed in every unit build but lmt_reset_sync (Layout, Builds), but only core_idle, psum_ptr, result_writer_dl, code_ctor and code_ctor_dl have been timed with them so far (Layout, Results). The other passing builds were routed with the reset cut and have not been timed again. The six congested builds now take 30 % utilization and a 0.40 placement density. search_cand, psum_ptr, result_writer_dl, code_ctor and code_ctor_dl ran to the end with it, with 0 DRC, and all but result_writer_dl pass. llr_slice did not converge that way: +2.88 ns setup after global routing, but 35,947 violations after the second iteration of detailed routing when the session ended, more than at 40 % utilization.
-- Layout (`make pnr`): 42 of the 48 builds pass, so the routed builds do not cover the block. Layout, Results, gives every build's state, and the 6 builds without a pass are below. rate_recovery, search_issue, csr_ul and result_writer passed on the revision before the two-core change, which gave rate recovery its read-port request, the search issue its per-core span-read pulses, csr_ul new CAPS and VERSION constants and the traceback a reset pair walk, and they have not been routed again.
-- core_dispatch and llr_port, the builds of the two-core units, pass, core_dispatch on its first run and llr_port on its second, with a raised buffer cap for hold repair. Of the split leaf reduction, leaf_group passes (+2.880 ns slow setup) and leaf_fold had +1.32 ns setup after global routing and was still in detailed routing when the session ended. Their port budgets were taken from this revision's `make synth` netlists of lmt_ul and of the two-core lmt_dl, and only theirs, so the builds that pass keep the budgets they passed on.
-- csr_dl routes with 0 DRC and every net on its third attempt, but misses hold by 0.071 ns (slow corner) and 0.022 ns (fast) at one endpoint, the address of the result queue macro. Its next attempt, with a 0.4 ns hold margin as pm_commit has, is prepared but not run.
-- msg_rows and psum_slot missed on their second attempts: msg_rows was stopped in global routing with overflow between its macros, and psum_slot had −0.007 ns setup after global routing before it was stopped in detailed routing. msg_rows now has its own macro placement (syn/pnr/msg_rows_macros.tcl) and psum_slot is built at N_MAX = 512 with 4,750 pins instead of 9,363, but neither has been routed this way.
-- result_writer_dl, on its third attempt at 30 % utilization and a 0.40 placement density, routes with 0 DRC and every net, but misses fast hold by 0.054 ns (−0.341 ns total), with +3.609 ns slow setup (`make pnr-result_writer_dl`). psum_ptr and search_cand pass with the same floorplan. Its next attempt, with a 0.4 ns hold margin, is prepared but not run.
-- pm_commit passes with 0.4 ns of hold margin instead of the flow's 0.2 ns, because the repair after global routing saw its output ports' hold about 0.3 ns better than the routed build has it.
+- Layout (`make pnr`): 47 of the 48 builds pass, and psum_slot has no pass (its third attempt, at N_MAX = 512 with 4,750 pins, was running when this revision was committed). Its best figures are −0.007 ns setup after global routing in its second attempt, stopped in detailed routing. Even with every build passing, the routed builds would not cover the block, because the wires between units are routed by no build (below).
+- Two builds pass on an earlier revision of their RTL and have not been routed again: rate_recovery, whose read-port request id now reads 0 while no request is raised (the routed netlist of the revision before left it unknown after reset in `make gl-reset-rate_recovery`), and result_writer, whose traceback pair walk now has a reset.
+- Recovery and removal of the synchronized reset are timed in every unit build but lmt_reset_sync (Layout, Builds), but only the 12 builds routed since that change (core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery) have been timed with it, all with positive slack. The other passing builds were routed with the reset cut, and their routed databases were not kept, so each needs a new route.
+- csr_dl passes on its fourth attempt with a 0.4 ns hold margin, but with +0.057 ns slow setup, the least margin of any build, after about an hour of antenna repair in the detailed router (`make pnr-csr_dl`, 174 minutes).
+- llr_slice passes only with a global routing capacity cut on Metal2 and Metal3 (60 % and 50 %) that moves its wiring to Metal4 and Metal5. At 30 % and 40 % utilization with the platform's capacities its detailed routing did not converge.
+- result_writer_dl, csr_dl and pm_commit pass with 0.4 ns of hold margin instead of the flow's 0.2 ns, because the repair after global routing saw their output or macro-pin hold better than the routed builds have it.
 - The lmt_dl builds that passed on an intermediate revision took their port budgets from its netlist and have not been timed again with this revision's, which are at most 0.23 ns tighter, less than each build's slack.
 - Port budgets are one sample of the top's timing: a second `make synth` of this revision gave budgets that differ by up to 0.5 ns on most builds and are 4.6 ns tighter on one port of pm_ctrl, so a build that passes on the committed budget can miss on another.
 - The path LLR bank builds need a 100 µm macro halo, because with 70 µm OpenROAD's global router stopped with GRT-0183 (a heap underflow) in its incremental route after hold repair.

@@ -1494,7 +1494,7 @@ Every build that was checked passes but rate_recovery. Its routed netlist of the
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
 
-``make synth`` of the two-core lmt_dl of this revision gave 1,376,162 cells with 79,404 flip-flops and 123 macros of 7.10 mm², 22.62 mm² in all, against the 23 to 24 mm² that the architecture expects, with +3.881 ns worst setup slack after fanout buffering and no failing endpoint. Each core is 10.23 mm², the router 0.03 mm² and the read port 0.003 mm². On that netlist ``make gl-reset-lmt_dl`` finds its 9 control outputs known in all 16 cycles, in 3 minutes, and ``make gl-top-lmt_dl`` passes (below). Icarus peaks at 13.3 GB while it compiles the netlist and takes 4.8 GB to run it. Its options change little of that: compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
+``make synth`` of the two-core lmt_dl, on the revision before the last change to rate recovery (its read-port request id gated with the request), gave 1,376,162 cells with 79,404 flip-flops and 123 macros of 7.10 mm², 22.62 mm² in all, against the 23 to 24 mm² that the architecture expects, with +3.881 ns worst setup slack after fanout buffering and no failing endpoint. Each core is 10.23 mm², the router 0.03 mm² and the read port 0.003 mm². On that netlist ``make gl-reset-lmt_dl`` finds its 9 control outputs known in all 16 cycles, in 3 minutes, and ``make gl-top-lmt_dl`` passes (below). Icarus peaks at 13.3 GB while it compiles the netlist and takes 4.8 GB to run it. Its options change little of that: compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
 
 Before the two-core revision, when ``make gl-top`` ran lmt_dl only, it passed on the one-core lmt_dl netlist of ``make synth``. The case ran its 31,742 ns (2,031 cycles) in 228 s of Icarus simulation after about a minute of compilation, with every check of the test as in RTL, and cocotb's results file gives one test and no failure. ``make gl-top`` with both tops on this revision:
 

@@ -178,7 +178,7 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 | one N = 1024, L = 8 job (K = 120, E = 1,600, CRC-11) on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly, 710 cycles from the last LLR beat to the result's write response, 4.5 minutes of simulation | passes |
 | one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the two-core netlist of the revision before the request id change, 1,673 cycles as in the RTL run (2,031 at one core), 1.8 minutes to compile and 6.4 to run, 13.3 GB peak | passes |
 
-In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). Both tops' figures are of this revision. The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
+In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). The lmt_ul figures are of this revision, and the lmt_dl figures of the revision before the last change to rate recovery, which gates its read-port request id with the request. The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
 
 ## Known issues
 

@@ -157,8 +157,8 @@ At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N
 
 | what | measured | target |
 |---|---|---|
-| coverage of rtl/ by the 191 top-level cases, line / branch points counted from the first reset release, 76 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 905 of 905 (100 %) / 1,606 of 1,606 (100 %) | 90 % |
-| the test plan's cover points, three excluded with their reasons (`make coverage`) | 128 of 128 hit | every point |
+| coverage of rtl/ by the 191 top-level cases, line / branch points counted from the first reset release, 76 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 907 of 907 (100 %) / 1,609 of 1,609 (100 %) | 90 % |
+| the test plan's cover points, two excluded with their reasons (`make coverage`) | 134 of 134 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at lmt_dl's FIFO of 12 (induction, unbounded) and at 4 (PDR, unbounded), read port at two cores (PDR, unbounded), with two cover runs | 7 of 7 proofs and 2 of 2 cover runs pass. The four older proofs passed in the formal stage of `bash .ci/run`. core_dispatch took 9 s, core_dispatch_pdr 60 s and its cover run 11 s with `make formal-<name>` on one core beside three layout runs, llr_port 3 s and its cover run 1 s | all pass |
 | mutant table, 35 rows (`make mutants`, in CI) | 33 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
 

@@ -1234,8 +1234,8 @@ In this round code_ctor and code_ctor_dl ran to the end of their flows at 30 % u
      - state
      - best figures and reason
    * - psum_slot
-     - third attempt running when this revision was committed
-     - The first attempt, earlier on this revision, was stopped after clock tree synthesis. The second was stopped in detailed routing. After global routing it had −0.007 ns setup and +0.173 ns hold at the slow corner, with 24,814 instances at 5.1 % utilization (a 2,300 µm core set by its 9,364 pins). Both were at N_MAX = 1024. The third is at N_MAX = 512 on a 1,200 µm core, where ``make pnr-synth-psum_slot`` gives 7,687 cells and 4,750 pins. Pin placement fits the 4,750 pins in 5,520 slots, and the utilization is still about 6 %. Its port budget is still the one taken at N_MAX = 1024.
+     - third attempt, the first of this round, in detailed routing when this revision was committed
+     - The first attempt, earlier on this revision, was stopped after clock tree synthesis. The second was stopped in detailed routing. After global routing it had −0.007 ns setup and +0.173 ns hold at the slow corner, with 24,814 instances at 5.1 % utilization (a 2,300 µm core set by its 9,364 pins). Both were at N_MAX = 1024. The third is at N_MAX = 512 on a 1,200 µm core, where ``make pnr-synth-psum_slot`` gives 7,687 cells and 4,750 pins. Pin placement fits the 4,750 pins in 5,520 slots, and the utilization is still about 6 %. Its port budget is still the one taken at N_MAX = 1024. The third, at N_MAX = 512 on a 1,200 µm core (11,361 cells at 8 % after placement), had no global routing overflow and +3.099 ns setup after global routing, and its detailed router was at 8,963 violations after its second iteration when the round closed, with its flow still running.
 
 .. list-table:: Synthesized, with the Yosys cell count of the flow's synthesis (``make pnr-synth-<build>`` or the synthesis step of ``make pnr-<build>``)
    :header-rows: 1

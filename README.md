@@ -184,7 +184,7 @@ In `make synth` the worst paths start at the result queue macro in lmt_dl (regis
 
 Layout and timing:
 
-- Layout (`make pnr`): 47 of the 48 builds pass, and psum_slot has no pass (its third attempt, at N_MAX = 512 with 4,750 pins, was running when this revision was committed). Its best figures are −0.007 ns setup after global routing in its second attempt, stopped in detailed routing. Even with every build passing, the routed builds would not cover the block, because the wires between units are routed by no build (below).
+- Layout (`make pnr`): 47 of the 48 builds pass, and psum_slot has no pass (its third attempt, at N_MAX = 512 with 4,750 pins, had +3.099 ns setup and no overflow after global routing and was at 8,963 violations after the second iteration of detailed routing when this revision was committed). Even with every build passing, the routed builds would not cover the block, because the wires between units are routed by no build (below).
 - Two builds pass on an earlier revision of their RTL and have not been routed again: rate_recovery, whose read-port request id now reads 0 while no request is raised (the routed netlist of the revision before left it unknown after reset in `make gl-reset-rate_recovery`), and result_writer, whose traceback pair walk now has a reset.
 - Recovery and removal of the synchronized reset are timed in every unit build but lmt_reset_sync (Layout, Builds), but only the 12 builds routed since that change (core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery) have been timed with it, all with positive slack. The other passing builds were routed with the reset cut, and their routed databases were not kept, so each needs a new route.
 - csr_dl passes on its fourth attempt with a 0.4 ns hold margin, but with +0.057 ns slow setup, the least margin of any build, after about an hour of antenna repair in the detailed router (`make pnr-csr_dl`, 174 minutes).

@@ -980,20 +980,20 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 147 min
-   * - rate_recovery (port budget from lmt_ul)
-     - previous
-     - 19,907
-     - 219,782
-     - 507,226
-     - 43.3 %
-     - 5.013 / 0
-     - 0.431 / 0
+   * - rate_recovery (routed again after the request id change, port budget from lmt_ul)
+     - this one
+     - 20,117
+     - 223,621
+     - 519,172
+     - 43.1 %
+     - 5.118 / 0
+     - 0.338 / 0
      - 7.956 / 0
-     - 0.070 / 0
+     - 0.032 / 0
      - 0
      - 0
      - connected
-     - 42 min
+     - 37 min
    * - pe_array (port budget from lmt_ul)
      - this one
      - 20,780
@@ -1220,7 +1220,7 @@ In the latest round each build ran to the end of its flow with two cores, three 
 
 Of the 48 builds, 47 pass and psum_slot has no pass yet. csr_dl passes on its fourth attempt, with the 0.4 ns hold margin: 48,927 cells at 35.9 % with the result queue macro, +0.057 / +0.425, +9.112 / +1.956, +1.830 / +0.197, +12.785 / +0.838, 0 DRC, 174 minutes. The margin moved the hold misses of the third attempt at the macro's address pin to +0.425 and +0.197 ns, and the slow setup slack came down from +0.179 to +0.057 ns, the least of any build. Its detailed router reached 0 violations in its first pass and then spent about an hour in five rounds of antenna repair (78, 8, 4, 4 and 2 antenna violations), each followed by another detailed route, before it ended clean. llr_slice passes on its third attempt, the second of this round. The change aims at the layer use that its earlier runs showed: at 30 % utilization global routing put 41 % of Metal2 and 42 % of Metal3 to use against 6 % of Metal4 and Metal5, and nearly all of the detailed router's violations were Metal2 shorts and spacing. The build now takes 60 % of Metal2 and 50 % of Metal3 out of the global router's capacity (``PNR_LAYER_ADJUSTMENT``, syn/pnr/layer_adjust.tcl), which moves about half of the Metal2 wiring up to Metal4 and Metal5. Its detailed router then came down from 5,844 violations to 1 in four iterations and to 0 soon after: 29,364 cells at 31.5 %, +2.920 / +0.470, +5.132 / +0.188, 0 DRC, 61 minutes. lmt_llr_slice has no reset port (its report line of this run still says reset cut, as msg_rows' did). ``make gl-reset-csr_dl`` finds its 12 control outputs known.
 
-rate_recovery was routed again after the two-core change and passed (the row above, 42 minutes, with +12.780 / +1.003 slow and +14.226 / +0.471 fast recovery / removal), but ``make gl-reset-rate_recovery`` on that netlist found the read-port request id (rr_fe_llr_req_id) unknown in all 16 cycles after the reset, because it was taken straight from the job register, which has no reset. The id now reads 0 while no request is raised, which changes no decision of the read port, because the port looks only at the ids of requesting cores. The routed row above is of the RTL before that change, so it says previous. result_writer has not been routed again since the traceback's pair walk got its reset, and its row says previous too.
+rate_recovery was routed again after the two-core change and passed (42 minutes, +12.780 / +1.003 slow and +14.226 / +0.471 fast recovery / removal), but ``make gl-reset-rate_recovery`` on that netlist found the read-port request id (rr_fe_llr_req_id) unknown in all 16 cycles after the reset, because it was taken straight from the job register, which has no reset. The id now reads 0 while no request is raised, which changes no decision of the read port, because the port looks only at the ids of requesting cores. Routed again with that change, rate_recovery passes (the row above): 20,117 cells at 43.1 %, +5.118 / +0.338, +13.238 / +0.873, +7.956 / +0.032, +14.411 / +0.412, 0 DRC, 37 minutes, and its gate-level reset check finds all 10 control outputs known. result_writer has not been routed again since the traceback's pair walk got its reset, and its row says previous.
 
 Recovery and removal are timed in the builds routed since the reset timing came in: core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery, all with positive slack at both corners. reset_sync keeps its cut, and msg_rows, llr_slice and leaf_group have no reset port. The other passing builds were routed with the reset cut, and their routed databases were not kept, so timing them needs a new route of each. That is about 30 builds of machine time, which this round did not have.
 
@@ -1478,9 +1478,9 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 4
      - 0
    * - rate_recovery
-     - routed, the revision before the request id change
+     - routed, this revision
      - 10
-     - 1 (rr_fe_llr_req_id), fixed in the RTL and not checked again
+     - 0
    * - child_sort
      - routed, this revision
      - 1
@@ -1490,7 +1490,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 3
      - 0
 
-Every build that was checked passes but rate_recovery. Its routed netlist of the revision before the last change left the read-port request id unknown after the reset, and the id now reads 0 while no request is raised (Results). The check of leaf_reduce as one module (1 control output, none unknown) no longer has a target, since leaf_reduce is now only wiring. A previous revision in the table means the netlist predates the two-core changes to that unit. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops pass the same check on their ``make synth`` netlists (``make gl-reset-lmt_dl``, 9 control outputs on the two-core lmt_dl of the revision before the request id change, 13.3 GB of Icarus, and ``make gl-reset-lmt_ul``, 16 on this revision's lmt_ul, 7.7 GB), none unknown. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
+Every build that was checked passes. rate_recovery's routed netlist of the revision before the last change left the read-port request id unknown after the reset, and the id now reads 0 while no request is raised (Results), which its new netlist passes. The check of leaf_reduce as one module (1 control output, none unknown) no longer has a target, since leaf_reduce is now only wiring. A previous revision in the table means the netlist predates the two-core changes to that unit. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops pass the same check on their ``make synth`` netlists (``make gl-reset-lmt_dl``, 9 control outputs on the two-core lmt_dl of the revision before the request id change, 13.3 GB of Icarus, and ``make gl-reset-lmt_ul``, 16 on this revision's lmt_ul, 7.7 GB), none unknown. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
 

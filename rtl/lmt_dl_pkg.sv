@@ -38,6 +38,7 @@ package lmt_dl_pkg;
     logic [LIST_LOG_W-1:0] list_log2;
     logic early_stop;
     logic [PM_W-1:0] pm_gap_min;
+    logic [FLIPS_W-1:0] flips;
   } lmt_search_t;
 
   typedef struct packed {

@@ -57,6 +57,12 @@ package lmt_pkg;
   localparam int JOB_ID_W = 4;
   localparam int CYC_W = 16;
 
+  // bit-flip retry
+  localparam int FLIPS_MAX = 8;
+  localparam int FLIPS_W = 4;
+  localparam int FLIP_ENTRIES = 8;
+  localparam int STEP_W = 11;
+
   // result payload
   localparam int RES_DATA_W = 64;
   localparam int A_MAX_DL = 140;
@@ -104,6 +110,7 @@ package lmt_pkg;
     logic [PM_W-1:0] pm_gap_min;
     logic bit_ilv;
     logic share_llr;
+    logic [FLIPS_W-1:0] flips;
   } lmt_job_t;
 
   // code parameters, built by code construction
@@ -192,6 +199,7 @@ package lmt_pkg;
     logic [SLOT_W-1:0] winner;
     logic [PM_W-1:0]   pm_gap;
     logic [CYC_W-1:0]  cycles;
+    logic [FLIPS_W-1:0] attempt;
   } lmt_final_t;
 
   // slot log entry, one per forking leaf
@@ -218,6 +226,7 @@ package lmt_pkg;
     lmt_res_status_e status;
     logic [PM_W-1:0] pm_gap;
     logic [CYC_W-1:0] cycles;
+    logic [FLIPS_W-1:0] attempt;
   } lmt_res_hdr_t;
 
   // saturating helpers shared by rate recovery and the PE array

@@ -8,6 +8,7 @@ import pytest
 
 import cocotb
 from cocotb.triggers import FallingEdge
+from lmt_model import search as search_model
 from lmt_model.search import Config, Features
 
 import build
@@ -100,8 +101,8 @@ class CoreActivity:
                     self.busy[self.tag][index] += 1
 
 
-async def measure(env, generator, activity, tag, early_stop):
-    config = Config(list_size=LIST_SIZE, early_stop=early_stop, pm_gap_min=PM_GAP_MIN)
+async def measure(env, generator, activity, tag, early_stop, flips=0):
+    config = Config(list_size=LIST_SIZE, early_stop=early_stop, pm_gap_min=PM_GAP_MIN, flips=flips)
     await env.configure(config)
     await env.wait_idle()
     case = mix_case(generator, tag, config)
@@ -122,7 +123,15 @@ async def measure(env, generator, activity, tag, early_stop):
         "candidates": sorted(cand for _, cand in tokens),
         "busy": activity.busy[tag],
         "stimulus": stimulus_digest(case),
+        "attempts": decode_attempts(case) if flips else None,
     }
+
+
+def decode_attempts(case):
+    """Attempts the model decodes over the search's candidates."""
+    decodes = []
+    search_model.run(case.descriptor, case.packet_llrs(), leaves="special", decodes=decodes)
+    return sum(int(result.decode.attempt[0]) + 1 for _, result in decodes)
 
 
 @cocotb.test()
@@ -146,6 +155,27 @@ async def search_mix(dut):
             f"{label}: cores took tokens for candidates {figure['candidates']}, expected each of 0..{count - 1} once"
         assert 0 <= figure["cycles"] - figure["counter"] <= COUNTER_SLACK, \
             f"{label}: summary counter {figure['counter']} against {figure['cycles']} counted by the testbench"
+
+
+# the same mix with retries
+FLIPS = 2
+FLIPS_CASE = "search_mix_flips"
+FLIPS_RUNS = ((3, True), (4, False))
+
+
+@cocotb.test()
+async def search_mix_flips(dut):
+    """The mix at L = 8 with flips = 2, early_stop = 1 and then 0. Every candidate that fails is decoded up to three
+    times, so the figures are reported against the decodes the model runs, without a target."""
+    env, generator = await start_env(dut, SEED, features=Features())
+    activity = CoreActivity(dut)
+    figures = [await measure(env, generator, activity, tag, early_stop, flips=FLIPS) for tag, early_stop in FLIPS_RUNS]
+    activity.stop()
+    (run_dir() / f"{FLIPS_CASE}.json").write_text(json.dumps({"cores": CORES, "runs": figures}, indent=1) + "\n")
+    await env.finish()
+    for figure in figures:
+        assert figure["candidates"] == list(range(len(MIX_LEVELS))), \
+            f"early_stop = {figure['early_stop']}: cores took tokens for candidates {figure['candidates']}"
 
 
 def table(figures, seconds):
@@ -207,3 +237,46 @@ def test_dl_perf():
             problems.append(f"early_stop = {int(early_stop)}: two cores take {two['cycles']} cycles, "
                             f"{two['cycles'] / one['cycles']:.1%} of one core's {one['cycles']}")
     assert not problems, "\n".join(problems)
+
+
+def flips_table(figures, seconds):
+    lines = [f"lmt_dl search mix ({len(MIX_LEVELS)} candidates, K = 64, L = {LIST_SIZE}) with flips = {FLIPS}, first "
+             "beat to summary, reported only",
+             "early_stop  cores  cycles  counter  decodes  tokens core 0/1  busy core 0/1"]
+    for index, (_, early_stop) in enumerate(FLIPS_RUNS):
+        for cores in sorted(figures):
+            run = figures[cores]["runs"][index]
+            tokens, busy = ([str(value) for value in run[key]] + ["-"] for key in ("tokens", "busy"))
+            lines.append(f"{int(early_stop):10d}  {cores:5d}  {run['cycles']:6d}  {run['counter']:7d}  "
+                         f"{run['attempts']:7d}  {tokens[0]:>6s}/{tokens[1]:<9s}  {busy[0]:>6s}/{busy[1]:<6s}")
+    lines.append("simulation seconds: " + ", ".join(f"{cores} core(s) {value:.0f}"
+                                                  for cores, value in sorted(seconds.items())))
+    return "\n".join(lines)
+
+
+@pytest.mark.perf
+def test_dl_perf_flips():
+    """The mix with flips = 2 on the default build of two cores."""
+    cores, parameters = 2, BUILDS[2]
+    name = f"{BUILD}_cores{cores}"
+    figures_file = build.build_dir(name) / f"{FLIPS_CASE}.json"
+    runner = build.build(TOP, name, parameters)
+    figures_file.unlink(missing_ok=True)
+    start = time.monotonic()
+    failures, figures = [], {}
+    try:
+        build.run(runner, TOP, name, MODULE, FLIPS_CASE, owner=f"{MODULE}_cores{cores}")
+    except AssertionError as error:
+        failures.append(str(error))
+    finally:
+        seconds = {cores: time.monotonic() - start}
+        print_report(name, FLIPS_CASE)
+    if figures_file.is_file():
+        figures[cores] = json.loads(figures_file.read_text())
+    report = flips_table(figures, seconds)
+    print(report)
+    build.build_dir(BUILD).mkdir(parents=True, exist_ok=True)
+    (build.build_dir(BUILD) / f"{FLIPS_CASE}.txt").write_text(report + "\n")
+    if not figures:
+        failures.append("no figures measured")
+    assert not failures, "\n".join(failures)

@@ -438,6 +438,43 @@ async def perf_target(dut):
     assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
 
 
+# retries: the target job passing first time with flips = 8, and a job that fails every attempt
+RETRY_JOB = (512, 1060)
+
+
+@cocotb.test()
+async def perf_retry(dut):
+    """(512, 1,060) at L = 8 on an idle core: an input that passes at attempt 0, with flips = 0 and 8, which must
+    meet the target alike, and one that fails every attempt, with flips = 0 and 8, whose nine decodes are reported."""
+    from test_ul_retry import find, first, never, retry_job
+
+    (REPORT / "retry.json").unlink(missing_ok=True)
+    env, generator = await start_env(dut, 25, watchdog_cycles=600_000)
+    k_size, e_size = RETRY_JOB
+    passing = find(generator, k_size, e_size, 8, first, 4.0, batch=8)
+    failing = find(generator, k_size, e_size, 8, never, 0.5, batch=8)
+    rows = []
+    for item, flips in ((passing, 0), (passing, 8), (failing, 0), (failing, 8)):
+        work = retry_job(generator, item, 8, flips)
+        await run_jobs(env, [work])
+        word0 = env.memory.read_words(work.window.result_start, 1)[0]
+        rows.append({"k": k_size, "e": e_size, "n": mother_length(k_size, e_size), "list": 8, "ilv": 0,
+                     "flips": flips, "attempt": (word0 >> REGS.LMT_UL_RES_ATTEMPT_SHIFT) & 0xF,
+                     "status": word0 & 0xFF, "latency": env.latency(work), "decode_cycles": env.decode_cycles(work)})
+    REPORT.mkdir(parents=True, exist_ok=True)
+    (REPORT / "retry.json").write_text(json.dumps(rows, indent=1))
+    for row in rows:
+        cocotb.log.info(f"K {row['k']} E {row['e']} L 8 flips {row['flips']}: status {row['status']:#04x} at attempt "
+                        f"{row['attempt']}, last LLR beat to result response {row['latency']} cycles, decode "
+                        f"{row['decode_cycles']} cycles")
+    assert [row["attempt"] for row in rows] == [0, 0, 0, 8], f"attempts {[row['attempt'] for row in rows]}"
+    assert rows[0]["decode_cycles"] == rows[1]["decode_cycles"], (f"decode cycles of a job passing first time: "
+                                                                  f"{rows[1]['decode_cycles']} with flips = 8, "
+                                                                  f"{rows[0]['decode_cycles']} with flips = 0")
+    late = [row for row in rows[:2] if row["latency"] is None or row["latency"] > LATENCY_TARGET]
+    assert not late, f"a job passing first time over the {LATENCY_TARGET}-cycle target: {late}"
+
+
 @cocotb.test()
 async def perf_decode_by_length(dut):
     specs = [(25, 32, 6), (40, 64, 11), (60, 128, 11), (100, 256, 11), (200, 512, 11), (400, 1024, 11),
@@ -469,6 +506,7 @@ PERF_CASES = [
     "perf_target_ilv",
     "perf_target",
     "perf_decode_by_length",
+    "perf_retry",
 ]
 
 
@@ -487,7 +525,8 @@ def _print_report(label):
     path = REPORT / f"{label}.json"
     if path.is_file():
         for row in json.loads(path.read_text()):
-            print(f"K {row['k']:4} E {row['e']:5} N {row['n']:4} L {row['list']} ilv {row['ilv']}: "
+            print(f"K {row['k']:4} E {row['e']:5} N {row['n']:4} L {row['list']} ilv {row['ilv']}"
+                  + (f" flips {row['flips']} attempt {row['attempt']}" if "flips" in row else "") + ": "
                   f"latency {row['latency']} (target {LATENCY_TARGET}), decode {row['decode_cycles']} cycles"
                   + (f", back to back {row['back_to_back']}" if "back_to_back" in row else ""))
 
@@ -499,4 +538,5 @@ def test_ul_perf(top_runner, case):
         build.run(top_runner, TOP, BUILD, MODULE, case)
     finally:
         _print_report({"perf_target_l1": "target_l1", "perf_target_l8": "target_l8",
-                       "perf_target_ilv": "target_l8_ilv", "perf_target": "target", "perf_decode_by_length": "decode_by_length"}[case])
+                       "perf_target_ilv": "target_l8_ilv", "perf_target": "target", "perf_decode_by_length": "decode_by_length",
+                       "perf_retry": "retry"}[case])

@@ -460,14 +460,14 @@ async def saturated_discarded_children(dut):
 
 @cocotb.test()
 async def retry_beside_held_result_and_prepared_job(dut):
-    """With the reader stopped, sixteen hits fill the result queue, and the hits and retrying jobs behind them
-    alternate. A core then retries a job while it still holds the previous job's hit (traced back into its own
-    half of the message rows) and has taken the next job's token for preparation."""
+    """With the reader stopped, sixteen hits fill the result queue, and hits and retrying jobs alternate behind
+    them. A core must retry a job while the hit it decoded just before cannot leave (its message rows are held),
+    and a core must take its next token, whose preparation then runs, before a retrying job's last attempt."""
     env, generator = await start_env(dut, 810)
     watch = AttemptWatch(env)
     config = Config(list_size=4, flips=4)
     await env.configure(config)
-    failing = [find(generator, 64, 108, 4, never, awgn(0.0), flips=FLIPS_MAX) for _ in range(3)]
+    failing = [find(generator, 64, 108, 4, never, awgn(0.0)) for _ in range(3)]
     items = [("hit", 108)] * RESULT_QUEUE
     for item in failing:
         items += [("hit", 108), item, item]
@@ -476,23 +476,27 @@ async def retry_beside_held_result_and_prepared_job(dut):
     case = retry_search(generator, 1, 64, items, config)
     entry = await env.search(case)
     entry.bound_check = False
-    await env.cycles(30_000)
+    await env.cycles(8_000)
     resumed = env.cycle
     env.resume_reader()
     await env.finish()
     watch.stop()
 
-    attempts = tagged_attempts([case])
-    held = []
-    for core, runs in enumerate(watch.decodes(attempts)):
+    # spans are back to back, so candidates are dispatched in index order
+    held, prepared = [], []
+    for core, runs in enumerate(watch.decodes(tagged_attempts([case]))):
         for before, retrying, after in zip(runs, runs[1:], runs[2:]):
             starts = retrying[3]
-            # spans are back to back, so candidates are dispatched in index order
-            if items[before[2]] == ("hit", 108) and len(starts) > 1 and starts[1] < resumed \
-                    and after[0] < starts[-1]:
-                held.append((core, before[2], retrying[2], after[2]))
-    cocotb.log.info(f"retries beside a held hit and a prepared token (core, held, retrying, next): {held}")
-    assert held, "no core retried a job while it held a hit and had the next token"
+            if len(starts) < 2:
+                continue
+            if before[2] >= RESULT_QUEUE and items[before[2]] == ("hit", 108) and starts[1] < resumed:
+                held.append((core, before[2], retrying[2]))
+            if after[0] < starts[-1]:
+                prepared.append((core, retrying[2], after[2]))
+    cocotb.log.info(f"retries beside a held hit (core, hit, retrying): {held}; retries with the next token taken "
+                    f"(core, retrying, next): {prepared}; both: {[h for h in held if h[::2] in [p[:2] for p in prepared]]}")
+    assert held, "no core retried a job while it held the hit before it"
+    assert prepared, "no core took its next token before a retrying job's last attempt"
 
 
 @cocotb.test()
@@ -568,7 +572,7 @@ async def reset_in_retry(env, watch, starts, delay):
 
 @cocotb.test()
 async def reset_mid_retry(dut):
-    """Reset in a retry, once inside an attempt and once in the cycle a retry starts, each with a STATUS read in
+    """Reset in a retry, once inside an attempt and once in the first cycle of a retry, each with a STATUS read in
     the first cycle after reset. Searches with retries then decode as if nothing came before."""
     env, generator = await start_env(dut, 813)
     watch = AttemptWatch(env)

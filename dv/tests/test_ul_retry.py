@@ -227,7 +227,7 @@ async def flips_above_8(dut):
 
 @cocotb.test()
 async def reset_mid_retry(dut):
-    """Reset in a retry, once inside an attempt and once in the cycle a retry starts, each with a STATUS read and
+    """Reset in a retry, once inside an attempt and once in the first cycle of a retry, each with a STATUS read and
     a doorbell presented in the first cycle after reset. A new ring with retries then decodes."""
     env, generator = await start_env(dut, 904, watchdog_cycles=800_000)
     watch = AttemptWatch(env)

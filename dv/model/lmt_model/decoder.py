@@ -16,6 +16,10 @@ EARLY_TERMINATED = 2
 
 INVALID_KEY = 1 << 20
 
+FLIPS_MAX = 8
+FLIP_ENTRIES = 8
+NO_GAP = PM_MAX + 1
+
 
 @dataclass
 class DecodeResult:
@@ -30,6 +34,9 @@ class DecodeResult:
     syndrome: np.ndarray
     stop_bit: np.ndarray
     trace: list = field(default_factory=list)
+    attempt: np.ndarray = None
+    flip_list: list = None
+    attempt_traces: list = None
 
 
 def f_minsum(a, b):
@@ -73,8 +80,13 @@ class _State:
         return [gather(item, parent) for item in extra]
 
 
-def _select(state, kept_pm, alt_pm, debug):
-    """One fork step: the first L children by key, renormalized."""
+def _select(state, kept_pm, alt_pm, debug, worst=None):
+    """One fork step: the first L children by key, renormalized.
+
+    Frames where worst is set keep the L worst valid children instead, still in
+    ascending key order. Returns the parents, the kinds and every child key in
+    ascending order.
+    """
     frames, list_size = state.pm.shape
     position = np.arange(list_size)
     kept_key = (kept_pm.astype(np.int64) * 2) * list_size + position
@@ -83,7 +95,12 @@ def _select(state, kept_pm, alt_pm, debug):
     valid2 = np.concatenate([state.valid, state.valid], axis=1)
     keys = np.where(valid2, keys, INVALID_KEY + np.arange(2 * list_size))
 
-    order = np.argsort(keys, axis=1)[:, :list_size]
+    ranked = np.argsort(keys, axis=1)
+    order = ranked[:, :list_size]
+    if worst is not None and worst.any():
+        start = np.maximum(valid2.sum(axis=1) - list_size, 0)
+        tail = np.take_along_axis(ranked, start[:, None] + position, axis=1)
+        order = np.where(worst[:, None], tail, order)
     chosen = np.take_along_axis(keys, order, axis=1)
     parent = order % list_size
     kind = (order // list_size).astype(np.uint8)
@@ -106,21 +123,102 @@ def _select(state, kept_pm, alt_pm, debug):
 
     state.pm = renormalized
     state.valid = valid
-    return parent, kind
+    return parent, kind, np.take_along_axis(keys, ranked, axis=1)
 
 
-def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace=False, debug=False):
-    """Decode internal LLRs d [frames, N]. mask is the syndrome mask (int or [frames])."""
+def _step_gap(sorted_keys, list_size):
+    """Candidate gap of a fork step per frame, NO_GAP where the step records nothing."""
+    discarded = sorted_keys[:, list_size]
+    worst_kept = sorted_keys[:, list_size - 1]
+    discarded_pm = discarded // (2 * list_size)
+    gap = discarded_pm - worst_kept // (2 * list_size)
+    records = (discarded < INVALID_KEY) & (discarded_pm < PM_MAX)
+    return np.where(records, gap, NO_GAP)
+
+
+def _insert(gaps, steps, gap, step):
+    """Candidate list update: gap goes after every entry whose gap is <= its own."""
+    index = np.arange(FLIP_ENTRIES)
+    position = (gaps <= gap[:, None]).sum(axis=1)
+    insert = (gap < NO_GAP) & (position < FLIP_ENTRIES)
+    before = index[None, :] < position[:, None]
+    here = index[None, :] == position[:, None]
+    shifted_gaps = np.concatenate([gaps[:, :1], gaps[:, :-1]], axis=1)
+    shifted_steps = np.concatenate([steps[:, :1], steps[:, :-1]], axis=1)
+    new_gaps = np.where(before, gaps, np.where(here, gap[:, None], shifted_gaps))
+    new_steps = np.where(before, steps, np.where(here, step, shifted_steps))
+    return np.where(insert[:, None], new_gaps, gaps), np.where(insert[:, None], new_steps, steps)
+
+
+def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace=False, debug=False, flips=0):
+    """Decode internal LLRs d [frames, N]. mask is the syndrome mask (int or [frames]).
+
+    With flips > 0 a frame that fails is decoded again, up to flips times, with the
+    survivors of one candidate fork step reversed in each retry. Every field
+    describes the frame's last attempt, and attempt holds its number.
+    flip_list holds each frame's (gap, step) candidates of attempt 0.
+    attempt_traces[t] is the trace of attempt t over the frames that ran it
+    (those with attempt >= t), in frame order.
+    """
     d = np.atleast_2d(np.asarray(llr, dtype=np.int16))
     frames, n_size = d.shape
     if n_size != code.n_size:
         raise ValueError("LLR count differs from N")
     if list_size not in (1, 2, 4, 8):
         raise ValueError("list size must be 1, 2, 4 or 8")
+    if not 0 <= flips <= FLIPS_MAX:
+        raise ValueError("flips must be 0 to 8")
+    target = np.broadcast_to(np.asarray(mask, dtype=np.int64), (frames,))
+
+    result, gaps, steps = _attempt(code, d, list_size, leaves, early_stop, target, trace, debug, None)
+    count = (gaps < NO_GAP).sum(axis=1)
+    result.attempt = np.zeros(frames, dtype=np.int32)
+    result.flip_list = [list(zip(gaps[f, : count[f]].tolist(), steps[f, : count[f]].tolist()))
+                        for f in range(frames)]
+    result.attempt_traces = [result.trace] if trace else None
+    if flips:
+        result.trace = [dict(entry) for entry in result.trace]
+
+    failing = result.status != CRC_OK
+    for attempt in range(1, flips + 1):
+        rows = np.nonzero(failing & (count >= attempt))[0]
+        if not len(rows):
+            break
+        retry, _, _ = _attempt(code, d[rows], list_size, leaves, early_stop, target[rows], trace, debug,
+                               steps[rows, attempt - 1])
+        _overwrite(result, retry, rows)
+        result.attempt[rows] = attempt
+        failing = np.zeros(frames, dtype=bool)
+        failing[rows] = retry.status != CRC_OK
+        if trace:
+            result.attempt_traces.append(retry.trace)
+    return result
+
+
+RESULT_ROWS = ("status", "payload", "u", "pm_gap", "pm", "valid", "failed", "winner", "syndrome", "stop_bit")
+
+
+def _overwrite(result, retry, rows):
+    """Replace the rows of frames that ran a retry by the retry's."""
+    for name in RESULT_ROWS:
+        getattr(result, name)[rows] = getattr(retry, name)
+    for entry, retry_entry in zip(result.trace, retry.trace):
+        for name, value in retry_entry.items():
+            if isinstance(value, np.ndarray):
+                entry[name] = entry[name].copy()
+                entry[name][rows] = value
+
+
+def _attempt(code, d, list_size, leaves, early_stop, target, trace, debug, retry_step):
+    """One decode from the first step. retry_step [frames] names each frame's reversed fork step.
+
+    Without retry_step this is attempt 0, and it also returns the candidate list
+    (gaps and steps [frames, FLIP_ENTRIES], unused entries at NO_GAP).
+    """
+    frames, n_size = d.shape
     n_log = code.n_log
     schedule = code.schedule(leaves)
-    crc_length = code.crc_length
-    target = np.broadcast_to(np.asarray(mask, dtype=np.int64), (frames,))[:, None]
+    target = target[:, None]
 
     info_rank = np.cumsum(~code.frozen) - 1
     state = _State(frames, list_size, n_log)
@@ -131,6 +229,9 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
     leaf_words = []
     leaf_parents = []
     steps = []
+    fork_count = 0
+    flip_gaps = np.full((frames, FLIP_ENTRIES), NO_GAP, dtype=np.int64)
+    flip_steps = np.zeros((frames, FLIP_ENTRIES), dtype=np.int64)
 
     def record(entry):
         if trace:
@@ -165,8 +266,14 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
         parent_total = None
 
         def fork(kept_pm, alt_pm, kept_word, alt_word, fork_step):
-            nonlocal parent_total, alpha, magnitude, hard
-            parent, kind = _select(state, kept_pm, alt_pm, debug)
+            nonlocal parent_total, alpha, magnitude, hard, fork_count, flip_gaps, flip_steps
+            worst = None if retry_step is None else retry_step == fork_count
+            parent, kind, ranked = _select(state, kept_pm, alt_pm, debug, worst)
+            if retry_step is None:
+                # a job that has stopped records nothing
+                gap = np.where(terminated, NO_GAP, _step_gap(ranked, list_size))
+                flip_gaps, flip_steps = _insert(flip_gaps, flip_steps, gap, fork_count)
+            fork_count += 1
             kept_word, alt_word, alpha, magnitude, hard = state.reorder(
                 parent, stage, [kept_word, alt_word, alpha, magnitude, hard])
             parent_total = parent if parent_total is None else np.take_along_axis(parent_total, parent, 1)
@@ -259,8 +366,9 @@ def decode(code, llr, list_size=1, leaves="bit", early_stop=False, mask=0, trace
         if t < n_log:
             state.beta_left[t] = beta
 
-    return _finish(code, state, syndrome, failed, target, terminated, stop_bit, leaf_words, leaf_parents, schedule,
-                   steps)
+    result = _finish(code, state, syndrome, failed, target, terminated, stop_bit, leaf_words, leaf_parents, schedule,
+                     steps)
+    return result, flip_gaps, flip_steps
 
 
 def _finish(code, state, syndrome, failed, target, terminated, stop_bit, leaf_words, leaf_parents, schedule, steps):

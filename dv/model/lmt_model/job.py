@@ -14,6 +14,7 @@ class JobResult:
     pm_gap: int
     code: construct.Code
     decode: decoder.DecodeResult
+    attempt: int = 0
 
 
 _CODES = {}
@@ -27,13 +28,13 @@ def code_for(link, k_size, e_size, crc_length):
 
 
 def run(link, k_size, e_size, crc_length, llr, list_size=1, early_stop=False, mask=0,
-        leaves="bit", ilv=False, trace=False, debug=False):
-    """Decode one codeword from its E channel LLR bytes."""
+        leaves="bit", ilv=False, trace=False, debug=False, flips=0):
+    """Decode one codeword from its E channel LLR bytes, with up to flips retries."""
     code = code_for(link, k_size, e_size, crc_length)
     d = ratemat.recover(code, np.asarray(llr)[None, :], ilv=ilv)
-    result = decoder.decode(code, d, list_size, leaves, early_stop, mask, trace=trace, debug=debug)
+    result = decoder.decode(code, d, list_size, leaves, early_stop, mask, trace=trace, debug=debug, flips=flips)
     return JobResult(status=int(result.status[0]), payload=result.payload[0].copy(),
-                     pm_gap=int(result.pm_gap[0]), code=code, decode=result)
+                     pm_gap=int(result.pm_gap[0]), code=code, decode=result, attempt=int(result.attempt[0]))
 
 
 def pack_bits(bits, word_bits, words):

@@ -1,7 +1,5 @@
 """Scalar CA-SCL written path by path from the decoding rules, for cross-checks."""
 
-import copy
-
 PM_MAX = 1023
 SPC_FORKS = 2
 
@@ -26,6 +24,19 @@ def transform(bits):
     return x
 
 
+def copy_path(path):
+    """Deep copy of a path, whose values are ints, lists of ints and dicts of them."""
+    copied = {}
+    for name, value in path.items():
+        if isinstance(value, dict):
+            copied[name] = {key: list(item) for key, item in value.items()}
+        elif isinstance(value, list):
+            copied[name] = list(value)
+        else:
+            copied[name] = value
+    return copied
+
+
 def smallest_first(magnitudes):
     return sorted(range(len(magnitudes)), key=lambda i: (magnitudes[i], i))
 
@@ -35,19 +46,67 @@ def lowest_two(magnitudes):
     return order[0], order[1]
 
 
-def decode(code, llr, list_size, leaves, early_stop, mask):
+FLIP_ENTRIES = 8
+
+
+def best_discarded(children, list_size):
+    """min(kept[a], alt[b]) of two ordered child lists, with a + b = L and entry L of either invalid."""
+    key = lambda child: (child[0], child[1], child[2])
+    kept = sorted((child for child in children if child[1] == 0), key=key)
+    alt = sorted((child for child in children if child[1] == 1), key=key)
+    a = sum(1 for child in sorted(children, key=key)[:list_size] if child[1] == 0)
+    b = list_size - a
+    split = [side[index] for side, index in ((kept, a), (alt, b)) if index < min(len(side), list_size)]
+    return min(split, key=key) if split else None
+
+
+def decode(code, llr, list_size, leaves, early_stop, mask, flips=0):
+    """Decode with up to flips retries. The result is the last attempt's, with its number and the candidates.
+
+    attempts holds the outcome of every attempt, so one run answers every smaller flips value.
+    saturated holds the fork steps of attempt 0 whose best discarded child was saturated.
+    """
+    result, candidates, saturated = decode_attempt(code, llr, list_size, leaves, early_stop, mask, None)
+    # the eight smallest (gap, step) pairs, which the list's insertion keeps
+    flip_list = sorted(candidates)[:FLIP_ENTRIES]
+    attempts = [result]
+    while result["status"] != 0 and len(attempts) <= flips and len(attempts) <= len(flip_list):
+        result, _, _ = decode_attempt(code, llr, list_size, leaves, early_stop, mask, flip_list[len(attempts) - 1][1])
+        attempts.append(result)
+    for attempt, outcome in enumerate(attempts):
+        outcome["attempt"] = attempt
+        outcome["flip_list"] = flip_list
+    result = dict(result, attempts=attempts, saturated=saturated)
+    return result
+
+
+def decode_attempt(code, llr, list_size, leaves, early_stop, mask, retry_step):
     n_log = code.n_log
     ranks = {int(p): r for r, p in enumerate(code.info_positions)}
     paths = [{"pm": 0, "failed": False, "alpha": {n_log: [int(v) for v in llr]}, "left": {},
               "u": [0] * code.n_size, "syndrome": code.init_syndrome}]
     stop_bit = None
+    fork_count = 0
+    candidates = []
+    saturated = []
 
     def select(children):
+        nonlocal fork_count
         children.sort(key=lambda child: (child[0], child[1], child[2]))
-        chosen = children[:list_size]
+        if retry_step is None and len(children) > list_size:
+            discarded = best_discarded(children, list_size)
+            if discarded[0] < PM_MAX:
+                candidates.append((discarded[0] - children[list_size - 1][0], fork_count))
+            else:
+                saturated.append(fork_count)
+        if fork_count == retry_step:
+            chosen = children[-list_size:]
+        else:
+            chosen = children[:list_size]
+        fork_count += 1
         result = []
         for pm, kind, position, word in chosen:
-            path = copy.deepcopy(paths[position])
+            path = copy_path(paths[position])
             path["pm"] = pm
             path["word"] = word
             result.append(path)
@@ -164,13 +223,13 @@ def decode(code, llr, list_size, leaves, early_stop, mask):
 
     failed = [path["failed"] for path in paths]
     if stop_bit is not None:
-        return {"status": 2, "stop_bit": stop_bit, "failed": failed}
+        return {"status": 2, "stop_bit": stop_bit, "failed": failed}, candidates, saturated
     metrics = [path["pm"] for path in paths]
     matching = [(pm, index) for index, pm in enumerate(metrics) if paths[index]["syndrome"] == mask]
     if not matching:
-        return {"status": 1, "pm": metrics, "failed": failed}
+        return {"status": 1, "pm": metrics, "failed": failed}, candidates, saturated
     pm, winner = min(matching)
     assert not paths[winner]["failed"], "a failed path matched"
     others = [other for index, other in enumerate(metrics) if index != winner]
     gap = max(0, min(PM_MAX, min(others) - pm)) if others else PM_MAX
-    return {"status": 0, "u": paths[winner]["u"], "pm_gap": gap, "pm": metrics, "failed": failed}
+    return {"status": 0, "u": paths[winner]["u"], "pm_gap": gap, "pm": metrics, "failed": failed}, candidates, saturated

@@ -19,25 +19,41 @@ def test_vectorized_decoder_matches_scalar_reference(link, k_size, e_size, crc_l
     else:
         bits, _ = encode.uci_encode(payload, e_size, crc_length)
     llr = channel.quantize(channel.awgn_llr(generator, bits, snr_db))
+    weak = channel.quantize(channel.awgn_llr(generator, bits[:3], snr_db - 3.0))
 
     # add a noise-only frame, where paths fail at several checks before the last one
     noise = channel.quantize(channel.noise_llr(generator, (1, e_size)))
-    d = ratemat.recover(code, np.concatenate([llr, noise]))
+    d = ratemat.recover(code, np.concatenate([llr, weak, noise]))
+    attempts = []
     for list_size in (1, 2, 4, 8):
         for leaves in ("bit", "special"):
             for early_stop in ((False, True) if link == "dl" else (False,)):
-                result = decoder.decode(code, d, list_size, leaves, early_stop, mask)
-                for frame in range(len(d)):
-                    expected = scalar_scl.decode(code, d[frame].tolist(), list_size, leaves, early_stop, mask)
-                    context = (list_size, leaves, early_stop, frame)
-                    assert result.status[frame] == expected["status"], context
-                    if expected["status"] == decoder.EARLY_TERMINATED:
-                        assert result.stop_bit[frame] == expected["stop_bit"], context
-                        continue
-                    assert result.stop_bit[frame] == -1, context
-                    valid = result.valid[frame]
-                    assert result.pm[frame][valid].tolist() == expected["pm"], context
-                    assert result.failed[frame][valid].tolist() == expected["failed"], context
-                    if expected["status"] == decoder.CRC_OK:
-                        assert result.u[frame].tolist() == expected["u"], context
-                        assert result.pm_gap[frame] == expected["pm_gap"], context
+                attempts += check_against_scalar(code, d, list_size, leaves, early_stop, mask)
+    # retries that pass and retries that run out must both occur
+    assert any(0 < attempt for attempt, status in attempts if status == decoder.CRC_OK), attempts
+    assert any(0 < attempt for attempt, status in attempts if status != decoder.CRC_OK), attempts
+
+
+def check_against_scalar(code, d, list_size, leaves, early_stop, mask):
+    # one scalar run with eight flips holds the outcome of every smaller flips value
+    expected_runs = [scalar_scl.decode(code, frame.tolist(), list_size, leaves, early_stop, mask, 8)["attempts"]
+                     for frame in d]
+    for flips in (0, 1, 2, 8):
+        result = decoder.decode(code, d, list_size, leaves, early_stop, mask, flips=flips)
+        for frame, attempts in enumerate(expected_runs):
+            expected = attempts[min(flips, len(attempts) - 1)]
+            context = (list_size, leaves, early_stop, flips, frame)
+            assert result.flip_list[frame] == expected["flip_list"], context
+            assert result.attempt[frame] == expected["attempt"], context
+            assert result.status[frame] == expected["status"], context
+            if expected["status"] == decoder.EARLY_TERMINATED:
+                assert result.stop_bit[frame] == expected["stop_bit"], context
+                continue
+            assert result.stop_bit[frame] == -1, context
+            valid = result.valid[frame]
+            assert result.pm[frame][valid].tolist() == expected["pm"], context
+            assert result.failed[frame][valid].tolist() == expected["failed"], context
+            if expected["status"] == decoder.CRC_OK:
+                assert result.u[frame].tolist() == expected["u"], context
+                assert result.pm_gap[frame] == expected["pm_gap"], context
+    return [(attempts[-1]["attempt"], attempts[-1]["status"]) for attempts in expected_runs]

@@ -7,6 +7,8 @@ import numpy as np
 
 from . import decoder, job
 
+FLIPS_MAX = decoder.FLIPS_MAX
+
 LLR_BUFFER = 8192
 PACKET_BEATS = 1024
 LLRS_PER_BEAT = 8
@@ -32,13 +34,16 @@ class Config:
     list_size: int = 1
     early_stop: bool = False
     pm_gap_min: int = 0
+    flips: int = 0
 
     def to_word(self):
-        return ((self.list_size.bit_length() - 1) & 0x3) | (int(self.early_stop) << 4) | ((self.pm_gap_min & 0x3FF) << 16)
+        word = ((self.list_size.bit_length() - 1) & 0x3) | (int(self.early_stop) << 4) | ((self.flips & 0xF) << 8)
+        return word | ((self.pm_gap_min & 0x3FF) << 16)
 
     @classmethod
     def from_word(cls, word):
-        return cls(list_size=1 << (word & 0x3), early_stop=bool((word >> 4) & 1), pm_gap_min=(word >> 16) & 0x3FF)
+        return cls(list_size=1 << (word & 0x3), early_stop=bool((word >> 4) & 1), pm_gap_min=(word >> 16) & 0x3FF,
+                   flips=(word >> 8) & 0xF)
 
 
 @dataclass
@@ -62,7 +67,8 @@ class SearchDescriptor:
         return len(self.candidates) if self.candidate_count is None else self.candidate_count
 
     def header_valid(self):
-        return self.crc_length == CRC_LENGTH and 36 <= self.k_size <= 164 and 1 <= self.count <= 64
+        return (self.crc_length == CRC_LENGTH and 36 <= self.k_size <= 164 and 1 <= self.count <= 64
+                and self.config.flips <= FLIPS_MAX)
 
     def candidate_valid(self, index):
         cand = self.candidates[index]
@@ -84,11 +90,12 @@ class HitRecord:
     dup_candidate: int = 0
     dup_unchecked: bool = False
     cycles: int = 0
+    attempt: int = 0
 
     def to_words(self):
         word0 = (1 << 31) | (int(self.dup) << 29) | (int(self.dup_unchecked) << 28)
         word0 |= ((self.tag & 0xFF) << 16) | ((self.dup_candidate & 0x3F) << 8) | (self.candidate & 0x3F)
-        word1 = (self.k_size & 0x3FF) | ((self.pm_gap & 0x3FF) << 16)
+        word1 = (self.k_size & 0x3FF) | ((self.pm_gap & 0x3FF) << 16) | ((self.attempt & 0xF) << 28)
         return [word0, word1, self.cycles & 0xFFFFFFFF] + job.pack_bits(self.payload, 32, 5)
 
 
@@ -156,6 +163,7 @@ def run(descriptor, packet, features=None, leaves="bit", trace=False, debug=Fals
 
     config = descriptor.config
     list_size = config.list_size if features.cfg_applied else 1
+    flips = config.flips if features.cfg_applied else 0
     early_stop = config.early_stop if features.cfg_applied or features.early_stop_applied else False
     mask = descriptor.rnti & 0xFFFF
 
@@ -174,7 +182,7 @@ def run(descriptor, packet, features=None, leaves="bit", trace=False, debug=Fals
         summary.decoded += 1
         result = job.run("dl", descriptor.k_size, cand.e_size, CRC_LENGTH, llr[cand.llr_offset : end],
                          list_size=list_size, early_stop=early_stop, mask=mask, leaves=leaves,
-                         trace=trace, debug=debug)
+                         trace=trace, debug=debug, flips=flips)
         if decodes is not None:
             decodes.append((index, result))
         if result.status == decoder.EARLY_TERMINATED:
@@ -184,7 +192,7 @@ def run(descriptor, packet, features=None, leaves="bit", trace=False, debug=Fals
             continue
 
         hit = HitRecord(tag=descriptor.tag, candidate=index, k_size=descriptor.k_size,
-                        pm_gap=result.pm_gap, payload=result.payload)
+                        pm_gap=result.pm_gap, payload=result.payload, attempt=result.attempt)
         if features.dup_check:
             if len(table) < DUP_TABLE:
                 for earlier_index, earlier_payload in table:

@@ -7,6 +7,7 @@ import numpy as np
 from . import decoder, job
 
 E_MAX = 8192
+FLIPS_MAX = decoder.FLIPS_MAX
 
 STATUS_OK = 0x00
 STATUS_CRC_FAIL = 0x01
@@ -26,6 +27,7 @@ class UlDescriptor:
     llr_address: int = 0
     result_address: int = 0
     status_address: int = 0
+    flips: int = 0
 
     @property
     def a_size(self):
@@ -33,7 +35,7 @@ class UlDescriptor:
 
     def to_words(self):
         word0 = (self.k_size & 0x7FF) | ((self.e_size & 0x3FFF) << 16) | ((self.crc_length & 0xF) << 32)
-        word0 |= (int(self.ilv) << 36) | (((self.list_size.bit_length() - 1) & 0x3) << 40)
+        word0 |= (int(self.ilv) << 36) | (((self.list_size.bit_length() - 1) & 0x3) << 40) | ((self.flips & 0xF) << 44)
         word0 |= (self.user_tag & 0xFFFF) << 48
         return [word0, self.llr_address & 0xFFFFFFFF, self.result_address & 0xFFFFFFFF,
                 self.status_address & 0xFFFFFFFF]
@@ -42,7 +44,7 @@ class UlDescriptor:
     def from_words(cls, words):
         word0 = int(words[0])
         return cls(k_size=word0 & 0x7FF, e_size=(word0 >> 16) & 0x3FFF, crc_length=(word0 >> 32) & 0xF,
-                   ilv=bool((word0 >> 36) & 1), list_size=1 << ((word0 >> 40) & 0x3),
+                   ilv=bool((word0 >> 36) & 1), list_size=1 << ((word0 >> 40) & 0x3), flips=(word0 >> 44) & 0xF,
                    user_tag=(word0 >> 48) & 0xFFFF, llr_address=int(words[1]) & 0xFFFFFFFF,
                    result_address=int(words[2]) & 0xFFFFFFFF, status_address=int(words[3]) & 0xFFFFFFFF)
 
@@ -54,6 +56,7 @@ class UlResult:
     pm_gap: int = 0
     payload: np.ndarray = None
     cycles: int = 0
+    attempt: int = 0
 
     @property
     def decoded(self):
@@ -62,7 +65,7 @@ class UlResult:
     def to_words(self):
         """Result record as 64-bit words: word 0 alone unless the job was decoded."""
         word0 = (self.status & 0xFF) | ((self.pm_gap & 0x3FF) << 16) | ((self.cycles & 0xFFFF) << 32)
-        word0 |= (self.a_size & 0x3FF) << 48
+        word0 |= ((self.a_size & 0x3FF) << 48) | ((self.attempt & 0xF) << 60)
         if not self.decoded:
             return [word0]
         return [word0] + job.pack_bits(self.payload, 64, -(-self.a_size // 64))
@@ -84,7 +87,8 @@ def check(descriptor):
         a_ok = 20 <= a_size
     else:
         a_ok = False
-    if not a_ok or not descriptor.k_size <= descriptor.e_size <= E_MAX or descriptor.llr_address % 8:
+    if not a_ok or not descriptor.k_size <= descriptor.e_size <= E_MAX or descriptor.llr_address % 8 \
+            or descriptor.flips > FLIPS_MAX:
         return STATUS_INVALID
     if a_size >= 1013 or (a_size >= 360 and descriptor.e_size >= 1088):
         return STATUS_SEGMENTED
@@ -102,8 +106,9 @@ def run(descriptor, llr, read_error=False, leaves="bit", trace=False, debug=Fals
     llr = np.asarray(llr, dtype=np.int64)[: descriptor.e_size]
     result = job.run("ul", descriptor.k_size, descriptor.e_size, descriptor.crc_length, llr,
                      list_size=descriptor.list_size, early_stop=False, mask=0, leaves=leaves,
-                     ilv=descriptor.ilv, trace=trace, debug=debug)
+                     ilv=descriptor.ilv, trace=trace, debug=debug, flips=descriptor.flips)
     if decodes is not None:
         decodes.append(result)
     status = STATUS_OK if result.status == decoder.CRC_OK else STATUS_CRC_FAIL
-    return UlResult(status=status, a_size=descriptor.a_size, pm_gap=result.pm_gap, payload=result.payload)
+    return UlResult(status=status, a_size=descriptor.a_size, pm_gap=result.pm_gap, payload=result.payload,
+                    attempt=result.attempt)

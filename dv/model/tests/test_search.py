@@ -1,6 +1,7 @@
 import numpy as np
+import pytest
 
-from lmt_model import channel, construct, decoder, encode, job, ratemat, search
+from lmt_model import channel, construct, decoder, encode, job, ratemat, retry_cases, search
 
 RNTI = 0x4A21
 K_SIZE = 64
@@ -174,3 +175,76 @@ def test_packet_beats_to_llrs():
     llr = search.packet_to_llrs(beats)
     assert llr[:8].tolist() == [0x20, -32, -1, 5, 4, 3, 2, 1]
     assert llr[8:].tolist() == [1, 0, 0, 0, 0, 0, -128, 127]
+
+
+def test_config_and_hit_record_carry_retries():
+    config = search.Config(list_size=4, early_stop=True, pm_gap_min=24, flips=8)
+    assert config.to_word() == 2 | (1 << 4) | (8 << 8) | (24 << 16)
+    assert search.Config.from_word(config.to_word()) == config
+    assert search.Config.from_word(0xF00).flips == 15 and search.Config().flips == 0
+    hit = search.HitRecord(tag=1, candidate=2, k_size=64, pm_gap=1023, payload=np.zeros(40, np.uint8), attempt=7)
+    assert hit.to_words()[1] == 64 | (1023 << 16) | (7 << 28)
+
+
+@pytest.mark.parametrize("flips", [9, 15])
+def test_flips_past_eight_make_the_header_invalid(flips):
+    data = payloads(1)
+    llr = packet_with([(0, 216, data[0], RNTI)], 216)
+    descriptor = search.SearchDescriptor(tag=9, rnti=RNTI, k_size=K_SIZE, candidates=[search.Candidate(216, 0)],
+                                         config=search.Config(list_size=8, flips=flips))
+    decodes = []
+    records = search.run(descriptor, llr, decodes=decodes)
+    assert len(records) == 1 and records[0].header_invalid and records[0].decoded == 0 and not decodes
+    missing = search.run(descriptor, None)
+    assert len(missing) == 1 and missing[0].header_invalid and missing[0].missing
+    descriptor.config.flips = 8
+    assert search.run(descriptor, llr)[-1].hits == 1
+
+
+def test_retried_candidates():
+    # a candidate that passes only at its first retry, one that never passes, and a clean one
+    first = retry_cases.find("dl", K_SIZE, 216, 24, 8, True, 8, retry_cases.FIRST_RETRY, -1.0, correct=True)
+    never = retry_cases.find("dl", K_SIZE, 216, 24, 8, True, 8, retry_cases.NEVER, -1.0)
+    data = payloads(1)
+    llr = np.concatenate([first.llr, never.llr, coded(data[0], 216)])
+    cands = [search.Candidate(216, 0), search.Candidate(216, 216), search.Candidate(216, 432)]
+    results = {}
+    for flips in (0, 1, 8):
+        descriptor = search.SearchDescriptor(tag=10, rnti=RNTI, k_size=K_SIZE, candidates=cands,
+                                             config=search.Config(list_size=8, early_stop=True, flips=flips))
+        decodes = []
+        results[flips] = (search.run(descriptor, llr, leaves="special", decodes=decodes), decodes)
+
+    records, decodes = results[0]
+    assert [hit.candidate for hit in records[:-1]] == [2] and records[-1].early_terminated == 2
+    assert [result.attempt for _, result in decodes] == [0, 0, 0]
+    for flips in (1, 8):
+        records, decodes = results[flips]
+        hits, summary = records[:-1], records[-1]
+        assert [hit.candidate for hit in hits] == [0, 2]
+        assert np.array_equal(hits[0].payload, first.payload)
+        assert [hit.attempt for hit in hits] == [1, 0]
+        assert hits[0].to_words()[1] >> 28 == 1
+        assert (summary.decoded, summary.hits, summary.early_terminated) == (3, 2, 1)
+        assert [result.attempt for _, result in decodes] == [1, min(flips, len(never.result.decode.flip_list[0])), 0]
+
+
+def test_gap_below_the_minimum_is_not_retried():
+    # a CRC match at attempt 0 with a small PM gap: no hit, and no retry either
+    generator = np.random.default_rng(12)
+    for draw in range(400):
+        data = payloads(1, seed=draw)
+        bits, _ = encode.dci_encode(data, RNTI, 216)
+        llr = channel.quantize(channel.awgn_llr(generator, bits[0], 0.0))
+        plain = job.run("dl", K_SIZE, 216, 24, llr, list_size=8, mask=RNTI, leaves="special")
+        if plain.status == decoder.CRC_OK and plain.pm_gap < 1023:
+            break
+    else:
+        pytest.fail("no CRC match with another valid path")
+    config = search.Config(list_size=8, pm_gap_min=plain.pm_gap + 1, flips=8)
+    descriptor = search.SearchDescriptor(tag=11, rnti=RNTI, k_size=K_SIZE, candidates=[search.Candidate(216, 0)],
+                                         config=config)
+    decodes = []
+    records = search.run(descriptor, llr, leaves="special", decodes=decodes)
+    assert records[-1].hits == 0 and records[-1].decoded == 1
+    assert decodes[0][1].attempt == 0 and decodes[0][1].status == decoder.CRC_OK

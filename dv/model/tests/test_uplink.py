@@ -1,7 +1,7 @@
 import numpy as np
 import pytest
 
-from lmt_model import channel, crc, encode, job as model_job, ratemat, uplink
+from lmt_model import channel, crc, encode, job as model_job, ratemat, retry_cases, uplink
 from test_crc import multiply_mod
 
 
@@ -25,6 +25,10 @@ def job(k_size, e_size, crc_length=11, **fields):
     (job(371, 1088, 11), uplink.STATUS_SEGMENTED),
     (job(1023, 1087, 11), None),                      # A = 1012
     (job(40, 100, 11, llr_address=4), uplink.STATUS_INVALID),
+    (job(40, 100, 11, flips=8), None),
+    (job(40, 100, 11, flips=9), uplink.STATUS_INVALID),
+    (job(40, 100, 11, flips=15), uplink.STATUS_INVALID),
+    (job(371, 1088, 11, flips=9), uplink.STATUS_INVALID),
 ])
 def test_descriptor_checks(descriptor, status):
     assert uplink.check(descriptor) == status
@@ -137,3 +141,33 @@ def test_repetition_order_random(e_size):
                           combine_reference(code, received, descending=True))
     assert np.array_equal(ratemat.recover(code, received, ilv=False)[0],
                           combine_reference(code, received, descending=False))
+
+
+def test_descriptor_and_result_carry_retries():
+    descriptor = job(120, 1600, 11, ilv=True, list_size=8, user_tag=0x1234, flips=8)
+    words = descriptor.to_words()
+    assert (words[0] >> 44) & 0xF == 8 and (words[0] >> 40) & 0x3 == 3 and words[0] >> 48 == 0x1234
+    assert uplink.UlDescriptor.from_words(words) == descriptor
+    assert uplink.UlDescriptor.from_words([words[0] | (0xF << 44)] + words[1:]).flips == 15
+    result = uplink.UlResult(status=uplink.STATUS_OK, a_size=109, pm_gap=5, payload=np.zeros(109, np.uint8),
+                             attempt=6)
+    assert result.to_words()[0] >> 60 == 6 and (result.to_words()[0] >> 48) & 0x3FF == 109
+
+
+def test_retried_jobs():
+    first = retry_cases.find("ul", 40, 70, 11, 2, False, 8, retry_cases.FIRST_RETRY, 1.0, correct=True)
+    never = retry_cases.find("ul", 40, 70, 11, 2, False, 8, retry_cases.NEVER, 1.0)
+    for flips in (0, 1, 8):
+        result = uplink.run(job(40, 70, 11, list_size=2, flips=flips), first.llr, leaves="special")
+        expected = (uplink.STATUS_CRC_FAIL, 0) if flips == 0 else (uplink.STATUS_OK, 1)
+        assert (result.status, result.attempt) == expected, flips
+        assert result.to_words()[0] >> 60 == result.attempt
+        failed = uplink.run(job(40, 70, 11, list_size=2, flips=flips), never.llr, leaves="special")
+        assert failed.status == uplink.STATUS_CRC_FAIL and failed.attempt == min(flips, never.result.attempt)
+    assert np.array_equal(result.payload, first.payload)
+
+    # a job that is not decoded reports attempt 0
+    invalid = uplink.run(job(40, 70, 11, list_size=2, flips=9), first.llr)
+    assert (invalid.status, invalid.attempt, invalid.to_words()) == (uplink.STATUS_INVALID, 0, [0x10])
+    error = uplink.run(job(40, 70, 11, flips=8), first.llr, read_error=True)
+    assert error.attempt == 0 and error.to_words() == [0x20]

@@ -39,9 +39,13 @@ BUF_BANKS = PKG["BUF_BANKS"]
 BUF_BANK_ADDR_W = PKG["BUF_BANK_ADDR_W"]
 LLR_CH_W = PKG["LLR_CH_W"]
 JOB_ID_W = PKG["JOB_ID_W"]
+FLIPS_W = PKG["FLIPS_W"]
 CORES_MAX = package_params("lmt_dl_pkg.sv")["CORES_MAX"]
 CHANNEL_MAX = 31
 CRC_LENGTHS = {0: 6, 1: 11, 2: 24}
+RETRY_SIGNALS = ("seq_dp_attempt", "crc_seq_verdict", "crc_seq_retry")
+# cycles from a failing attempt's verdict to the retry's first decode step
+RETRY_START_CYCLES = 8
 
 CLASS_CODES = {construct.R0: 0, construct.BIT: 1, construct.REP: 2, construct.SPC: 3, construct.R1: 4}
 CLASS_NAMES = {code: name for name, code in CLASS_CODES.items()}
@@ -50,7 +54,7 @@ CLASS_NAMES = {code: name for name, code in CLASS_CODES.items()}
 JOB = [
     ("id", 4), ("tag", 8), ("cand", 6), ("k", PKG["K_W"]), ("e", PKG["E_W"]), ("llr_base", PKG["BUF_ADDR_W"]),
     ("crc", 2), ("crc_ilv", 1), ("rnti", 16), ("list_log2", PKG["LIST_LOG_W"]), ("early_stop", 1),
-    ("pm_gap_min", PM_W), ("bit_ilv", 1), ("share_llr", 1),
+    ("pm_gap_min", PM_W), ("bit_ilv", 1), ("share_llr", 1), ("flips", FLIPS_W),
 ]
 DEC = [
     ("slot_valid", L_MAX), ("src_slot", SLOT_W * L_MAX), ("bits", L_MAX * LEAF_MAX), ("info_mask", LEAF_MAX),
@@ -111,17 +115,48 @@ def read_array(handle, count, width):
 
 
 # expected streams
-def expected_streams(result, list_size, leaves, commits=False):
+def attempt_traces(result):
+    """The model's trace of every attempt of a job, first to last (one trace for a job without retries)."""
+    traces = getattr(result.decode, "attempt_traces", None)
+    return list(traces) if traces else [result.decode.trace]
+
+
+def attempt_stop(trace):
+    """The last bit of the leaf at which early termination dropped every path of one attempt, or None."""
+    for entry in trace:
+        if entry["fork"] is None and not (entry["valid"][0] & ~entry["failed"][0]).any():
+            return entry["first"] + entry["size"] - 1
+    return None
+
+
+def attempt_bits(trace, n_size):
+    """The decided bits of the one path of an L = 1 attempt, from its selections."""
+    u = np.zeros(n_size, dtype=np.uint8)
+    for entry in trace:
+        if entry["fork"] is not None and entry["bit"] is not None:
+            u[entry["first"]] = int(entry["bit"][0][0])
+    return u
+
+
+def expected_streams(result, list_size, leaves, commits=False, attempt=None):
     """Events of every stream of one decode in order, and the count an early-terminated decode must reach.
 
-    result is the model's JobResult of a run with trace=True.
+    result is the model's JobResult of a run with trace=True. attempt picks one attempt of a job with retries,
+    whose end and bits come from its own trace.
     """
-    trace = result.decode.trace
     code = result.code
+    if attempt is None:
+        trace = result.decode.trace
+        terminated = result.status == decoder.EARLY_TERMINATED
+        stop_bit = int(result.decode.stop_bit[0])
+        u = result.decode.u[0]
+    else:
+        trace = attempt_traces(result)[attempt]
+        stop = attempt_stop(trace)
+        terminated = stop is not None
+        stop_bit = -1 if stop is None else stop
+        u = attempt_bits(trace, code.n_size) if commits else None
     last_leaf = len(code.schedule(leaves)) - 1
-    terminated = result.status == decoder.EARLY_TERMINATED
-    stop_bit = int(result.decode.stop_bit[0])
-    u = result.decode.u[0]
     streams = {"sel": [], "leaf": [], "crc": [], "llr": [], "commit": []}
     needed = {}
     valid = [True] + [False] * (list_size - 1)
@@ -154,11 +189,14 @@ def expected_streams(result, list_size, leaves, commits=False):
             needed = {name: len(events) for name, events in streams.items()}
     if not terminated:
         needed = {name: len(events) for name, events in streams.items()}
-    return streams, needed
+    return streams, needed, terminated
 
 
 class TraceJob:
-    """One decode as the monitor sees it: the model's streams and where an early stop may end them."""
+    """One decode as the monitor sees it: the model's streams and where an early stop may end them.
+
+    A job with retries has one Attempt per decode of it, and the monitor compares each on its own.
+    """
 
     def __init__(self, result, list_size, leaves, commits=False, label=""):
         self.model = result
@@ -166,10 +204,16 @@ class TraceJob:
         self.list_size = list_size
         self.leaves = leaves
         self.label = label
-        self.expected, self.needed = expected_streams(result, list_size, leaves, commits)
+        self.expected, self.needed, _ = expected_streams(result, list_size, leaves, commits)
         self.cut = False
         self.slot_maps = {}
         self.absorb = False
+        self.flips = 0
+        traces = attempt_traces(result)
+        if len(traces) == 1:
+            self.attempts = [self]
+        else:
+            self.attempts = [Attempt(self, number, commits) for number in range(len(traces))]
 
     @property
     def terminated(self):
@@ -179,11 +223,40 @@ class TraceJob:
         """A reset ended this decode, so any prefix of its events is right."""
         self.cut = True
         self.needed = {name: 0 for name in self.expected}
+        for attempt in self.attempts:
+            if attempt is not self:
+                attempt.cut_short()
 
     def describe(self):
         code = self.code
         return (f"{self.label} (K={code.k_size}, E={code.e_size}, CRC={code.crc_length}, L={self.list_size}, "
                 f"N={code.n_size} {code.mode}, leaves={self.leaves})")
+
+
+class Attempt:
+    """One attempt of a job with retries: the model's streams of that attempt and where it may stop."""
+
+    absorb = False
+
+    def __init__(self, job, number, commits):
+        self.job = job
+        self.number = number
+        self.model = job.model
+        self.expected, self.needed, self.stopped = expected_streams(job.model, job.list_size, job.leaves, commits,
+                                                                    attempt=number)
+        self.cut = False
+        self.slot_maps = {}
+
+    @property
+    def terminated(self):
+        return self.cut or self.stopped
+
+    def cut_short(self):
+        self.cut = True
+        self.needed = {name: 0 for name in self.expected}
+
+    def describe(self):
+        return f"{self.job.describe()} attempt {self.number} of {len(self.job.attempts)}"
 
 
 class SkippedJob:
@@ -192,6 +265,7 @@ class SkippedJob:
     absorb = True
     terminated = True
     cut = False
+    flips = 0
 
     def __init__(self, label, reason):
         self.label = label
@@ -352,6 +426,8 @@ class CoreTrace:
         self.core = core
         self.cycle = 0
         self.starts = []
+        self.start_attempts = []
+        self.verdicts = []
         self.tokens = []
         self.ends = []
         self.events = {name: [] for name in STREAMS}
@@ -378,6 +454,11 @@ class CoreTrace:
         every_cycle = ["fe_core_job_valid", "core_fe_job_ready", "seq_dp_start", "seq_dp_step_valid_s1", "seq_crc_end"]
         every_cycle += ["core_buf_rd_en", "core_fe_llr_done"] if buffer else []
         self.read = {name: getter(getattr(core, name)) for name in every_cycle}
+        # attempt number and verdicts of the retry, required once a job has flips
+        self.retry = {name: find(core, name) for name in RETRY_SIGNALS}
+        self.has_retry = all(handle is not None for handle in self.retry.values())
+        if self.has_retry:
+            self.read["crc_seq_verdict"] = getter(self.retry["crc_seq_verdict"])
         for name, group in (("sel", self.sel), ("leaf", self.leaf), ("crc", self.crc)):
             if group["valid"] is not None:
                 self.read[f"{name}_valid"] = getter(group["valid"])
@@ -398,7 +479,10 @@ class CoreTrace:
             self.tokens.append((cycle, unpack(JOB, value_of(core.fe_core_job))))
         if read["seq_dp_start"]():
             self.starts.append(cycle)
+            self.start_attempts.append(value_of(self.retry["seq_dp_attempt"]) if self.has_retry else 0)
             self.leaf_llr = {}
+        if self.has_retry and read["crc_seq_verdict"]():
+            self.verdicts.append((cycle, value_of(self.retry["crc_seq_retry"])))
 
         # leaf LLRs by list position and index, over the blocks of the leaf step
         if read["seq_dp_step_valid_s1"]() and value_of(core.seq_dp_step_leaf_s1):
@@ -477,16 +561,118 @@ class CoreTrace:
                     ("u_crc_unit", "trace_", self.crc)) for name, h in group.items() if h is None]
         return missing + (["pm_seq_pos_slot"] if self.pos_slot is None else [])
 
+    def job_starts(self, items):
+        """The decode starts grouped by job, each group a list of (cycle, attempt number).
+
+        A start of attempt 0 begins a job. Without the attempt number in the design, each job takes as many
+        starts as the model makes attempts of it.
+        """
+        groups = []
+        if self.has_retry:
+            for cycle, number in zip(self.starts, self.start_attempts):
+                if number == 0 or not groups:
+                    groups.append([])
+                groups[-1].append((cycle, number))
+            return groups
+        position = 0
+        for item in items:
+            if position >= len(self.starts):
+                break
+            count = len(getattr(item, "attempts", [item]))
+            groups.append([(cycle, number) for number, cycle in enumerate(self.starts[position:position + count])])
+            position += count
+        return groups + [[(cycle, 0)] for cycle in self.starts[position:]]
+
+    def attempt_plan(self, items):
+        """Every decode start paired with the job attempt it begins: (attempt items, their starts, errors).
+
+        Jobs that have not started yet follow with their attempts, so that their missing events are reported.
+        """
+        groups = self.job_starts(items)
+        plan, starts, errors = [], [], []
+        for index, item in enumerate(items):
+            attempts = getattr(item, "attempts", None)
+            if index >= len(groups):
+                plan += attempts or [item]
+                continue
+            group = groups[index]
+            if attempts is None:
+                # a job not followed takes every event up to the next job's first, retries included
+                plan.append(item)
+                starts.append(group[0][0])
+                continue
+            numbers = [number for _, number in group]
+            if numbers != list(range(len(numbers))):
+                errors.append(f"[results] {item.describe()}: attempt numbers {numbers} at its decode starts")
+            if len(group) != len(attempts) and not item.cut:
+                errors.append(f"[results] {item.describe()}: {len(group)} attempt(s) decoded, the model makes "
+                              f"{len(attempts)}")
+            for position, (cycle, _) in enumerate(group):
+                if position < len(attempts):
+                    plan.append(attempts[position])
+                elif position == len(attempts):
+                    # the extra attempts, reported above, take their events together
+                    plan.append(SkippedJob(f"{item.label} attempt {position}", "the model makes no such attempt"))
+                else:
+                    continue
+                starts.append(cycle)
+        return plan, starts, errors
+
+    def retry_errors(self, items):
+        """Verdicts against the attempts, paired in order: each verdict follows its attempt's start, a retry
+        follows exactly where the model retries and starts within RETRY_START_CYCLES of its verdict, and a job
+        with flips lets the next job start only after its last verdict."""
+        errors = []
+        attempts = [(index, number, cycle) for index, group in enumerate(self.job_starts(items))
+                    for cycle, number in group]
+        for position, (index, number, cycle) in enumerate(attempts):
+            item = items[index] if index < len(items) else None
+            where = f"[results] {item.describe() if item is not None else 'decode'} attempt {number}"
+            if position >= len(self.verdicts):
+                if item is not None and not item.cut:
+                    errors.append(f"{where}: no verdict")
+                break
+            verdict, retry = self.verdicts[position]
+            if verdict < cycle:
+                errors.append(f"{where}: verdict at cycle {verdict}, before its decode start at cycle {cycle}")
+                break
+            models = getattr(item, "attempts", None)
+            if models is not None and not item.cut and retry != int(number < len(models) - 1):
+                errors.append(f"{where}: verdict at cycle {verdict} with retry {retry}, the model makes "
+                              f"{len(models)} attempt(s)")
+            following = attempts[position + 1] if position + 1 < len(attempts) else None
+            if retry:
+                if following is None or following[:2] != (index, number + 1):
+                    errors.append(f"{where}: retry at cycle {verdict} is not followed by attempt {number + 1}")
+                elif not 0 < following[2] - verdict <= RETRY_START_CYCLES:
+                    errors.append(f"{where}: retry starts {following[2] - verdict} cycles after the verdict at "
+                                  f"cycle {verdict}, bound {RETRY_START_CYCLES}")
+            elif getattr(item, "flips", 0) and following is not None and following[2] <= verdict:
+                errors.append(f"{where}: the next job starts at cycle {following[2]}, not after the verdict at "
+                              f"cycle {verdict} of a job with flips {item.flips}")
+        return errors
+
     def stream_errors(self, items, require_trace, commits=False):
-        """Errors of every stream; the trace streams only when the design has them or they are required."""
+        """Errors of every stream; the trace streams only when the design has them or they are required.
+
+        Every attempt of a job is compared from its own start, and with retry signals in the design the
+        verdicts as well.
+        """
         errors = []
         if require_trace and not self.has_trace:
             errors.append(f"trace signals missing: {self.missing()}")
+        if any(getattr(item, "flips", 0) for item in items) and not self.has_retry:
+            missing = [name for name, handle in self.retry.items() if handle is None]
+            errors.append(f"retry signals missing for jobs with flips: {missing}")
         names = ["llr"] + [name for name, present in self.present.items() if present]
         if commits:
             names.append("commit")
+        plan, starts, plan_errors = self.attempt_plan(items)
+        errors += plan_errors
         for name in names:
-            errors += match_stream(name, items, self.starts, self.events[name])
+            errors += match_stream(name, plan, starts, self.events[name])
+        if self.has_retry:
+            errors += self.retry_errors(items)
         return errors
 
 
@@ -577,7 +763,7 @@ class TopTrace:
         self.restarts = []
         self.closed_errors = []
         self.counts = {"followed": 0, "cut by a reset": 0, "early-terminated": 0, "from the buffer": 0,
-                       "replayed": 0}
+                       "replayed": 0, "retried": 0}
         self.followed_by_core = [0] * len(self.cores)
         self.skipped = {}
         self.task = cocotb.start_soon(self._run())
@@ -639,10 +825,12 @@ class TopTrace:
             self.task.cancel()
             self.task = None
 
-    def _skip(self, entry, reason):
+    def _skip(self, entry, reason, token):
         self.skipped[reason] = self.skipped.get(reason, 0) + 1
         cocotb.log.info(f"trace: {entry.label} not followed, {reason}")
-        return SkippedJob(entry.label, reason)
+        skipped = SkippedJob(entry.label, reason)
+        skipped.flips = token["flips"]
+        return skipped
 
     def _core_name(self, core):
         return f" on core {core}" if len(self.cores) > 1 else ""
@@ -698,16 +886,19 @@ class TopTrace:
         if entry.from_buffer:
             reads = self.traces[core].captures.get(index)
             if reads is None:
-                return self._skip(entry, "its LLR fetch failed and the core had not released the buffer")
+                return self._skip(entry, "its LLR fetch failed and the core had not released the buffer", token)
             llrs, reason = buffer_llrs(token, reads)
             if llrs is None:
-                return self._skip(entry, f"its LLR fetch failed and {reason}")
+                return self._skip(entry, f"its LLR fetch failed and {reason}", token)
             code = result.code
+            retry = {"flips": token["flips"]} if token["flips"] else {}
             result = job_model.run("ul", code.k_size, code.e_size, code.crc_length, llrs,
                                    list_size=1 << token["list_log2"], early_stop=False, mask=0,
-                                   leaves=self.leaves, ilv=bool(token["bit_ilv"]), trace=True)
+                                   leaves=self.leaves, ilv=bool(token["bit_ilv"]), trace=True, **retry)
             self.counts["from the buffer"] += 1
-        return TraceJob(result, 1 << token["list_log2"], self.leaves, label=entry.label + self._core_name(core))
+        item = TraceJob(result, 1 << token["list_log2"], self.leaves, label=entry.label + self._core_name(core))
+        item.flips = token["flips"]
+        return item
 
     def _compare(self, reset_cycle=None):
         errors = []
@@ -724,22 +915,28 @@ class TopTrace:
                     errors.append(f"trace: no job token for {entry.label} (K={code.k_size}, E={code.e_size})")
         for core, (trace, pairs) in enumerate(zip(self.traces, matched)):
             items = [self._item(core, index, entry, token) for index, entry, token in pairs]
-            starts = list(trace.starts)
+            groups = trace.job_starts(items)
             if reset_cycle is None:
-                if len(starts) != len(items):
-                    errors.append(f"trace: {len(starts)} decode starts for {len(items)} job tokens"
+                if len(groups) != len(items):
+                    errors.append(f"trace: {len(groups)} decode starts of a first attempt for {len(items)} job tokens"
                                   f"{self._core_name(core)}")
             else:
-                complete = len([end for end, _ in trace.ends if end + self.RESET_MARGIN < reset_cycle])
-                for item in items[complete:]:
-                    item.cut_short()
-                items = items[: len(starts)]
+                # a job is complete once its last attempt has ended well before the reset
+                for index, item in enumerate(items):
+                    group = groups[index] if index < len(groups) else []
+                    complete = (len(group) == len(getattr(item, "attempts", group))
+                                and any(group[-1][0] <= end and end + self.RESET_MARGIN < reset_cycle
+                                        for end, _ in trace.ends))
+                    if not complete:
+                        item.cut_short()
+                items = items[: len(groups)]
             followed = [item for item in items if not item.absorb]
             self.counts["followed"] += len(followed)
             self.followed_by_core[core] += len(followed)
             self.counts["cut by a reset"] += sum(item.cut for item in followed)
             self.counts["early-terminated"] += sum(item.model.status == decoder.EARLY_TERMINATED
                                                    for item in followed)
+            self.counts["retried"] += sum(len(item.attempts) > 1 for item in followed)
             counts = ", ".join(f"{len(events)} {name}" for name, events in trace.events.items() if events)
             ending = "up to a reset" if reset_cycle is not None else "to the end"
             cocotb.log.info(f"trace {ending}{self._core_name(core)}: {len(items)} jobs, "

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field
 import cocotb
 from cocotb.triggers import FallingEdge
 
-from core_trace import JOB, getter, unpack, value_of
+from core_trace import JOB, find, getter, unpack, value_of
 from lmt_model.search import Config
 from dl_stimulus import Transmission, make_search
 
@@ -51,6 +51,7 @@ class CoreLog:
     aborts: int = 0
     ready_rises: list = field(default_factory=list)
     reading: bool = False
+    retries: int = 0
 
 
 class CoreWatch:
@@ -113,6 +114,9 @@ class CoreWatch:
                 "read": getter(core.core_buf_rd_en),
                 "done": getter(core.core_fe_llr_done),
             })
+        # a retry starts the same token's decode again, and cores without the retry have no attempt number
+        attempts = [find(core, "seq_dp_attempt") for core in self.cores]
+        attempts = [getter(handle) if handle is not None else (lambda: 0) for handle in attempts]
         rst_n = getter(dut.rst_n)
         issue_valid = getter(control.u_issue.job_valid_q)
         result_count = getter(control.u_rec.res_cnt_q)
@@ -147,7 +151,13 @@ class CoreWatch:
                 sample["taken"] = bool(sample["valid"] and sample["ready"])
                 if sample["taken"]:
                     log.tokens[-1].taken = cycle
-                if sample["start"]:
+                if sample["start"] and attempts[index]():
+                    log.retries += 1
+                    log.ends = log.starts - 1
+                    if 0 < log.starts <= len(log.tokens):
+                        log.tokens[log.starts - 1].end = None
+                        log.tokens[log.starts - 1].abort = None
+                elif sample["start"]:
                     self._mark(log, "start", log.starts, cycle)
                     log.starts += 1
                 if sample["end"]:
@@ -206,7 +216,7 @@ class CoreWatch:
         for index, log in enumerate(self.logs):
             shared = sum(token.share for token in log.tokens)
             lines.append(f"core {index}: {len(log.tokens)} tokens ({shared} reusing LLRs), {log.starts} starts, "
-                         f"{log.ends} ends, {log.aborts} early drops")
+                         f"{log.retries} retries, {log.ends} ends, {log.aborts} early drops")
         lines.append(f"route FIFO peak {self.route_peak}, full for {self.route_full_cycles} cycles "
                      f"({self.route_full_waiting} of them with the next token waiting), both cores decoding for "
                      f"{self.both_busy_cycles} cycles, both readies rising together {len(self.both_ready_rises)} times, "
@@ -266,9 +276,10 @@ def clean_snr(k_size, e_size):
     return None if 2 * k_size > e_size else HIGH_SNR
 
 
-def random_two_core_search(generator, tag, rnti, max_candidates=24):
+def random_two_core_search(generator, tag, rnti, max_candidates=24, flips=0):
     """A search with runs of one span (reuse on one core or recovery on both), short and long codes mixed, and
-    noise candidates that early termination drops."""
+    noise candidates that early termination drops. flips "random" draws the search's flips last, so that the
+    rest of the search does not change."""
     k_size = int(generator.choice([36, 40, 64, 64, 100, 140, 164]))
     config = Config(list_size=int(generator.choice([1, 2, 4, 8])), early_stop=bool(generator.integers(2)),
                     pm_gap_min=int(generator.choice([0, 0, 8, 24])))
@@ -300,4 +311,6 @@ def random_two_core_search(generator, tag, rnti, max_candidates=24):
             sent.append(Transmission(index, other, clean_snr(k_size, e_size)))
         else:
             sent.append(Transmission(index, None))
+    if flips:
+        config.flips = int(generator.integers(0, 9)) if flips == "random" else flips
     return make_search(generator, tag=tag, rnti=rnti, k_size=k_size, spans=spans, transmissions=sent, config=config)

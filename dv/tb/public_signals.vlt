@@ -64,6 +64,9 @@ public_flat_rd -module "lmt_core" -var "pm_dp_commit"
 public_flat_rd -module "lmt_core" -var "pm_dp_commit_fork"
 public_flat_rd -module "lmt_core" -var "seq_crc_end"
 public_flat_rd -module "lmt_core" -var "seq_crc_cycles"
+public_flat_rd -module "lmt_core" -var "seq_dp_attempt"
+public_flat_rd -module "lmt_core" -var "crc_seq_verdict"
+public_flat_rd -module "lmt_core" -var "crc_seq_retry"
 public_flat_rd -module "lmt_pm_unit" -var "sel_valid"
 public_flat_rd -module "lmt_pm_unit" -var "sel_first_bit"
 public_flat_rd -module "lmt_pm_unit" -var "sel_step"

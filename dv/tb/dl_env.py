@@ -28,9 +28,10 @@ TIMEOUT_UNIT = 256
 # the tops are built with SPECIAL_LEAVES = 1
 LEAVES = "special"
 
-# CAPS[11:9] holds the number of decoder cores, two unless the test module builds another count
+# CAPS[11:9] holds the number of decoder cores, two unless the test module builds another count,
+# and CAPS[15:12] the largest flips
 CORES = top_parameters().get("CORES", 2)
-CAPS_BY_CORES = {1: 0x00000289, 2: 0x00000489}
+CAPS_BY_CORES = {1: 0x00008289, 2: 0x00008489}
 CAPS = CAPS_BY_CORES[CORES]
 
 # a record is seen by the poller some cycles after it is queued
@@ -50,6 +51,15 @@ class SearchEntry:
     summary_cycle: int = None
     summary_queued: int = None
     bound_check: bool = True
+
+
+def attempt_note(number, words, expected):
+    """Names the attempt field of a hit when it is what differs in word 1."""
+    if number != 1 or words[0] & REGS.LMT_DL_REC_SUMMARY:
+        return ""
+    mask = REGS.LMT_DL_HIT_ATTEMPT_MASK
+    seen, want = get_field(words[1], mask), get_field(expected[1], mask)
+    return f" (attempt {seen}, expected {want})" if seen != want else ""
 
 
 def describe(words):
@@ -118,6 +128,9 @@ class DlEnv(TopEnv):
         word = put_field(config.list_size.bit_length() - 1, REGS.LMT_DL_CFG_LIST_LOG2_MASK)
         word |= REGS.LMT_DL_CFG_EARLY_STOP if config.early_stop else 0
         word |= put_field(config.pm_gap_min, REGS.LMT_DL_CFG_GAP_MASK)
+        flips = getattr(config, "flips", 0)
+        if flips:
+            word |= put_field(flips, REGS.LMT_DL_CFG_FLIPS_MASK)
         await self.write_ok(REGS.LMT_DL_CFG, word)
 
     async def program(self, descriptor):
@@ -270,7 +283,8 @@ class DlEnv(TopEnv):
             for number, (seen, want, mask) in enumerate(zip(words, expected, search_model.RECORD_COMPARE_MASK)):
                 if (seen ^ want) & mask:
                     self._error(f"search {tag} record {index} word {number}: got {seen:#010x}, "
-                                f"expected {want:#010x}\n  got      {describe(words)}\n  expected {describe(expected)}")
+                                f"expected {want:#010x}{attempt_note(number, words, expected)}\n"
+                                f"  got      {describe(words)}\n  expected {describe(expected)}")
                     break
         else:
             self._error(f"search {tag}: extra record {describe(words)}")
@@ -320,7 +334,8 @@ class DlEnv(TopEnv):
         left out, which only moves the start earlier.
         """
         tag = entry.case.descriptor.tag
-        bound = SUMMARY_PER_CANDIDATE * (entry.case.descriptor.count + 2)
+        flips = getattr(entry.case.descriptor.config, "flips", 0)
+        bound = SUMMARY_PER_CANDIDATE * (entry.case.descriptor.count * (flips + 1) + 2)
         start = max(entry.submit_issued, entry.packet.last_cycle)
         if entry.summary_queued is not None:
             if self.last_summary_queued is not None:

@@ -12,7 +12,7 @@ from power_on import clock_cycles
 from regs import REGS
 
 CLOCK_PS = 15625
-VERSION = 0x00010001
+VERSION = 0x00010002
 
 
 def run_dir():

@@ -30,8 +30,8 @@ STATUS_BASE = 0x0300_0000
 # the tops are built with SPECIAL_LEAVES = 1
 LEAVES = "special"
 
-# lmt_ul has one decoder core, which CAPS[11:9] counts
-CAPS = 0x0000038A
+# lmt_ul has one decoder core, which CAPS[11:9] counts, and CAPS[15:12] holds the largest flips
+CAPS = 0x0000838A
 
 
 @dataclass
@@ -67,7 +67,8 @@ class UlJob:
     def label(self):
         d = self.descriptor
         text = f"ring index {self.ring_index} (K {d.k_size}, E {d.e_size}, CRC-{d.crc_length}, ilv {int(d.ilv)}"
-        text += f", L {d.list_size}, tag {d.user_tag:#06x})"
+        text += f", L {d.list_size}, tag {d.user_tag:#06x}"
+        text += f", flips {d.flips})" if getattr(d, "flips", 0) else ")"
         return f"{self.name} {text}" if self.name else text
 
 
@@ -86,12 +87,13 @@ def mode(k_size, e_size):
 
 
 def make_job(generator, k_size, e_size, crc_length=11, ilv=False, list_size=1, ebn0_db=4.0, kind="awgn",
-             user_tag=None, name="", raw_scale=None, payload=None):
+             user_tag=None, name="", raw_scale=None, payload=None, flips=0):
     """kind: awgn (ebn0_db per payload bit), ideal (+-31), noise (random bytes), zero."""
     a_size = k_size - crc_length
     tag = int(generator.integers(0, 1 << 16)) if user_tag is None else user_tag
+    retry = {"flips": flips} if flips else {}
     descriptor = uplink.UlDescriptor(k_size=k_size, e_size=e_size, crc_length=crc_length, ilv=ilv,
-                                     list_size=list_size, user_tag=tag)
+                                     list_size=list_size, user_tag=tag, **retry)
     encodable = uplink.check(descriptor) is None and 0 < e_size
     if kind in ("awgn", "ideal") and encodable:
         if payload is None:
@@ -114,10 +116,22 @@ def make_job(generator, k_size, e_size, crc_length=11, ilv=False, list_size=1, e
                  tail=[int(value) for value in generator.integers(-128, 128, size=8)])
 
 
-def short_jobs(generator, count, e_range=(100, 900)):
-    """CRC-11 jobs with K from 31 to 89 and E drawn from e_range, at 4 dB."""
-    return [make_job(generator, int(k), int(e), crc_length=11, ebn0_db=4.0) for k, e in
-            zip(generator.integers(31, 90, size=count), generator.integers(*e_range, size=count))]
+def short_jobs(generator, count, e_range=(100, 900), flips=0):
+    """CRC-11 jobs with K from 31 to 89 and E drawn from e_range, at 4 dB.
+
+    flips "random" draws each job's flips from 0 to 8 after the codes, so the codes do not change.
+    """
+    codes = list(zip(generator.integers(31, 90, size=count), generator.integers(*e_range, size=count)))
+    jobs = [make_job(generator, int(k), int(e), crc_length=11, ebn0_db=4.0) for k, e in codes]
+    if flips:
+        for job in jobs:
+            job.descriptor.flips = random_flips(generator) if flips == "random" else flips
+    return jobs
+
+
+def random_flips(generator):
+    """Flips for a random job: 0 in half of them, else 1 to 8."""
+    return 0 if generator.random() < 0.5 else int(generator.integers(1, 9))
 
 
 class UlEnv(TopEnv):
@@ -383,7 +397,13 @@ class UlEnv(TopEnv):
             # the cycle count is checked against bounds below, and is 0 in a record that was not decoded
             mask = uplink.RESULT_WORD0_COMPARE_MASK if index == 0 and expected.decoded else (1 << 64) - 1
             if (seen[index] ^ word) & mask:
-                self._error(f"{job.label()}: result word {index} {seen[index]:#018x}, expected {word:#018x}")
+                note = ""
+                if index == 0:
+                    field = ((1 << REGS.LMT_UL_RES_ATTEMPT_WIDTH) - 1) << REGS.LMT_UL_RES_ATTEMPT_SHIFT
+                    if (seen[index] ^ word) & field:
+                        note = (f" (attempt {get_field(seen[index], field)}, "
+                                f"expected {get_field(word, field)})")
+                self._error(f"{job.label()}: result word {index} {seen[index]:#018x}, expected {word:#018x}{note}")
                 break
         for index in range(len(want), len(seen)):
             if seen[index] != POISON_WORD:

@@ -19,9 +19,9 @@ for folder in (ROOT / "dv" / "model", ROOT / "dv" / "tb"):
     if str(folder) not in sys.path:
         sys.path.insert(0, str(folder))
 
-from lmt_model import channel, construct, encode, job  # noqa: E402
-from core_trace import (JOB, PKG, PM_W, PE_GROUPS, PE_PER_GROUP, RTL_ROOT, CoreTrace, TraceJob,  # noqa: E402
-                        find, pack, unpack)
+from lmt_model import channel, construct, decoder, encode, job, ratemat  # noqa: E402
+from core_trace import (JOB, PKG, PM_W, PE_GROUPS, PE_PER_GROUP, RETRY_SIGNALS, RTL_ROOT, CoreTrace,  # noqa: E402
+                        TraceJob, find, pack, unpack)
 
 N_MAX = int(os.environ.get("LMT_N_MAX", "1024"))
 LEAVES = os.environ.get("LMT_LEAVES", "bit")
@@ -38,7 +38,7 @@ LLR_CH_W = PKG["LLR_CH_W"]
 
 RES_HDR = [
     ("id", 4), ("tag", 8), ("cand", 6), ("k", PKG["K_W"]), ("a_len", PKG["K_W"]), ("status", 2),
-    ("pm_gap", PM_W), ("cycles", PKG["CYC_W"]),
+    ("pm_gap", PM_W), ("cycles", PKG["CYC_W"]), ("attempt", PKG["FLIPS_W"]),
 ]
 
 
@@ -139,12 +139,14 @@ def step_cycles(code, leaves, list_size, bubbles):
 
 # jobs
 class Job(TraceJob):
-    def __init__(self, index, rng, seed, code, list_size=1, llr=None, noisy=True, early_stop=False, snr_db=1.0):
+    def __init__(self, index, rng, seed, code, list_size=1, llr=None, noisy=True, early_stop=False, snr_db=1.0,
+                 flips=0, rnti=None):
         k_size, e_size, crc_length = code
         self.index = index
         self.seed = seed
         code = job.code_for(LINK, k_size, e_size, crc_length)
-        rnti = int(rng.integers(1, 1 << 16)) if LINK == "dl" else 0
+        drawn = int(rng.integers(1, 1 << 16)) if LINK == "dl" else 0
+        rnti = drawn if rnti is None else rnti
         if llr is None:
             payload = channel.random_payloads(rng, 1, code.a_size)
             if noisy and LINK == "dl":
@@ -157,22 +159,26 @@ class Job(TraceJob):
                 llr = rng.integers(-31, 32, size=e_size)
         self.llr = np.asarray(llr, dtype=np.int64)
         self.base = None
+        retry = {"flips": flips} if flips else {}
         model = job.run(LINK, k_size, e_size, crc_length, self.llr, list_size=list_size,
                         early_stop=early_stop, mask=construct.rnti_mask(rnti, crc_length),
-                        leaves=LEAVES, trace=True)
+                        leaves=LEAVES, trace=True, **retry)
         super().__init__(model, list_size, LEAVES, commits=LEAVES == "bit" and list_size == 1)
+        self.flips = flips
         self.token = {
             "id": index % 16, "tag": index % 256, "cand": index % 64, "k": k_size, "e": e_size,
             "crc": CRC_CODES[crc_length], "crc_ilv": int(LINK == "dl"), "rnti": rnti,
-            "list_log2": list_size.bit_length() - 1, "early_stop": int(early_stop),
+            "list_log2": list_size.bit_length() - 1, "early_stop": int(early_stop), "flips": flips,
         }
         self.cycles = None
         self.waits = None
+        self.ends = []
+        self.taken = None
 
     def describe(self):
         code = self.code
         return (f"job {self.index} (K={code.k_size}, E={code.e_size}, CRC={code.crc_length}, L={self.list_size}, "
-                f"N={code.n_size} {code.mode}, seed={self.seed}, leaves={LEAVES})")
+                f"N={code.n_size} {code.mode}, seed={self.seed}, flips={self.flips}, leaves={LEAVES})")
 
 
 # leaf queue state that reset must clear, whatever the queue held before
@@ -201,6 +207,7 @@ class Bench:
         self.starts = self.trace.starts
         self.ended = []
         self.records = []
+        self.record_cycles = []
         self.done_ids = []
         self.tasks = []
         self.cycle = 0
@@ -243,12 +250,18 @@ class Bench:
             pending = [(bank, ((addresses >> (bank * PKG["BUF_BANK_ADDR_W"])) & 0x7FF) % BANK_DEPTH)
                        for bank in range(BANKS) if (enable >> bank) & 1]
 
-    async def submit(self):
-        """Loads each job into a ring of LLR buffer space once its span is free, then presents the token."""
+    async def submit(self, spaced=False):
+        """Loads each job into a ring of LLR buffer space once its span is free, then presents the token.
+
+        spaced presents each token only once the job before it has its record, so every job starts on an
+        idle core.
+        """
         dut = self.dut
         base = 0
         outstanding = []
-        for item in self.items:
+        for position, item in enumerate(self.items):
+            while spaced and len(self.records) < position:
+                await FallingEdge(dut.clk)
             e_size = item.code.e_size
             if base + e_size > BUFFER:
                 base = 0
@@ -269,6 +282,7 @@ class Bench:
                 await RisingEdge(dut.clk)
                 if int(dut.core_fe_job_ready.value):
                     break
+            item.taken = self.cycle
             await FallingEdge(dut.clk)
             dut.fe_core_job_valid.value = 0
 
@@ -287,21 +301,29 @@ class Bench:
                     self.done_ids.append(waiting[0])
             self.trace.sample(self.cycle)
 
-            if int(dut.seq_crc_end.value):
+            # a job has ended at the first decode end after the start of its last attempt
+            if int(dut.seq_crc_end.value) and len(self.ended) < len(self.items):
                 item = self.items[len(self.ended)]
-                item.cycles = int(dut.seq_crc_cycles.value)
-                if self.wait_counter is not None:
-                    waits = int(self.wait_counter.value)
-                    item.waits = waits - waits_before
-                    waits_before = waits
-                self.ended.append(item)
+                item.ends.append((self.cycle, int(dut.seq_crc_cycles.value)))
+                last_start = sum(len(other.attempts) for other in self.items[: len(self.ended) + 1]) - 1
+                if last_start < len(self.starts):
+                    item.cycles = item.ends[-1][1]
+                    if self.wait_counter is not None:
+                        waits = int(self.wait_counter.value)
+                        item.waits = waits - waits_before
+                        waits_before = waits
+                    self.ended.append(item)
 
-    async def backpressure(self, seed, ready_share):
-        """Holds the result port not ready for a random share of cycles."""
+    async def backpressure(self, seed, ready_share, stall=None):
+        """Holds the result port not ready for a random share of cycles, and with stall (period, length) for
+        length cycles in every period."""
         rng = np.random.default_rng(seed)
+        cycle = 0
         while True:
             await FallingEdge(self.dut.clk)
-            self.dut.fe_core_res_ready.value = int(rng.random() < ready_share)
+            cycle += 1
+            stalled = stall is not None and cycle % stall[0] < stall[1]
+            self.dut.fe_core_res_ready.value = int(rng.random() < ready_share and not stalled)
 
     async def results(self):
         dut = self.dut
@@ -312,13 +334,14 @@ class Bench:
                 beats.append(int(dut.core_fe_res_data.value))
                 if int(dut.core_fe_res_last.value):
                     self.records.append((unpack(RES_HDR, int(dut.core_fe_res_hdr.value)), beats))
+                    self.record_cycles.append(self.cycle)
                     beats = []
 
-    def start(self, ready_share=1.0):
+    def start(self, ready_share=1.0, spaced=False, stall=None):
         self.tasks = [cocotb.start_soon(self.buffer()), cocotb.start_soon(self.monitor()),
-                      cocotb.start_soon(self.results()), cocotb.start_soon(self.submit())]
-        if ready_share < 1.0:
-            self.tasks.append(cocotb.start_soon(self.backpressure(7, ready_share)))
+                      cocotb.start_soon(self.results()), cocotb.start_soon(self.submit(spaced))]
+        if ready_share < 1.0 or stall is not None:
+            self.tasks.append(cocotb.start_soon(self.backpressure(7, ready_share, stall)))
 
     async def wait(self, wait_records=True):
         for _ in range(TIMEOUT):
@@ -340,6 +363,7 @@ class Bench:
 
 def record_errors(dut, items, records):
     errors = []
+    retry_core = all(find(dut, name) is not None for name in RETRY_SIGNALS)
     if len(records) != len(items):
         errors.append(f"[results] {len(records)} of {len(items)} records")
     statuses = [header["status"] for header, _ in records]
@@ -353,6 +377,10 @@ def record_errors(dut, items, records):
         if header["status"] != model.status:
             errors.append(f"{where} status expected {model.status} observed {header['status']}")
             continue
+        # a core without the retry signals predates the attempt field
+        attempt = len(item.attempts) - 1
+        if (attempt or retry_core) and header["attempt"] != attempt:
+            errors.append(f"{where} attempt expected {attempt} observed {header['attempt']}")
         if header["cycles"] != item.cycles:
             errors.append(f"{where} cycles {header['cycles']}, decode ended after {item.cycles}")
         if item.terminated:
@@ -372,11 +400,11 @@ def record_errors(dut, items, records):
     return errors
 
 
-async def run_items(dut, items, ready_share=1.0, require_trace=True, wait_records=True):
+async def run_items(dut, items, ready_share=1.0, require_trace=True, wait_records=True, stall=None):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     bench = Bench(dut, items)
     await bench.reset()
-    bench.start(ready_share)
+    bench.start(ready_share, stall=stall)
     await bench.wait(wait_records)
     errors = []
     if len(bench.ended) != len(items):
@@ -668,6 +696,199 @@ async def sched_build_cut(dut):
     report(dut, errors)
 
 
+# bit-flip retry
+# CRC-11 codes on the uplink, CRC-24 with early termination on the interleaved CRC on the downlink
+RETRY_CODES = {
+    "ul": [(40, 120, 11), (60, 240, 11), (120, 500, 11), (200, 1000, 11)],
+    "dl": [(40, 108, 24), (64, 216, 24), (64, 432, 24), (100, 291, 24)],
+}
+RETRY_SNRS = (-4.0, -3.0, -2.0, -1.0, 0.0)
+FLIPS_MAX = PKG["FLIPS_MAX"]
+SCAN_FRAMES = 32
+SCAN_ROUNDS = 60
+
+# outcomes of a decode with flips = FLIPS_MAX, by (attempt, CRC passed)
+OUTCOMES = {
+    "first": lambda attempt, ok: attempt == 0 and ok,
+    "second": lambda attempt, ok: attempt == 1 and ok,
+    "later": lambda attempt, ok: attempt >= 2 and ok,
+    "never": lambda attempt, ok: attempt == FLIPS_MAX and not ok,
+}
+
+
+def scan_retry_inputs(seed, list_size, early_stop, wanted=tuple(OUTCOMES)):
+    """Channel LLRs at low SNR from a fixed seed, one for each wanted outcome of the model's decode with
+    flips = FLIPS_MAX: {outcome: (code, rnti, llr)}. The codes and SNRs are taken in turn, a batch of frames
+    each, until every outcome is found."""
+    rng = np.random.default_rng(seed)
+    codes = RETRY_CODES[LINK]
+    found = {}
+    for round_index in range(SCAN_ROUNDS):
+        code = codes[round_index % len(codes)]
+        snr_db = RETRY_SNRS[(round_index // len(codes)) % len(RETRY_SNRS)]
+        k_size, e_size, crc_length = code
+        built = job.code_for(LINK, k_size, e_size, crc_length)
+        rnti = int(rng.integers(1, 1 << 16)) if LINK == "dl" else 0
+        payload = channel.random_payloads(rng, SCAN_FRAMES, built.a_size)
+        if LINK == "dl":
+            bits, _ = encode.dci_encode(payload, rnti, e_size)
+        else:
+            bits, _ = encode.uci_encode(payload, e_size, crc_length)
+        llr = channel.quantize(channel.awgn_llr(rng, bits, snr_db))
+        result = decoder.decode(built, ratemat.recover(built, llr), list_size, LEAVES, early_stop,
+                                construct.rnti_mask(rnti, crc_length), flips=FLIPS_MAX)
+        for frame in range(SCAN_FRAMES):
+            outcome = (int(result.attempt[frame]), int(result.status[frame]) == decoder.CRC_OK)
+            for name in wanted:
+                if name not in found and OUTCOMES[name](*outcome):
+                    found[name] = (code, rnti, llr[frame])
+        if len(found) == len(wanted):
+            break
+    return found
+
+
+def renumber(items):
+    for index, item in enumerate(items):
+        item.index = index
+        item.token.update(id=index % 16, tag=index % 256, cand=index % 64)
+    return items
+
+
+def retry_items(seed, list_size):
+    """Jobs that pass at attempt 1, at a later attempt and never, one that runs out of flips, one that passes
+    at once with flips, noise with flips, and jobs without flips between them, back to back."""
+    early_stop = LINK == "dl"
+    found = scan_retry_inputs(seed, list_size, early_stop)
+    missing = [name for name in OUTCOMES if name not in found]
+    assert not missing, f"no input found for the outcomes {missing} (seed {seed}, L = {list_size})"
+    rng = np.random.default_rng(seed + 1000)
+    later = job.run(LINK, *found["later"][0], found["later"][2], list_size=list_size, early_stop=early_stop,
+                    mask=construct.rnti_mask(found["later"][1], found["later"][0][2]), leaves=LEAVES,
+                    flips=FLIPS_MAX)
+    # outcome, flips, attempts and whether the last one passes; None leaves the job to the model
+    plan = [
+        ("noisy", 0, None), ("second", FLIPS_MAX, (2, True)), ("noisy", 0, None),
+        ("later", FLIPS_MAX, None), ("never", FLIPS_MAX, (FLIPS_MAX + 1, False)),
+        ("later", int(later.decode.attempt[0]) - 1, (int(later.decode.attempt[0]), False)),
+        ("first", FLIPS_MAX, (1, True)), ("noisy", 0, None), ("noise", 3, None), ("second", 1, (2, True)),
+    ]
+    items = []
+    for index, (name, flips, want) in enumerate(plan):
+        if name in found:
+            code, rnti, llr = found[name]
+            item = Job(index, rng, seed, code, list_size=list_size, llr=llr, early_stop=early_stop, flips=flips,
+                       rnti=rnti)
+        else:
+            code = RETRY_CODES[LINK][index % len(RETRY_CODES[LINK])]
+            item = Job(index, rng, seed, code, list_size=list_size, noisy=name == "noisy", early_stop=early_stop,
+                       flips=flips)
+        item.outcome = (name, want)
+        items.append(item)
+    return items
+
+
+def outcome_errors(items):
+    """The stimulus must bring what the plan asks of each job, or the case does not test what it claims."""
+    errors = []
+    for item in items:
+        name, want = item.outcome
+        seen = (len(item.attempts), item.model.status == decoder.CRC_OK)
+        if name == "later" and want is None:
+            want = (seen[0], True) if seen[0] >= 3 else ("3 or more", True)
+        if want is not None and seen != want:
+            errors.append(f"[testbench] {item.describe()}: the model makes {seen[0]} attempt(s), passing "
+                          f"{seen[1]}, the plan wants {want} for outcome {name}")
+    return errors
+
+
+def overlap_errors(bench):
+    """Cover points of the retry: a next job's token taken during a retried job's attempts, and a record of
+    the job ahead written after a retry has started."""
+    trace = bench.trace
+    if not trace.has_retry:
+        return []
+    position = 0
+    prepared = traced = 0
+    for index, item in enumerate(bench.items):
+        count = len(item.attempts)
+        starts = trace.starts[position:position + count]
+        verdicts = [cycle for cycle, _ in trace.verdicts[position:position + count]]
+        position += count
+        if count < 2 or len(verdicts) < count:
+            continue
+        following = bench.items[index + 1] if index + 1 < len(bench.items) else None
+        if following is not None and following.taken is not None and following.taken < verdicts[-1]:
+            prepared += 1
+        if index and len(bench.record_cycles) >= index and bench.record_cycles[index - 1] > starts[1]:
+            traced += 1
+    bench.dut._log.info(f"retried jobs with the next token taken before their verdict {prepared}, "
+                        f"with the record ahead written after their first retry started {traced}")
+    errors = []
+    if not prepared:
+        errors.append("cover point not reached: the next job taken while a job retries")
+    if not traced:
+        errors.append("cover point not reached: the job ahead traced back while a job retries")
+    return errors
+
+
+async def retry(dut, list_size):
+    """Retries at one list size, bit-exact with the trace monitor, with jobs without flips between them."""
+    seed = 70 + list_size
+    items = retry_items(seed, list_size)
+    dut._log.info("jobs (K, E, flips, attempts, status): " + ", ".join(
+        f"({item.code.k_size}, {item.code.e_size}, {item.flips}, {len(item.attempts)}, {item.model.status})"
+        for item in items))
+    errors = outcome_errors(items)
+    # long stalls of the result port keep the job ahead in traceback while a job retries
+    bench, run_errors = await run_items(dut, items, ready_share=0.5, stall=(5000, 2500))
+    report(dut, errors + run_errors + overlap_errors(bench))
+
+
+async def retry_cycles(dut):
+    """Jobs that pass at attempt 0 report the same decode cycles with flips = FLIPS_MAX as with flips = 0,
+    each on an idle core and back to back. Back to back the next job can start later behind a job with flips,
+    which changes its schedule waits, so there the cycles less the waits must agree."""
+    cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
+    errors = []
+    for list_size in (1, 2, 4, 8):
+        seed = 80 + list_size
+        found = scan_retry_inputs(seed, list_size, LINK == "dl", wanted=("first",))
+        assert "first" in found, f"no input that passes at attempt 0 found (seed {seed})"
+        runs = {}
+        for spaced in (True, False):
+            for flips in (0, FLIPS_MAX):
+                rng = np.random.default_rng(seed)
+                code, rnti, llr = found["first"]
+                items = [Job(0, rng, seed, code, list_size=list_size, llr=llr, early_stop=LINK == "dl",
+                             flips=flips, rnti=rnti)]
+                items += [Job(index, rng, seed, RETRY_CODES[LINK][index % len(RETRY_CODES[LINK])],
+                              list_size=list_size, early_stop=LINK == "dl", flips=flips, snr_db=6.0)
+                          for index in range(1, 6)]
+                for item in items:
+                    if len(item.attempts) != 1 or item.model.status != decoder.CRC_OK:
+                        errors.append(f"[testbench] {item.describe()}: does not pass at attempt 0")
+                bench = Bench(dut, items)
+                await bench.reset()
+                bench.start(ready_share=1.0, spaced=spaced)
+                await bench.wait()
+                errors += bench.stream_errors(True) + record_errors(dut, items, bench.records)
+                runs[(spaced, flips)] = [(header["cycles"], item.waits) for item, (header, _) in
+                                         zip(items, bench.records)]
+        for spaced in (True, False):
+            plain, retried = runs[(spaced, 0)], runs[(spaced, FLIPS_MAX)]
+            dut._log.info(f"L = {list_size}, {'spaced' if spaced else 'back to back'}: (cycles, waits) with "
+                          f"flips 0 {plain}, with flips {FLIPS_MAX} {retried}")
+            for index, ((cycles, waits), (cycles_retry, waits_retry)) in enumerate(zip(plain, retried)):
+                if spaced and cycles != cycles_retry:
+                    errors.append(f"[sequencer] L = {list_size} job {index} on an idle core: {cycles} decode "
+                                  f"cycles with flips 0, {cycles_retry} with flips {FLIPS_MAX}")
+                if not spaced and cycles - (waits or 0) != cycles_retry - (waits_retry or 0):
+                    errors.append(f"[sequencer] L = {list_size} job {index} back to back: {cycles} decode cycles "
+                                  f"({waits} waits) with flips 0, {cycles_retry} ({waits_retry} waits) with flips "
+                                  f"{FLIPS_MAX}")
+    report(dut, errors)
+
+
 def _register(name, function, **arguments):
     async def case(dut):
         await function(dut, **arguments)
@@ -682,6 +903,9 @@ for _size in (1, 2, 4, 8):
     _register(f"special_leaves_l{_size}", special_leaves, list_size=_size)
     _register(f"small_roots_l{_size}", small_roots, list_size=_size)
 _register("perf_cycles", perf_cycles)
+for _size in (1, 2, 4, 8):
+    _register(f"retry_l{_size}", retry, list_size=_size)
+_register("retry_cycles", retry_cycles)
 
 
 # pytest entry
@@ -757,6 +981,22 @@ def test_core_list(testcase, n_max, leaves):
 @pytest.mark.parametrize("list_size", [1, 8])
 def test_core_small_roots(list_size, n_max, leaves):
     _run(f"small_roots_l{list_size}", n_max, leaves)
+
+
+# retries on the uplink codes and on the downlink with early termination and the interleaved CRC
+RETRY_CASES = [pytest.param(size, n_max, leaves, id=f"l{size}-{n_max}-{leaves}")
+               for size in (1, 2, 4, 8) for n_max in (1024, 512) for leaves in ("special", "bit")
+               if leaves == "special" or size == 1]
+
+
+@pytest.mark.parametrize("list_size,n_max,leaves", RETRY_CASES)
+def test_core_retry(list_size, n_max, leaves):
+    _run(f"retry_l{list_size}", n_max, leaves)
+
+
+@pytest.mark.parametrize("n_max,leaves", [(1024, "special"), (512, "special")])
+def test_core_retry_cycles(n_max, leaves):
+    _run("retry_cycles", n_max, leaves)
 
 
 # downlink only: the uplink has no early termination

@@ -131,7 +131,7 @@ def decode_attempts(case):
     """Attempts the model decodes over the search's candidates."""
     decodes = []
     search_model.run(case.descriptor, case.packet_llrs(), leaves="special", decodes=decodes)
-    return sum(int(result.decode.attempt[0]) + 1 for _, result in decodes)
+    return sum(result.attempt + 1 for _, result in decodes)
 
 
 @cocotb.test()

@@ -7,7 +7,7 @@ import pytest
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
-from lmt_model import channel, construct, decoder, encode, job, ratemat
+from lmt_model import channel, construct, decoder, encode, job, ratemat, retry_cases
 from lmt_model import search as search_model
 from lmt_model.search import Config
 
@@ -75,11 +75,16 @@ def never(item):
     return item.status != decoder.CRC_OK and item.attempt == len(item.flip_list) == FLIPS_MAX
 
 
+# the model's finder draws these outcomes, and find() the others
+MODEL_OUTCOMES = {"once": retry_cases.FIRST_RETRY, "later": retry_cases.LATER_RETRY, "never": retry_cases.NEVER}
+
+
 def awgn(snr_db):
     def source(generator, k_size, e_size):
         payload = channel.random_payloads(generator, 1, k_size - CRC_LENGTH)[0]
         bits, _ = encode.dci_encode(payload, RNTI, e_size)
         return channel.quantize(channel.awgn_llr(generator, bits, snr_db))[0]
+    source.snr_db = snr_db
     return source
 
 
@@ -133,6 +138,8 @@ def find(generator, k_size, e_size, list_size, want, source, flips=FLIPS_MAX, ea
     the status of attempt 0 is found too."""
     code = job.code_for("dl", k_size, e_size, CRC_LENGTH)
     steps = fork_steps(code)
+    if want.__name__ in MODEL_OUTCOMES and hasattr(source, "snr_db") and not saturation and not first_status:
+        return find_with_model(generator, k_size, e_size, list_size, want, source.snr_db, flips, early_stop, steps)
     for _ in range(tries):
         llrs = np.array([source(generator, k_size, e_size) for _ in range(batch)], dtype=np.int64)
         recovered = ratemat.recover(code, llrs)
@@ -155,6 +162,22 @@ def find(generator, k_size, e_size, list_size, want, source, flips=FLIPS_MAX, ea
                 return item
     raise AssertionError(f"the model gave no input for {want.__name__} at K {k_size}, E {e_size}, L {list_size}, "
                          f"flips {flips} in {tries * batch} tries")
+
+
+def find_with_model(generator, k_size, e_size, list_size, want, snr_db, flips, early_stop, steps, seeds=20):
+    """The model finder's case for want, drawn on seeds from generator until one also meets want here."""
+    for _ in range(seeds):
+        case = retry_cases.find("dl", k_size, e_size, CRC_LENGTH, list_size, early_stop, flips,
+                                MODEL_OUTCOMES[want.__name__], snr_db, seed=int(generator.integers(1 << 30)),
+                                rnti=RNTI, leaves=LEAVES)
+        result = case.result
+        item = Found(k_size=k_size, e_size=e_size, llrs=[int(value) for value in case.llr], attempt=result.attempt,
+                     status=result.status, flip_list=[tuple(entry) for entry in result.decode.flip_list[0]],
+                     steps=steps)
+        if want(item):
+            return item
+    raise AssertionError(f"the model's finder gave no {want.__name__} input that uses every flip at K {k_size}, "
+                         f"E {e_size}, L {list_size}, flips {flips}")
 
 
 # searches
@@ -186,7 +209,7 @@ def retry_search(generator, tag, k_size, items, config, background_snr=0.0):
 
 
 def attempt_of(result):
-    return int(result.decode.attempt[0])
+    return result.attempt
 
 
 def model_outcomes(case):

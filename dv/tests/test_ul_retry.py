@@ -7,7 +7,7 @@ import pytest
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge
-from lmt_model import channel, construct, decoder, encode, job, ratemat
+from lmt_model import channel, decoder, encode, job, ratemat, retry_cases
 
 from axil import OKAY, SLVERR
 from core_trace import getter, top_cores
@@ -24,12 +24,9 @@ FLIPS_MAX = 8
 STATUS_OK = 0x00
 STATUS_CRC_FAIL = 0x01
 STATUS_INVALID = 0x10
-ATTEMPT_SHIFT = REGS.LMT_UL_RES_ATTEMPT_SHIFT
-ATTEMPT_WIDTH = REGS.LMT_UL_RES_ATTEMPT_WIDTH
-CYCLES_SHIFT = REGS.LMT_UL_RES_CYCLES_SHIFT
-CYCLES_WIDTH = REGS.LMT_UL_RES_CYCLES_WIDTH
 
-FORK_STEPS = {construct.BIT: 1, construct.REP: 1, construct.SPC: 2, construct.R1: 2}
+# the model's finder draws these outcomes, and find() the others
+MODEL_OUTCOMES = {"once": retry_cases.FIRST_RETRY, "later": retry_cases.LATER_RETRY, "never": retry_cases.NEVER}
 
 
 # inputs from the model
@@ -71,6 +68,8 @@ def find(generator, k_size, e_size, list_size, want, ebn0_db, flips=FLIPS_MAX, i
     crc_length = crc_for(k_size)
     code = job.code_for("ul", k_size, e_size, crc_length)
     esn0 = channel.ebn0_to_esn0(ebn0_db, k_size - crc_length, e_size)
+    if want.__name__ in MODEL_OUTCOMES:
+        return find_with_model(generator, k_size, e_size, crc_length, list_size, want, esn0, flips, ilv)
     for _ in range(tries):
         llrs = []
         for _ in range(batch):
@@ -87,6 +86,21 @@ def find(generator, k_size, e_size, list_size, want, ebn0_db, flips=FLIPS_MAX, i
                 return item
     raise AssertionError(f"the model gave no input for {want.__name__} at K {k_size}, E {e_size}, L {list_size}, "
                          f"flips {flips} in {tries * batch} tries")
+
+
+def find_with_model(generator, k_size, e_size, crc_length, list_size, want, esn0, flips, ilv, seeds=20):
+    """The model finder's case for want, drawn on seeds from generator until one also meets want here."""
+    for _ in range(seeds):
+        case = retry_cases.find("ul", k_size, e_size, crc_length, list_size, False, flips, MODEL_OUTCOMES[want.__name__],
+                                esn0, seed=int(generator.integers(1 << 30)), ilv=ilv, leaves=LEAVES)
+        result = case.result
+        item = Found(k_size=k_size, e_size=e_size, crc_length=crc_length, ilv=ilv,
+                     llrs=[int(value) for value in case.llr], attempt=result.attempt, status=result.status,
+                     flip_list=list(result.decode.flip_list[0]))
+        if want(item):
+            return item
+    raise AssertionError(f"the model's finder gave no {want.__name__} input that uses every flip at K {k_size}, "
+                         f"E {e_size}, L {list_size}, flips {flips}")
 
 
 def retry_job(generator, item, list_size, flips, name=""):
@@ -108,11 +122,7 @@ def record_word0(env, work):
 
 
 def attempt_field(word0):
-    return (word0 >> ATTEMPT_SHIFT) & ((1 << ATTEMPT_WIDTH) - 1)
-
-
-def cycles_field(word0):
-    return (word0 >> CYCLES_SHIFT) & ((1 << CYCLES_WIDTH) - 1)
+    return (word0 >> REGS.LMT_UL_RES_ATTEMPT_SHIFT) & ((1 << REGS.LMT_UL_RES_ATTEMPT_WIDTH) - 1)
 
 
 def require_attempts(env, jobs, wanted, some=()):
@@ -124,8 +134,7 @@ def require_attempts(env, jobs, wanted, some=()):
 
 
 def model_attempt(work):
-    work.expectation()
-    return None if work.decode is None else int(work.decode.decode.attempt[0])
+    return work.expectation().attempt
 
 
 class AttemptWatch:

@@ -208,15 +208,11 @@ def retry_search(generator, tag, k_size, items, config, background_snr=0.0):
     return case
 
 
-def attempt_of(result):
-    return result.attempt
-
-
 def model_outcomes(case):
     """(status, attempt) of every decoded candidate by the model, by candidate index."""
     decodes = []
     search_model.run(case.descriptor, case.packet_llrs(), leaves=LEAVES, decodes=decodes)
-    return {candidate: (result.status, attempt_of(result)) for candidate, result in decodes}
+    return {candidate: (result.status, result.attempt) for candidate, result in decodes}
 
 
 def hit_attempts(env):

@@ -199,13 +199,15 @@ async def back_to_back_with_retries(dut):
 @cocotb.test()
 async def back_to_back_without_retries(dut):
     """Jobs that pass at attempt 0, back to back with flips = 0 and again with flips = 8: the records are the same,
-    decode cycles included."""
+    decode cycles included. Each ring starts after a reset, so both find the core in the same state."""
     env, generator = await start_env(dut, 902, watchdog_cycles=800_000)
     plans = [(8, 512, 1060, 4.0), (1, 120, 1600, 3.0), (4, 370, 1600, 3.0), (2, 40, 300, 3.0), (8, 31, 32, 6.0)]
     found = [(list_size, find(generator, k_size, e_size, list_size, first, ebn0_db))
              for list_size, k_size, e_size, ebn0_db in plans]
     runs = []
     for flips in (0, FLIPS_MAX):
+        await env.reset()
+        await env.setup_ring(16)
         jobs = [retry_job(generator, item, list_size, flips) for list_size, item in found]
         await run_ring(env, jobs)
         runs.append(jobs)

@@ -66,9 +66,11 @@ module lmt_csr_dl
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
   localparam logic [31:0] ID_VALUE = 32'h4C4D_5444;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
   localparam int CAPS_CORES_LSB = 9;
-  localparam logic [31:0] CAPS_VALUE = 32'h0000_0089 | (32'(CORES) << CAPS_CORES_LSB);
+  localparam int CAPS_FLIPS_LSB = 12;
+  localparam logic [31:0] CAPS_VALUE = 32'h0000_0089 | (32'(CORES) << CAPS_CORES_LSB) |
+      (32'(FLIPS_MAX) << CAPS_FLIPS_LSB);
   localparam logic [TIMEOUT_W-1:0] PKT_TIMEOUT_RESET = 16'h00FF;
 
   localparam int ERR_BITS = 5;
@@ -114,6 +116,7 @@ module lmt_csr_dl
   logic [IRQ_BITS-1:0] irq_enable_q;
   logic [LIST_LOG_W-1:0] cfg_list_log2_q;
   logic cfg_early_stop_q;
+  logic [FLIPS_W-1:0] cfg_flips_q;
   logic [PM_W-1:0] cfg_pm_gap_min_q;
   logic [TIMEOUT_W-1:0] pkt_timeout_q;
   logic [DROP_W-1:0] drop_count_q;
@@ -269,6 +272,7 @@ module lmt_csr_dl
       irq_enable_q <= '0;
       cfg_list_log2_q <= '0;
       cfg_early_stop_q <= 1'b0;
+      cfg_flips_q <= '0;
       cfg_pm_gap_min_q <= '0;
       pkt_timeout_q <= PKT_TIMEOUT_RESET;
       sd_tag_q <= '0;
@@ -285,6 +289,7 @@ module lmt_csr_dl
         REG_CFG: begin
           cfg_list_log2_q  <= LIST_LOG_W'(merge_at(32'(cfg_list_log2_q), 0, wr_data, wr_mask));
           cfg_early_stop_q <= 1'(merge_at(32'(cfg_early_stop_q), 4, wr_data, wr_mask));
+          cfg_flips_q      <= FLIPS_W'(merge_at(32'(cfg_flips_q), 8, wr_data, wr_mask));
           cfg_pm_gap_min_q <= PM_W'(merge_at(32'(cfg_pm_gap_min_q), 16, wr_data, wr_mask));
         end
         REG_PKT_TIMEOUT: begin
@@ -364,6 +369,7 @@ module lmt_csr_dl
     staged.list_log2 = cfg_list_log2_q;
     staged.early_stop = cfg_early_stop_q;
     staged.pm_gap_min = cfg_pm_gap_min_q;
+    staged.flips = cfg_flips_q;
     slot = jobq_count_q - JOBQ_CNT_W'(csr_fe_jobq_pop);
 
     if (csr_fe_jobq_push && slot == '0) begin
@@ -453,7 +459,10 @@ module lmt_csr_dl
       REG_ERR: rd_value[ERR_BITS-1:0] = err_q;
       REG_IRQ_STATUS: rd_value[IRQ_BITS-1:0] = irq_status_q;
       REG_IRQ_ENABLE: rd_value[IRQ_BITS-1:0] = irq_enable_q;
-      REG_CFG: rd_value = {6'b0, cfg_pm_gap_min_q, 11'b0, cfg_early_stop_q, 2'b0, cfg_list_log2_q};
+      REG_CFG: begin
+        rd_value = {6'b0, cfg_pm_gap_min_q, 4'b0, cfg_flips_q, 3'b0, cfg_early_stop_q, 2'b0,
+                    cfg_list_log2_q};
+      end
       REG_PKT_TIMEOUT: rd_value[TIMEOUT_W-1:0] = pkt_timeout_q;
       REG_DROP_COUNT: rd_value[DROP_W-1:0] = drop_count_q;
       REG_SD_ID: rd_value = {sd_rnti_q, 8'b0, sd_tag_q};

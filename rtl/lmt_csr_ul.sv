@@ -51,9 +51,9 @@ module lmt_csr_ul
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4C4D5455;
-  localparam logic [31:0] VERSION_VALUE = 32'h0001_0001;
-  // one decoder core, CAPS[11:9]
-  localparam logic [31:0] CAPS_VALUE = 32'h0000_038A;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0002;
+  // one decoder core in CAPS[11:9], up to eight retries in [15:12]
+  localparam logic [31:0] CAPS_VALUE = 32'h0000_838A;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam int REG_IDX_W = 10;

@@ -31,16 +31,18 @@ module lmt_search_cand
 
   // header and candidate rules
   function automatic logic header_ok(input logic [CRC_LEN_W-1:0] crc_len, input logic [K_W-1:0] k,
-                                     input logic [COUNT_W-1:0] count);
+                                     input logic [COUNT_W-1:0] count,
+                                     input logic [FLIPS_W-1:0] flips);
     return (crc_len == CRC_LEN_W'(CRC_LEN_DL)) && (k >= K_W'(K_MIN_DL)) && (k <= K_W'(K_MAX_DL)) &&
-        (count >= COUNT_W'(1)) && (count <= COUNT_W'(CAND_MAX));
+        (count >= COUNT_W'(1)) && (count <= COUNT_W'(CAND_MAX)) && (flips <= FLIPS_W'(FLIPS_MAX));
   endfunction
 
   for (genvar entry = 0; entry < JOBQ_DEPTH; entry++) begin : g_hdr
     assign ctrl_ing_hdr_ok[entry] = header_ok(
         csr_fe_jobq_search[entry].crc_len,
         csr_fe_jobq_search[entry].k,
-        csr_fe_jobq_search[entry].count
+        csr_fe_jobq_search[entry].count,
+        csr_fe_jobq_search[entry].flips
     );
   end
 
@@ -64,6 +66,6 @@ module lmt_search_cand
 
   logic unused_head;
   assign unused_head = ^{head.tag, head.rnti, head.crc_len, head.list_log2, head.early_stop,
-                         head.pm_gap_min};
+                         head.pm_gap_min, head.flips};
 
 endmodule

@@ -103,6 +103,7 @@ module lmt_search_issue
       job_q.pm_gap_min <= head.pm_gap_min;
       job_q.bit_ilv <= 1'b0;
       job_q.share_llr <= pick_share;
+      job_q.flips <= head.flips;
     end
   end
 

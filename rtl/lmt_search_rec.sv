@@ -197,7 +197,9 @@ module lmt_search_rec
       rec_head_q[0] <= {
         1'b1, 1'b0, 1'b0, 1'b0, 4'b0, core_fe_res_hdr.tag, 2'b0, 6'b0, 2'b0, core_fe_res_hdr.cand
       };
-      rec_head_q[1] <= {6'b0, core_fe_res_hdr.pm_gap, 6'b0, core_fe_res_hdr.k};
+      rec_head_q[1] <= {
+        core_fe_res_hdr.attempt, 2'b0, core_fe_res_hdr.pm_gap, 6'b0, core_fe_res_hdr.k
+      };
       rec_head_q[2] <= {16'b0, core_fe_res_hdr.cycles};
     end
     if (check_q) begin
@@ -228,6 +230,6 @@ module lmt_search_rec
 
   logic unused_inputs;
   assign unused_inputs = ^{core_fe_res_hdr.id, core_fe_res_hdr.a_len, head.rnti, head.k,
-                           head.crc_len, head.list_log2, head.early_stop};
+                           head.crc_len, head.list_log2, head.early_stop, head.flips};
 
 endmodule

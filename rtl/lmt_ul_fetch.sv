@@ -199,6 +199,7 @@ module lmt_ul_fetch
   logic [3:0] desc_crc_len;
   logic desc_ilv;
   logic [LIST_LOG_W-1:0] desc_list_log2;
+  logic [FLIPS_W-1:0] desc_flips;
   logic [USER_TAG_W-1:0] desc_user_tag;
   logic [K_W:0] desc_a_len;
   logic desc_crc6;
@@ -215,6 +216,7 @@ module lmt_ul_fetch
   assign desc_crc_len = desc_word0_q[35:32];
   assign desc_ilv = desc_word0_q[36];
   assign desc_list_log2 = desc_word0_q[41:40];
+  assign desc_flips = desc_word0_q[47:44];
   assign desc_user_tag = desc_word0_q[63:48];
 
   assign desc_crc6 = desc_crc_len == 4'd6;
@@ -226,7 +228,7 @@ module lmt_ul_fetch
       && desc_k_field <= (K_W + 1)'(25))
       || (desc_crc11 && desc_k_field >= (K_W + 1)'(31)))
       && E_W'(desc_k_field) <= desc_e && desc_e <= E_W'(E_LIMIT)
-      && desc_llr_addr_q[2:0] == 3'd0;
+      && desc_flips <= FLIPS_W'(FLIPS_MAX) && desc_llr_addr_q[2:0] == 3'd0;
   assign desc_segmented = desc_a_len >= (K_W + 1)'(1013)
       || (desc_a_len >= (K_W + 1)'(360) && desc_e >= E_W'(1088));
 
@@ -431,6 +433,7 @@ module lmt_ul_fetch
       tok_job_q.crc <= desc_crc6 ? CRC_6 : CRC_11;
       tok_job_q.list_log2 <= desc_list_log2;
       tok_job_q.bit_ilv <= desc_ilv;
+      tok_job_q.flips <= desc_flips;
     end
   end
 
@@ -701,7 +704,7 @@ module lmt_ul_fetch
   endfunction
 
   logic unused_fields;
-  assign unused_fields = ^{m_axi_rresp[0], desc_word0_q[47:42], desc_word0_q[39:37],
+  assign unused_fields = ^{m_axi_rresp[0], desc_word0_q[43:42], desc_word0_q[39:37],
                            desc_word0_q[31:30], desc_word0_q[15:10]};
 
   assign fetch_ctl_busy = desc_state_q != DESC_IDLE || load_state_q != LOAD_EMPTY || tok_valid_q;

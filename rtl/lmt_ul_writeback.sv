@@ -483,21 +483,31 @@ module lmt_ul_writeback
   logic [CODE_W-1:0] word0_code;
   logic [PM_W-1:0] word0_pm_gap;
   logic [CYC_W-1:0] word0_cycles;
+  logic [FLIPS_W-1:0] word0_attempt;
 
   always_comb begin
     if (w_from_core) begin
-      word0_code   = (core_fe_res_hdr.status == RES_CRC_OK) ? ST_CRC_OK : ST_CRC_FAIL;
-      word0_pm_gap = core_fe_res_hdr.pm_gap;
-      word0_cycles = core_fe_res_hdr.cycles;
+      word0_code    = (core_fe_res_hdr.status == RES_CRC_OK) ? ST_CRC_OK : ST_CRC_FAIL;
+      word0_pm_gap  = core_fe_res_hdr.pm_gap;
+      word0_cycles  = core_fe_res_hdr.cycles;
+      word0_attempt = core_fe_res_hdr.attempt;
     end else begin
-      word0_code   = entry_q.code;
-      word0_pm_gap = '0;
-      word0_cycles = '0;
+      word0_code    = entry_q.code;
+      word0_pm_gap  = '0;
+      word0_cycles  = '0;
+      word0_attempt = '0;
     end
   end
 
   assign word0 = {
-    6'd0, w_from_core ? entry_q.a_len : K_W'(0), word0_cycles, 6'd0, word0_pm_gap, 8'd0, word0_code
+    word0_attempt,
+    2'd0,
+    w_from_core ? entry_q.a_len : K_W'(0),
+    word0_cycles,
+    6'd0,
+    word0_pm_gap,
+    8'd0,
+    word0_code
   };
   assign status_word = {head_pend.user_tag, 16'd0, head_pend.ring_idx, head_pend.code, 7'd0, 1'b1};
 

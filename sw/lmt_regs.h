@@ -16,15 +16,19 @@
 #define LMT_VERSION_MAJOR_SHIFT   16
 #define LMT_VERSION_MAJOR_MASK    0xFFFF0000u
 #define LMT_VERSION_MINOR_MASK    0x0000FFFFu
-#define LMT_CAPS_DL               0x00000489u
-#define LMT_CAPS_DL_ONE_CORE      0x00000289u
-#define LMT_CAPS_UL               0x0000038Au
+#define LMT_VERSION_VALUE         0x00010002u
+#define LMT_CAPS_DL               0x00008489u
+#define LMT_CAPS_DL_ONE_CORE      0x00008289u
+#define LMT_CAPS_UL               0x0000838Au
 #define LMT_CAPS_NMAX_MASK        0x0000000Fu
 #define LMT_CAPS_LMAX_SHIFT       4
 #define LMT_CAPS_LMAX_MASK        0x000000F0u
 #define LMT_CAPS_VARIANT_UL       0x00000100u
 #define LMT_CAPS_CORES_SHIFT      9
 #define LMT_CAPS_CORES_MASK       0x00000E00u
+#define LMT_CAPS_FLIPS_SHIFT      12
+#define LMT_CAPS_FLIPS_MASK       0x0000F000u
+#define LMT_FLIPS_MAX             8u
 
 /* lmt_dl */
 #define LMT_DL_CFG                0x01Cu
@@ -57,6 +61,8 @@
 
 #define LMT_DL_CFG_LIST_LOG2_MASK 0x00000003u
 #define LMT_DL_CFG_EARLY_STOP     0x00000010u
+#define LMT_DL_CFG_FLIPS_SHIFT    8
+#define LMT_DL_CFG_FLIPS_MASK     0x00000F00u
 #define LMT_DL_CFG_GAP_SHIFT      16
 #define LMT_DL_CFG_GAP_MASK       0x03FF0000u
 #define LMT_DL_PKT_TIMEOUT_MASK   0x0000FFFFu
@@ -92,6 +98,8 @@
 #define LMT_DL_HIT_K_MASK         0x000003FFu
 #define LMT_DL_HIT_GAP_SHIFT      16
 #define LMT_DL_HIT_GAP_MASK       0x03FF0000u
+#define LMT_DL_HIT_ATTEMPT_SHIFT  28
+#define LMT_DL_HIT_ATTEMPT_MASK   0xF0000000u
 #define LMT_DL_HIT_PAYLOAD_WORD   3
 /* summary record word 1 */
 #define LMT_DL_SUM_CANDS_MASK     0x0000007Fu
@@ -150,6 +158,8 @@
 #define LMT_UL_DESC_ILV_SHIFT     36
 #define LMT_UL_DESC_LIST_SHIFT    40
 #define LMT_UL_DESC_LIST_WIDTH    2
+#define LMT_UL_DESC_FLIPS_SHIFT   44
+#define LMT_UL_DESC_FLIPS_WIDTH   4
 #define LMT_UL_DESC_TAG_SHIFT     48
 #define LMT_UL_DESC_TAG_WIDTH     16
 /* result record word 0; the payload follows from word 1 */
@@ -161,6 +171,8 @@
 #define LMT_UL_RES_CYCLES_WIDTH   16
 #define LMT_UL_RES_A_SHIFT        48
 #define LMT_UL_RES_A_WIDTH        10
+#define LMT_UL_RES_ATTEMPT_SHIFT  60
+#define LMT_UL_RES_ATTEMPT_WIDTH  4
 /* status word */
 #define LMT_UL_STW_DONE_SHIFT     0
 #define LMT_UL_STW_CODE_SHIFT     8

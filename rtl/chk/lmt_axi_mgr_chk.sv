@@ -170,6 +170,10 @@ module lmt_axi_mgr_chk
       fe_core_job
   ));
 
+  // a descriptor with more retries than a core runs never reaches it
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    fe_core_job_valid |-> fe_core_job.flips <= FLIPS_W'(FLIPS_MAX));
+
   // burst shape
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     m_axi_arvalid |-> m_axi_arlen <= 8'd15 && m_axi_arsize == 3'd3 && m_axi_arburst == 2'b01

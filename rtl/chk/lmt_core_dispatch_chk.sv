@@ -41,6 +41,12 @@ module lmt_core_dispatch_chk
     ));
   end
 
+  // a token that reaches a core never asks for more retries than a core runs
+  for (genvar c = 0; c < CORES; c++) begin : g_flips
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      disp_core_job_valid[c] |-> disp_core_job[c].flips <= FLIPS_W'(FLIPS_MAX));
+  end
+
   // A core reuses LLRs only behind its own last token of the same span. The
   // router decides when it fills the slot, so a search start forgets the last
   // token only when no token waits in the slot.

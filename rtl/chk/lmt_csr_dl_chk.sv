@@ -16,6 +16,8 @@ module lmt_csr_dl_chk
   input logic [31:0] s_axil_rdata,
   input logic [1:0] s_axil_rresp,
   input logic [JOBQ_CNT_W-1:0] jobq_count_q,
+  input lmt_search_t [JOBQ_DEPTH-1:0] jobq_search_q,
+  input logic [FLIPS_W-1:0] cfg_flips_q,
   input logic [RESQ_CNT_W-1:0] resq_count_q,
   input logic [REC_WORD_W-1:0] resq_word_q,
   input logic csr_fe_jobq_push,
@@ -64,6 +66,9 @@ module lmt_csr_dl_chk
   a_jobq_no_push_full :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     csr_fe_jobq_push |-> jobq_count_q != JOBQ_CNT_W'(JOBQ_DEPTH));
+  a_jobq_flips_at_submit :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    csr_fe_jobq_push |=> jobq_search_q[jobq_count_q-1'b1].flips == $past(cfg_flips_q));
   a_jobq_no_pop_empty :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) csr_fe_jobq_pop |-> jobq_count_q != '0);
 

@@ -8,10 +8,12 @@ module lmt_search_ctrl_chk
   input logic fe_core_job_valid,
   input logic core_fe_job_ready,
   input lmt_job_t fe_core_job,
+  input logic [FLIPS_W-1:0] head_flips,
   input logic [CORES_MAX-1:0] core_fe_llr_done,
   input logic core_fe_res_valid,
   input logic fe_core_res_ready,
   input logic [JOB_ID_W-1:0] core_fe_res_id,
+  input logic [FLIPS_W-1:0] core_fe_res_attempt,
   input logic core_fe_res_last,
   input logic ctrl_csr_rec_valid,
   input logic csr_ctrl_rec_ready,
@@ -130,6 +132,27 @@ module lmt_search_ctrl_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     (dup_used_q & (dup_used_q + 1'b1)) == '0);
 
+  // A token carries the retry limit stored with its search, which the header
+  // check keeps within range. The head cannot change under a waiting token.
+  a_job_flips :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    fe_core_job_valid |-> fe_core_job.flips == head_flips &&
+      fe_core_job.flips <= FLIPS_W'(FLIPS_MAX));
+
+  // a hit record reports the attempt of its result
+  logic [FLIPS_W-1:0] res_attempt_q;
+
+  always_ff @(posedge clk) begin
+    if (core_fe_res_valid && fe_core_res_ready && core_fe_res_last) begin
+      res_attempt_q <= core_fe_res_attempt;
+    end
+  end
+
+  a_hit_attempt :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ctrl_csr_rec_valid && !ctrl_csr_rec[0][REC_SUMMARY_BIT] |->
+      ctrl_csr_rec[1][31:28] == res_attempt_q && ctrl_csr_rec[1][27:26] == '0);
+
   a_disp_count :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) disp_cnt_q <= COUNT_W'(CAND_MAX));
 
@@ -137,6 +160,8 @@ endmodule
 
 bind lmt_search_ctrl lmt_search_ctrl_chk u_chk (
   .core_fe_res_id(core_fe_res_hdr.id),
+  .core_fe_res_attempt(core_fe_res_hdr.attempt),
+  .head_flips(csr_fe_jobq_search[0].flips),
   .run_q(u_rec.run_q),
   .beat_q(u_rec.beat_q),
   .disp_cnt_q(u_issue.disp_cnt_q),

@@ -23,8 +23,11 @@ RES_DATA_W = 64
 
 # lmt_job_t and lmt_res_hdr_t, first field at the top
 JOB = [("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("e", 14), ("llr_base", 13), ("crc", 2), ("crc_ilv", 1),
-       ("rnti", 16), ("list_log2", 2), ("early_stop", 1), ("pm_gap_min", 10), ("bit_ilv", 1), ("share_llr", 1)]
-HDR = [("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("a_len", 10), ("status", 2), ("pm_gap", 10), ("cycles", 16)]
+       ("rnti", 16), ("list_log2", 2), ("early_stop", 1), ("pm_gap_min", 10), ("bit_ilv", 1), ("share_llr", 1),
+       ("flips", 4)]
+HDR = [("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("a_len", 10), ("status", 2), ("pm_gap", 10), ("cycles", 16),
+       ("attempt", 4)]
+FLIPS_MAX = 8
 JOB_W = sum(size for _, size in JOB)
 HDR_W = sum(size for _, size in HDR)
 
@@ -174,6 +177,8 @@ class Bench:
             span = self.random_span()
         fields = {name: rng.getrandbits(size) for name, size in JOB}
         fields["crc"] = rng.randrange(3)
+        # a front end never sends more retries than a core runs
+        fields["flips"] = rng.randint(0, FLIPS_MAX)
         fields["id"] = self.serial % 16
         fields["rnti"] = self.serial & 0xFFFF
         fields["llr_base"], fields["e"] = span
@@ -182,6 +187,7 @@ class Bench:
         count = self.beats_override.get(self.serial, rng.randint(1, 4))
         header = {name: rng.getrandbits(size) for name, size in HDR}
         header["id"] = fields["id"]
+        header["attempt"] = rng.randint(0, fields["flips"])
         token.beats = [(pack(HDR, header), rng.getrandbits(RES_DATA_W), int(index == count - 1))
                        for index in range(count)]
         return token
@@ -536,6 +542,11 @@ async def route_fifo_full(dut):
 async def reset_in_traffic(dut):
     bench = await setup(dut, 6)
     for _ in range(400):
+        await bench.step()
+    # the reset falls on a cycle with tokens in flight
+    for _ in range(2000):
+        if bench.accepted:
+            break
         await bench.step()
     assert bench.accepted, "no traffic in flight at the reset"
     await FallingEdge(dut.clk)

@@ -460,8 +460,9 @@ module lmt_csr_dl
       REG_IRQ_STATUS: rd_value[IRQ_BITS-1:0] = irq_status_q;
       REG_IRQ_ENABLE: rd_value[IRQ_BITS-1:0] = irq_enable_q;
       REG_CFG: begin
-        rd_value = {6'b0, cfg_pm_gap_min_q, 4'b0, cfg_flips_q, 3'b0, cfg_early_stop_q, 2'b0,
-                    cfg_list_log2_q};
+        rd_value = {
+          6'b0, cfg_pm_gap_min_q, 4'b0, cfg_flips_q, 3'b0, cfg_early_stop_q, 2'b0, cfg_list_log2_q
+        };
       end
       REG_PKT_TIMEOUT: rd_value[TIMEOUT_W-1:0] = pkt_timeout_q;
       REG_DROP_COUNT: rd_value[DROP_W-1:0] = drop_count_q;

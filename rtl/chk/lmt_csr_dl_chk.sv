@@ -68,7 +68,9 @@ module lmt_csr_dl_chk
     csr_fe_jobq_push |-> jobq_count_q != JOBQ_CNT_W'(JOBQ_DEPTH));
   a_jobq_flips_at_submit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    csr_fe_jobq_push |=> jobq_search_q[jobq_count_q-1'b1].flips == $past(cfg_flips_q));
+    csr_fe_jobq_push |=> jobq_search_q[jobq_count_q-1'b1].flips == $past(
+      cfg_flips_q
+  ));
   a_jobq_no_pop_empty :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) csr_fe_jobq_pop |-> jobq_count_q != '0);
 

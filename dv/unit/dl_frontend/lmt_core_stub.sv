@@ -142,7 +142,7 @@ module lmt_core
   end
 
   // CRC passes when the first LLR of the span is negative and the candidate is
-  // early-terminated when it is 0; the gap is |sum|
+  // early-terminated when it is 0; the gap is |sum| and the attempt |sum| mod (flips + 1)
   always_comb begin
     logic signed [23:0] magnitude;
     magnitude = (sum_q < 0) ? -sum_q : sum_q;
@@ -157,6 +157,7 @@ module lmt_core
         (first_q == 0) ? RES_EARLY_TERM : RES_CRC_FAIL;
     core_fe_res_hdr.pm_gap = (magnitude > 1023) ? 10'd1023 : 10'(magnitude);
     core_fe_res_hdr.cycles = 16'(job_q.e);
+    core_fe_res_hdr.attempt = FLIPS_W'(32'(magnitude) % (32'(job_q.flips) + 32'd1));
     core_fe_res_data = {16'(beat_q), 16'(sum_q), 16'(job_q.e), 16'(first_q)};
   end
 

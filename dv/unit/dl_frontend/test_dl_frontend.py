@@ -3,6 +3,7 @@ with a stand-in core that answers from the LLRs of each job's span."""
 
 import os
 import random
+import sys
 from pathlib import Path
 
 import cocotb
@@ -11,6 +12,9 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
 ROOT = Path(__file__).resolve().parents[3]
 HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(ROOT / "dv" / "tb"))
+
+from regs import REGS, get_field, put_field  # noqa: E402
 
 ID, VERSION, CAPS, STATUS, ERR, IRQ_STATUS, IRQ_ENABLE = 0x0, 0x4, 0x8, 0xC, 0x10, 0x14, 0x18
 CFG, PKT_TIMEOUT, DROP_COUNT = 0x1C, 0x20, 0x24
@@ -116,8 +120,9 @@ def dispatch_order(k, cands, length):
     return valid, sorted(loaded, key=lambda c: (c[2] + c[1], c[0]))
 
 
-def expect_search(tag, k, cands, llr_bytes, gap_min):
-    """Records of one search as the stand-in core and the spec give them."""
+def expect_search(tag, k, cands, llr_bytes, gap_min, flips=0):
+    """Records of one search as the stand-in core and the spec give them. The stand-in reports
+    attempt |sum| mod (flips + 1), and the hit record carries it in word 1."""
     llrs = [sat(v) for v in llr_bytes]
     valid, loaded = dispatch_order(k, cands, len(llr_bytes))
     invalid = len(cands) - len(valid)
@@ -148,7 +153,8 @@ def expect_search(tag, k, cands, llr_bytes, gap_min):
                 table.append((index, compared))
             else:
                 word0 |= 1 << 28
-            words = [word0, k | (gap << 16), e]
+            attempt = abs(total) % (flips + 1)
+            words = [word0, k | (gap << 16) | put_field(attempt, REGS.LMT_DL_HIT_ATTEMPT_MASK), e]
             words += [(payload >> (32 * w)) & 0xFFFFFFFF for w in range(5)]
             records.append(words)
     summary = [0xC0000000 | (tag << 16), len(cands) | (hits << 8) | (invalid << 16) | (span << 24),
@@ -164,7 +170,7 @@ def expect_shares(k, cands, length):
 
 
 # lmt_job_t fields from the least significant bit up
-JOB_FIELDS = [("share_llr", 1), ("bit_ilv", 1), ("pm_gap_min", 10), ("early_stop", 1), ("list_log2", 2),
+JOB_FIELDS = [("flips", 4), ("share_llr", 1), ("bit_ilv", 1), ("pm_gap_min", 10), ("early_stop", 1), ("list_log2", 2),
               ("rnti", 16), ("crc_ilv", 1), ("crc", 2), ("llr_base", 13), ("e", 14), ("k", 10), ("cand", 6),
               ("tag", 8), ("id", 4)]
 
@@ -179,12 +185,15 @@ def unpack_job(value):
 
 class TokenMonitor:
     """Job tokens that the search controller hands out, as (offset, e, share_llr), and the tokens
-    each core takes, as (search, offset, e, share_llr), where search counts search starts."""
+    each core takes, as (search, offset, e, share_llr), where search counts search starts. The
+    flips of every token are kept apart, as (search, flips)."""
 
     def __init__(self, dut, cores=2):
         self.dut = dut
         self.tokens = []
+        self.flips = []
         self.core_tokens = [[] for _ in range(cores)]
+        self.core_flips = [[] for _ in range(cores)]
         self.searches = 0
         cocotb.start_soon(self._run())
 
@@ -198,11 +207,13 @@ class TokenMonitor:
             if ctrl.fe_core_job_valid.value and ctrl.core_fe_job_ready.value:
                 job = unpack_job(int(ctrl.fe_core_job.value))
                 self.tokens.append((job["llr_base"], job["e"], bool(job["share_llr"])))
+                self.flips.append((self.searches, job["flips"]))
             for index, tokens in enumerate(self.core_tokens):
                 core = dut.g_core[index].u_core
                 if core.fe_core_job_valid.value and core.core_fe_job_ready.value:
                     job = unpack_job(int(core.fe_core_job.value))
                     tokens.append((self.searches, job["llr_base"], job["e"], bool(job["share_llr"])))
+                    self.core_flips[index].append((self.searches, job["flips"]))
             if ctrl.ctrl_disp_search_start.value:
                 self.searches += 1
 
@@ -269,8 +280,10 @@ async def start(dut):
 async def test_registers(dut):
     bus = await start(dut)
     assert await bus.rd(ID) == 0x4C4D5444
-    assert await bus.rd(VERSION) == 0x00010001
-    assert await bus.rd(CAPS) == 0x00000489
+    assert await bus.rd(VERSION) == REGS.LMT_VERSION_VALUE == 0x00010002
+    assert await bus.rd(CAPS) == REGS.LMT_CAPS_DL == 0x00008489
+    assert get_field(REGS.LMT_CAPS_DL, REGS.LMT_CAPS_FLIPS_MASK) == 8
+    assert await bus.rd(CFG) == 0
     assert await bus.rd(PKT_TIMEOUT) == 0xFF
     assert await bus.read(0x028) == (0, SLVERR)
     assert await bus.write(0x300, 5) == SLVERR
@@ -279,6 +292,10 @@ async def test_registers(dut):
     assert await bus.rd(ERR) == 0
     assert await bus.write(CFG, 0xFFFFFFFF, strb=0x4) == OKAY
     assert await bus.rd(CFG) == 0x00FF0000
+    assert await bus.write(CFG, 0xFFFFFFFF, strb=0x2) == OKAY
+    assert await bus.rd(CFG) == 0x00FF0000 | REGS.LMT_DL_CFG_FLIPS_MASK
+    assert await bus.write(CFG, put_field(9, REGS.LMT_DL_CFG_FLIPS_MASK), strb=0x3) == OKAY
+    assert await bus.rd(CFG) == 0x00FF0900
     assert await bus.write(SD_CAND + 4 * 63, 0x1234ABCD, data_first=True) == OKAY
     assert await bus.rd(SD_CAND + 4 * 63) == 0x1234ABCD & 0x1FFF3FFF
     assert await bus.rd(RES_WORD) == 0
@@ -409,7 +426,7 @@ async def test_reset_mid_packet(dut):
     check_records(got, expect_search(2, 64, [(108, 8)], llr_bytes, 0))
 
 
-async def run_search(bus, tag, k, cands, llr_bytes, gap_min=0):
+async def run_search(bus, tag, k, cands, llr_bytes, gap_min=0, flips=0):
     assert await submit(bus, tag, 1, k, cands) == OKAY
     cocotb.start_soon(bus.send_packet(tag, llr_bytes))
     got = []
@@ -419,8 +436,119 @@ async def run_search(bus, tag, k, cands, llr_bytes, gap_min=0):
             break
     dut = bus.dut
     dut._log.info("records %s", [[hex(w) for w in r] for r in got])
-    check_records(got, expect_search(tag, k, cands, llr_bytes, gap_min))
+    check_records(got, expect_search(tag, k, cands, llr_bytes, gap_min, flips))
     return got
+
+
+async def collect_search(bus):
+    got = []
+    while True:
+        got.append(await pop_record(bus))
+        if got[-1][0] & REGS.LMT_DL_REC_SUMMARY:
+            return got
+
+
+def flips_by_search(pairs):
+    found = {}
+    for search, flips in pairs:
+        found.setdefault(search, set()).add(flips)
+    return found
+
+
+@cocotb.test()
+async def test_flips_per_search(dut):
+    """CFG.flips is stored with each search at submit: a CFG write between two submits and one
+    after both change nothing in the searches already queued. Every token carries its search's
+    flips, and every hit record the attempt of its result."""
+    bus = await start(dut)
+    monitor = TokenMonitor(dut)
+    rng = random.Random(8)
+    k = 64
+    cands = [(108, 0), (216, 108), (108, 324), (108, 432), (216, 0), (108, 540)]
+    searches = []
+    for tag, flips in ((1, 3), (2, 8)):
+        llr_bytes = [rng.randint(-40, 40) for _ in range(8 * 85)]
+        for _, off in cands:
+            llr_bytes[off] = -rng.randint(1, 31)
+        searches.append((tag, flips, llr_bytes))
+        await bus.write(CFG, put_field(flips, REGS.LMT_DL_CFG_FLIPS_MASK) | (1 << 16))
+        assert await submit(bus, tag, 0x1234, k, cands) == OKAY
+    await bus.write(CFG, put_field(5, REGS.LMT_DL_CFG_FLIPS_MASK))
+    assert get_field(await bus.rd(CFG), REGS.LMT_DL_CFG_FLIPS_MASK) == 5
+
+    async def stream():
+        for tag, _, llr_bytes in searches:
+            await bus.send_packet(tag, llr_bytes, gap_every=7)
+
+    cocotb.start_soon(stream())
+    attempts = []
+    for tag, flips, llr_bytes in searches:
+        got = await collect_search(bus)
+        dut._log.info("records %s", [[hex(w) for w in r] for r in got])
+        check_records(got, expect_search(tag, k, cands, llr_bytes, 1, flips))
+        attempts += [get_field(r[1], REGS.LMT_DL_HIT_ATTEMPT_MASK) for r in got[:-1]]
+    assert len(set(attempts)) > 2 and max(attempts) > 3, f"attempts {attempts} miss a case"
+    await ClockCycles(dut.clk, 4)
+    assert flips_by_search(monitor.flips) == {1: {3}, 2: {8}}
+    assert len(monitor.flips) == 2 * len(cands)
+    for index, core_flips in enumerate(monitor.core_flips):
+        for search, flips in core_flips:
+            assert flips == searches[search - 1][1], f"core {index} took flips {flips} in search {search}"
+
+
+@cocotb.test()
+async def test_flips_invalid_header(dut):
+    """A search submitted with CFG.flips above 8 has an invalid header: it decodes nothing,
+    consumes its packet and returns an error summary, alone, behind a decoding search, and when
+    closed for a missing packet. Eight is valid."""
+    bus = await start(dut)
+    monitor = TokenMonitor(dut)
+    rng = random.Random(9)
+    k = 64
+    cands = [(108, 0), (216, 0), (108, 216)]
+    invalid = REGS.LMT_DL_REC_HEADER_INVALID
+
+    def error_summary(tag, flags=0):
+        return [0xC0000000 | (tag << 16) | invalid | flags, len(cands), None, 0, 0, 0, 0, 0]
+
+    for tag, flips in ((3, 9), (4, 15)):
+        await bus.write(CFG, put_field(flips, REGS.LMT_DL_CFG_FLIPS_MASK))
+        assert await submit(bus, tag, 1, k, cands) == OKAY
+        await bus.send_packet(tag, [-5] * 8 * 60)
+        check_records(await collect(bus, 1), [error_summary(tag)])
+    assert await bus.rd(DROP_COUNT) == 0
+    assert await bus.rd(ERR) == 0
+
+    # an invalid search queued behind a valid one, CFG written between the submits
+    llr_bytes = [rng.randint(-30, 30) for _ in range(8 * 60)]
+    for _, off in cands:
+        llr_bytes[off] = -6
+    await bus.write(CFG, put_field(2, REGS.LMT_DL_CFG_FLIPS_MASK))
+    assert await submit(bus, 5, 1, k, cands) == OKAY
+    await bus.write(CFG, put_field(9, REGS.LMT_DL_CFG_FLIPS_MASK))
+    assert await submit(bus, 6, 1, k, cands) == OKAY
+
+    async def stream():
+        await bus.send_packet(5, llr_bytes)
+        await bus.send_packet(6, llr_bytes)
+
+    cocotb.start_soon(stream())
+    check_records(await collect_search(bus), expect_search(5, k, cands, llr_bytes, 0, 2))
+    check_records(await collect(bus, 1), [error_summary(6)])
+
+    # closed without its packet
+    await bus.write(PKT_TIMEOUT, 0)
+    assert await submit(bus, 7, 1, k, cands) == OKAY
+    check_records(await collect(bus, 1), [error_summary(7, REGS.LMT_DL_REC_MISSING)])
+    await bus.write(PKT_TIMEOUT, 0xFF)
+
+    # the largest valid value decodes
+    await bus.write(CFG, put_field(8, REGS.LMT_DL_CFG_FLIPS_MASK))
+    await run_search(bus, 8, k, cands, llr_bytes, flips=8)
+    assert await bus.rd(DROP_COUNT) == 0
+    await ClockCycles(dut.clk, 4)
+    # searches with an invalid header dispatch no token
+    assert [flips for _, flips in monitor.flips] == [2] * len(cands) + [8] * len(cands), f"tokens {monitor.flips}"
 
 
 @cocotb.test()

@@ -14,6 +14,7 @@ HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "tb"))
 
+from regs import REGS  # noqa: E402
 from ul_layout import triangle_layout  # noqa: E402
 from watchdog import Watchdog  # noqa: E402
 
@@ -28,9 +29,10 @@ OKAY, SLVERR = 0, 2
 # lmt_job_t and lmt_res_hdr_t, most significant field first
 JOB = [("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("e", 14), ("llr_base", 13), ("crc", 2),
        ("crc_ilv", 1), ("rnti", 16), ("list_log2", 2), ("early_stop", 1), ("pm_gap_min", 10),
-       ("bit_ilv", 1), ("share_llr", 1)]
+       ("bit_ilv", 1), ("share_llr", 1), ("flips", 4)]
 RES_HDR = [("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("a_len", 10), ("status", 2),
-           ("pm_gap", 10), ("cycles", 16)]
+           ("pm_gap", 10), ("cycles", 16), ("attempt", 4)]
+FLIPS_MAX = 8
 
 
 def pack(fields, values):
@@ -169,7 +171,8 @@ class Core:
         a_len = job["k"] - (6 if job["crc"] == 0 else 11)
         words = [local.getrandbits(64) for _ in range((a_len + 63) // 64)]
         header = dict(id=job["id"], k=job["k"], a_len=a_len, status=local.randint(0, 1),
-                      pm_gap=local.randint(0, 1023), cycles=local.randint(0, 65535))
+                      pm_gap=local.randint(0, 1023), cycles=local.randint(0, 65535),
+                      attempt=local.randint(0, job["flips"]))
         return header, words
 
     async def run(self):
@@ -344,7 +347,7 @@ class Bench:
         return (data, response) if with_response else data
 
     def descriptor(self, index, k, e, crc=11, ilv=0, list_log2=0, tag=None, llr_addr=None,
-                   llr_errors=False, misalign=False):
+                   llr_errors=False, misalign=False, flips=0):
         """Writes descriptor index, its LLRs and returns what the job must produce."""
         tag = self.rng.getrandbits(16) if tag is None else tag
         llr_addr = 0x40000 + 0x4000 * index + 8 * self.rng.randint(0, 600) if llr_addr is None else llr_addr
@@ -353,7 +356,8 @@ class Bench:
         result = 0x80000 + 0x2000 * index + 8 * self.rng.choice([0, 3, 500, 505, 510, 511])
         status = 0xC0000 + 16 * index
         base = self.ring_base + 32 * index
-        self.mem.put_word(base, k | (e << 16) | (crc << 32) | (ilv << 36) | (list_log2 << 40) | (tag << 48))
+        self.mem.put_word(base, k | (e << 16) | (crc << 32) | (ilv << 36) | (list_log2 << 40) | (tag << 48)
+                          | (flips << REGS.LMT_UL_DESC_FLIPS_SHIFT))
         self.mem.put_word(base + 8, llr_addr)
         self.mem.put_word(base + 16, result | self.rng.randint(0, 7))
         self.mem.put_word(base + 24, status | self.rng.randint(0, 7))
@@ -363,7 +367,7 @@ class Bench:
             self.mem.read_errors.add((llr_addr + 8 * self.rng.randrange((e + 7) // 8)) & ~7)
         a_len = k - crc if crc in (6, 11) else 0
         valid = ((crc == 6 and 12 <= a_len <= 19) or (crc == 11 and 20 <= a_len <= 1012)) \
-            and k <= e <= 8192 and not misalign
+            and k <= e <= 8192 and flips <= FLIPS_MAX and not misalign
         if not valid:
             code = 0x10
         elif a_len >= 1013 or (a_len >= 360 and e >= 1088):
@@ -374,7 +378,7 @@ class Bench:
             code = None
         return dict(index=index, k=k, e=e, crc=crc, a_len=a_len, tag=tag, code=code,
                     llrs=[sat6(b) for b in llrs], result=result, status=status,
-                    list_log2=list_log2, ilv=ilv)
+                    list_log2=list_log2, ilv=ilv, flips=flips, llr_addr=llr_addr)
 
     def check_job(self, job, results):
         """Compares result record and status word of one job with the expectation."""
@@ -382,7 +386,8 @@ class Bench:
         if job["code"] is None:
             header, words = results[job["index"]]
             code = 0 if header["status"] == 0 else 1
-            word0 = code | (header["pm_gap"] << 16) | (header["cycles"] << 32) | (job["a_len"] << 48)
+            word0 = code | (header["pm_gap"] << 16) | (header["cycles"] << 32) | (job["a_len"] << 48) \
+                | (header["attempt"] << REGS.LMT_UL_RES_ATTEMPT_SHIFT)
             assert mem.word(job["result"]) == word0, f"job {job['index']}: word 0 {mem.word(job['result']):#x} != {word0:#x}"
             for i, word in enumerate(words):
                 bits = min(64, job["a_len"] - 64 * i)
@@ -407,6 +412,7 @@ class Bench:
             assert token["k"] == job["k"] and token["e"] == job["e"]
             assert token["crc"] == (0 if job["crc"] == 6 else 1)
             assert token["list_log2"] == job["list_log2"] and token["bit_ilv"] == job["ilv"]
+            assert token["flips"] == job["flips"], f"job {job['index']}: token flips {token['flips']}"
             assert llrs == job["llrs"], f"job {job['index']}: LLR buffer content differs"
             results[job["index"]] = Core.outcome(token, llrs)
         return results
@@ -441,8 +447,9 @@ async def registers(dut):
     bench = Bench(dut, 1)
     await bench.start()
     assert await bench.read(REG["ID"]) == 0x4C4D5455
-    assert await bench.read(REG["VERSION"]) == 0x00010001
-    assert await bench.read(REG["CAPS"]) == 0x38A
+    assert await bench.read(REG["VERSION"]) == REGS.LMT_VERSION_VALUE == 0x00010002
+    assert await bench.read(REG["CAPS"]) == REGS.LMT_CAPS_UL == 0x838A
+    assert (REGS.LMT_CAPS_UL & REGS.LMT_CAPS_FLIPS_MASK) >> REGS.LMT_CAPS_FLIPS_SHIFT == 8
     assert await bench.read(0x030, True) == (0, SLVERR)
     assert await bench.read(REG["ERR"]) == 0x2
     assert await bench.write(REG["ERR"], 0x2) == OKAY
@@ -684,6 +691,41 @@ async def last_beat_mask(dut):
     for previous, job, tail in zip(jobs, jobs[1:], bench.core.tails[1:]):
         expected = previous["llrs"][job["e"]:job["e"] + len(tail)]
         assert tail == expected, f"job {job['index']}: entries past E = {job['e']} were written, {tail} != {expected}"
+
+
+@cocotb.test()
+async def flips_descriptor(dut):
+    """flips from descriptor word 0 reaches the token, the result record carries the attempt, and
+    a descriptor with flips above 8 is invalid: status 0x10, no token and no LLR read."""
+    bench = Bench(dut, 9)
+    await bench.start()
+    await setup_ring(bench, 16)
+    rng = bench.rng
+    jobs = []
+    for index, flips in enumerate([0, 8, 9, 3, 15, 1, 8, 12, 5, 10, 8, 2]):
+        k = rng.randint(31, 300)
+        jobs.append(bench.descriptor(index, k=k, e=rng.randint(k, 1500), flips=flips))
+    # an invalid flips value is reported before an LLR error, and a job whose LLRs failed reports attempt 0
+    jobs.append(bench.descriptor(len(jobs), k=120, e=400, flips=11, llr_errors=True))
+    jobs.append(bench.descriptor(len(jobs), k=120, e=400, flips=8, llr_errors=True))
+    jobs.append(bench.descriptor(len(jobs), k=20, e=100, crc=6, flips=7, ilv=1))
+    assert await bench.write(REG["PROD_IDX"], len(jobs)) == OKAY
+    await bench.wait_cons(len(jobs), 200000)
+    results = bench.core_results(jobs)
+    for job in jobs:
+        bench.check_job(job, results)
+    invalid = [job for job in jobs if job["flips"] > FLIPS_MAX]
+    assert all(job["code"] == 0x10 for job in invalid)
+    assert len(bench.core.tokens) == len(jobs) - len(invalid)
+    assert [token["flips"] for token in bench.core.tokens] == [job["flips"] for job in jobs
+                                                                if job["flips"] <= FLIPS_MAX]
+    for job in invalid:
+        first, last = job["llr_addr"] & ~7, job["llr_addr"] + job["e"]
+        for ident, address, length in bench.mem.reads:
+            assert ident == 0 or address + 8 * length <= first or address >= last, (
+                f"job {job['index']}: LLRs read at {address:#x}")
+    attempts = [header["attempt"] for header, _ in results.values()]
+    assert max(attempts) > 0, "no result with a retry"
 
 
 def test_ul_frontend():

@@ -137,9 +137,9 @@ def run(frames=10000, seed=1, scale=channel.DEFAULT_SCALE, leaves="special", poi
     return losses
 
 
-def transmit(point, snr_db, frames, generator, scale):
-    """Payloads and quantized channel LLRs of one chunk of frames."""
-    name, link, k_size, e_size, crc_length, ilv, _ = point
+def transmit(point, snr_db, frames, generator):
+    """The code, payloads and float channel LLRs of one chunk of frames."""
+    _, link, k_size, e_size, crc_length, ilv, _ = point
     code = construct.build(link, k_size, e_size, crc_length)
     payload = channel.random_payloads(generator, frames, code.a_size)
     if link == "dl":
@@ -161,7 +161,7 @@ def simulate_retry(point, snr_db, frames, seed, scale, list_size, flips=RETRY_FL
     errors_retry = 0
     for start in range(0, frames, CHUNK):
         count = min(CHUNK, frames - start)
-        code, payload, llr = transmit(point, snr_db, count, generator, scale)
+        code, payload, llr = transmit(point, snr_db, count, generator)
         result = decoder.decode(code, ratemat.recover(code, channel.quantize(llr, scale), ilv), list_size, leaves,
                                 early_stop=False, mask=mask, flips=flips)
         bad = (result.status != decoder.CRC_OK) | (result.payload != payload).any(axis=1)

@@ -640,7 +640,7 @@ def random_retry_search(generator, tag):
     k_size = int(generator.choice([36, 48, 64, 64, 100, 140, 164]))
     config = Config(list_size=int(generator.choice([1, 2, 4, 8])), early_stop=bool(generator.integers(2)),
                     pm_gap_min=int(generator.choice([0, 0, 4, 24])), flips=int(generator.choice([0, 1, 2, 4, 8, 8])))
-    count = int(generator.integers(1, 9))
+    count = int(generator.integers(2, 11))
     spans, offset = [], 0
     for _ in range(count):
         if spans and generator.random() < 0.2:
@@ -652,13 +652,13 @@ def random_retry_search(generator, tag):
     sent = []
     for index, (e_size, _) in enumerate(spans):
         draw = generator.random()
-        if draw < 0.55:
-            # around the threshold, where first decodes fail and retries pass
-            rate = k_size / e_size
-            sent.append(Transmission(index, RNTI, float(generator.uniform(-1.0, 2.5) + 6.0 * (rate - 0.3))))
-        elif draw < 0.7:
-            sent.append(Transmission(index, RNTI, None))
+        if draw < 0.7:
+            # around the threshold, where first decodes fail and retries pass, and below the clean SNR of 6 dB
+            edge = 10 * np.log10(k_size / e_size) + 4.0
+            sent.append(Transmission(index, RNTI, min(5.5, float(generator.uniform(edge - 2.0, edge + 0.0)))))
         elif draw < 0.8:
+            sent.append(Transmission(index, RNTI, None))
+        elif draw < 0.9:
             sent.append(Transmission(index, OTHER_RNTI, HIGH_SNR))
         else:
             sent.append(Transmission(index, None))
@@ -667,15 +667,14 @@ def random_retry_search(generator, tag):
 
 async def random_retries(dut, seed, searches):
     env, generator = await start_env(dut, seed, axil_gaps=20, stream_gaps=30)
-    cases = []
-    for tag in range(1, searches + 1):
-        case = random_retry_search(generator, tag)
-        cases.append(case)
+    cases = [random_retry_search(generator, tag) for tag in range(1, searches + 1)]
+    pauses = np.random.default_rng(seed + 1)
+    for case in cases:
         await env.configure(case.descriptor.config)
         await env.search(case)
-        if generator.random() < 0.25:
+        if pauses.random() < 0.25:
             env.pause_reader()
-            await env.cycles(int(generator.integers(500, 3000)))
+            await env.cycles(int(pauses.integers(500, 3000)))
             env.resume_reader()
     await env.finish()
     outcomes = [outcome for case in cases for outcome in model_outcomes(case).values()]

@@ -303,7 +303,7 @@ def random_retry_job(generator):
     k_size = a_size + crc_length
     e_size = int(generator.integers(k_size, min(2 * k_size + 200, 2400)))
     work = make_job(generator, k_size, e_size, crc_length=crc_length, ilv=bool(generator.integers(2)),
-                    list_size=int(generator.choice([1, 2, 4, 8])), ebn0_db=float(generator.uniform(-0.5, 3.0)))
+                    list_size=int(generator.choice([1, 2, 4, 8])), ebn0_db=float(generator.uniform(-0.5, 2.0)))
     work.descriptor.flips = int(generator.choice([0, 1, 2, 4, 8, 8, 8, 9]))
     return work
 
@@ -324,12 +324,12 @@ async def random_ring(dut, seed, count):
 
 @cocotb.test()
 async def random_ring_seed_921(dut):
-    await random_ring(dut, 921, 30)
+    await random_ring(dut, 921, 40)
 
 
 @cocotb.test()
 async def random_ring_seed_922(dut):
-    await random_ring(dut, 922, 30)
+    await random_ring(dut, 922, 40)
 
 
 CASES = [

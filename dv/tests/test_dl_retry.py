@@ -43,7 +43,7 @@ class Found:
     status: int
     flip_list: list
     steps: list
-    saturated: bool = False
+    saturated_gap: int = None
     first_status: int = None
 
     def retried(self):
@@ -100,24 +100,25 @@ def sign_errors(probability):
 
 
 class SaturationProbe:
-    """Records, for every fork step of attempt 0, whether its best discarded child is saturated while its worst
-    kept child is not. It wraps the model's candidate gap of a step."""
+    """For every fork step of attempt 0 whose best discarded child is saturated while its worst kept child is not,
+    records the gap the step would have had if only the kept side were looked at (1023 less the worst kept PM). It
+    wraps the model's candidate gap of a step."""
 
-    def __init__(self, list_size, steps):
-        self.list_size = list_size
+    def __init__(self, steps):
         self.steps = steps
-        self.found = []
+        self.gaps = []
 
     def __enter__(self):
         self.original = decoder._step_gap
 
         def probe(sorted_keys, list_size):
-            if len(self.found) < self.steps:
+            if len(self.gaps) < self.steps:
                 scale = 2 * list_size
                 kept = sorted_keys[:, list_size - 1] // scale
                 discarded = sorted_keys[:, list_size] // scale
-                self.found.append((sorted_keys[:, list_size] < decoder.INVALID_KEY)
-                                  & (discarded >= decoder.PM_MAX) & (kept < decoder.PM_MAX))
+                saturated = (sorted_keys[:, list_size] < decoder.INVALID_KEY) & (discarded >= decoder.PM_MAX) \
+                    & (kept < decoder.PM_MAX)
+                self.gaps.append(np.where(saturated, decoder.PM_MAX - kept, decoder.NO_GAP))
             return self.original(sorted_keys, list_size)
 
         decoder._step_gap = probe
@@ -127,9 +128,10 @@ class SaturationProbe:
         decoder._step_gap = self.original
 
     def by_frame(self, frames):
-        if not self.found:
-            return np.zeros(frames, dtype=bool)
-        return np.array(self.found).any(axis=0)
+        """The smallest such gap of each frame, NO_GAP where no step is saturated that way."""
+        if not self.gaps:
+            return np.full(frames, decoder.NO_GAP)
+        return np.array(self.gaps).min(axis=0)
 
 
 def find(generator, k_size, e_size, list_size, want, source, flips=FLIPS_MAX, early_stop=False, batch=48,
@@ -144,19 +146,19 @@ def find(generator, k_size, e_size, list_size, want, source, flips=FLIPS_MAX, ea
         llrs = np.array([source(generator, k_size, e_size) for _ in range(batch)], dtype=np.int64)
         recovered = ratemat.recover(code, llrs)
         if saturation:
-            with SaturationProbe(list_size, len(steps)) as probe:
+            with SaturationProbe(len(steps)) as probe:
                 result = decoder.decode(code, recovered, list_size, LEAVES, early_stop, RNTI, flips=flips)
             saturated = probe.by_frame(batch)
         else:
             result = decoder.decode(code, recovered, list_size, LEAVES, early_stop, RNTI, flips=flips)
-            saturated = np.zeros(batch, dtype=bool)
+            saturated = np.full(batch, decoder.NO_GAP)
         if first_status:
             statuses = decoder.decode(code, recovered, list_size, LEAVES, early_stop, RNTI).status
         for frame in range(batch):
             item = Found(k_size=k_size, e_size=e_size, llrs=[int(value) for value in llrs[frame]],
                          attempt=int(result.attempt[frame]), status=int(result.status[frame]),
                          flip_list=[tuple(entry) for entry in result.flip_list[frame]], steps=steps,
-                         saturated=bool(saturated[frame]),
+                         saturated_gap=int(saturated[frame]) if saturated[frame] < decoder.NO_GAP else None,
                          first_status=int(statuses[frame]) if first_status else None)
             if want(item):
                 return item
@@ -457,23 +459,29 @@ async def tied_metrics_at_retry_steps(dut):
 @cocotb.test()
 async def saturated_discarded_children(dut):
     """A fork step whose best discarded child is saturated at 1023 while its worst kept child is not records no
-    candidate. Repeated LLRs with wrong signs saturate the alternative children of repetition leaves, and each job
-    here has such a step, fails at attempt 0 and is retried."""
+    candidate. Repeated LLRs with wrong signs saturate the alternative children of repetition leaves. Each job here
+    has such a step, fails at attempt 0 and is retried. At L = 1, 2 and 4 the gap that the kept side alone would
+    give that step is below the gap of the job's last retry step, so recording it would change a retry. At L = 8
+    the model gave no such input in a short search, so that job only has the step."""
     env, generator = await start_env(dut, 809)
-    for tag, (list_size, k_size, e_size, probability) in enumerate(
-            [(1, 100, 4096, 0.35), (8, 64, 2048, 0.35)], start=1):
 
-        def saturated_retry(item):
-            return item.saturated and item.attempt >= 1
+    def saturated(item):
+        return item.saturated_gap is not None and item.attempt >= 1
 
-        def saturated_pass(item):
-            return item.saturated and item.attempt >= 1 and item.status == decoder.CRC_OK
+    def sensitive(item):
+        return saturated(item) and item.saturated_gap < item.retried()[-1][0]
 
-        found = [find(generator, k_size, e_size, list_size, want, sign_errors(probability), saturation=True,
-                      batch=32, tries=60) for want in (saturated_pass, saturated_retry)]
+    def sensitive_pass(item):
+        return sensitive(item) and item.status == decoder.CRC_OK
+
+    plans = [(1, 64, 2048, 0.35, sensitive_pass), (1, 100, 4096, 0.4, sensitive), (2, 64, 2048, 0.4, sensitive_pass),
+             (2, 36, 8192, 0.44, sensitive), (4, 36, 8192, 0.44, sensitive), (8, 64, 2048, 0.35, saturated)]
+    for tag, (list_size, k_size, e_size, probability, want) in enumerate(plans, start=1):
+        found = find(generator, k_size, e_size, list_size, want, sign_errors(probability), saturation=True, batch=32,
+                     tries=100)
         config = Config(list_size=list_size, flips=FLIPS_MAX)
         await env.configure(config)
-        await env.search(retry_search(generator, tag, k_size, found, config))
+        await env.search(retry_search(generator, tag, k_size, [found], config))
     await env.finish()
 
 

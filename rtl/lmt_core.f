@@ -39,6 +39,7 @@ rtl/lmt_path_mgr.sv
 rtl/lmt_pm_lane.sv
 rtl/lmt_pm_commit.sv
 rtl/lmt_pm_ctrl.sv
+rtl/lmt_flip_list.sv
 rtl/lmt_pm_unit.sv
 rtl/lmt_crc_min_tree.sv
 rtl/lmt_crc_unit.sv

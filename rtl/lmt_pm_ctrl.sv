@@ -5,7 +5,10 @@
 // sequencer while a forking leaf is open. At list size 1 the sort and merge
 // are skipped, so the set stage follows the front at once and the survivor set
 // is the kept child of position 0. The front takes a new leaf from the
-// reductions or the next step of the current leaf from the survivors.
+// reductions or the next step of the current leaf from the survivors. We also
+// number the fork steps of every attempt, pass each step's retry candidate to
+// the candidate list, and mark the retry step of a later attempt, whose
+// children the lanes complement for the sorters.
 module lmt_pm_ctrl
   import lmt_pkg::*;
 (
@@ -15,6 +18,7 @@ module lmt_pm_ctrl
   // job start and abort
   input logic seq_dp_start,
   input logic [LIST_LOG_W-1:0] seq_dp_list_log2,
+  input logic [FLIPS_W-1:0] seq_dp_attempt,
   input logic seq_dp_abort,
 
   // leaf boundary at execute
@@ -30,12 +34,15 @@ module lmt_pm_ctrl
   // job state
   output logic running_q,
   output logic [LIST_LOG_W-1:0] list_log2_q,
+  output logic [FLIPS_W-1:0] attempt_q,
 
   // front of the step in flight
   output logic leaf_s1_r0,
   output logic front_next,
   output logic front_fork,
   output logic front_r0,
+  output logic front_retry,
+  output logic front_complement,
   output lmt_leaf_cls_e front_cls,
   output logic [LEAF_LOG_W-1:0] front_size_log2,
   output lmt_leaf_t leaf_q,
@@ -44,8 +51,12 @@ module lmt_pm_ctrl
   // sort, merge and set stages
   output logic sort_start,
   input lmt_child_t kept_child,
+  input lmt_child_t alt_child,
+  output logic merge_retry,
   input lmt_child_t [L_MAX-1:0] merge_set_child,
   input logic [L_MAX-1:0][SLOT_W-1:0] merge_set_rank,
+  input logic merge_set_cand,
+  input logic [PM_W-1:0] merge_set_gap,
   input lmt_child_t [L_MAX-1:0] merge_out_child,
   output logic fork_set,
   output logic set_first_step,
@@ -59,6 +70,12 @@ module lmt_pm_ctrl
   output lmt_child_t [L_MAX-1:0] out_child,
   output logic step_last_q,
   output logic fork_commit,
+
+  // retry candidate of the last step, and the retry step from the list
+  output logic cand_valid_q,
+  output logic [PM_W-1:0] cand_gap_q,
+  output logic [STEP_W-1:0] cand_step_q,
+  input logic [STEP_W-1:0] flip_step,
 
   // sequencer hold and idle
   input  logic queue_hold,
@@ -91,16 +108,28 @@ module lmt_pm_ctrl
   logic step_q;
   logic out_last_q;
 
-  // survivor set and order, from the merge or, at list size 1, the kept child
+  // retry step flags by stage
+  logic retry_sort_q;
+  logic retry_merge_q;
+  logic retry_set_q;
+  logic retry_out_q;
+  logic retry_set;
+
+  assign retry_set = single_path ? retry_sort_q : retry_set_q;
+  assign merge_retry = retry_merge_q;
+
+  // Survivor set and order, from the merge or, at list size 1, the kept child.
+  // A retry step at list size 1 keeps the alternative child instead.
   always_comb begin
     set_child = merge_set_child;
     set_rank  = merge_set_rank;
     out_child = merge_out_child;
     if (single_path) begin
       set_child = '0;
-      set_child[0] = kept_child;
+      set_child[0] = retry_sort_q ? alt_child : kept_child;
       out_child = '0;
       out_child[0].valid = 1'b1;
+      out_child[0].alt = retry_out_q;
       for (int i = 0; i < L_MAX; i++) begin
         set_rank[i] = SLOT_W'(i);
       end
@@ -150,16 +179,28 @@ module lmt_pm_ctrl
       step_q <= 1'b0;
       step_last_q <= 1'b0;
       out_last_q <= 1'b0;
+      retry_sort_q <= 1'b0;
+      retry_merge_q <= 1'b0;
+      retry_set_q <= 1'b0;
+      retry_out_q <= 1'b0;
     end else if (seq_dp_start || seq_dp_abort) begin
       fork_sort_q  <= 1'b0;
       fork_merge_q <= 1'b0;
       fork_set_q   <= 1'b0;
       fork_out_q   <= 1'b0;
+      retry_sort_q <= 1'b0;
+      retry_merge_q <= 1'b0;
+      retry_set_q <= 1'b0;
+      retry_out_q <= 1'b0;
     end else begin
       fork_sort_q  <= front_fork;
       fork_merge_q <= sort_start;
       fork_set_q   <= fork_merge_q;
       fork_out_q   <= fork_set;
+      retry_sort_q <= front_retry;
+      retry_merge_q <= sort_start && retry_sort_q;
+      retry_set_q <= retry_merge_q;
+      retry_out_q <= fork_set && retry_set;
       if (front_fork) begin
         step_q <= front_next;
         step_last_q <= lane_last;
@@ -171,6 +212,57 @@ module lmt_pm_ctrl
   end
 
   assign fork_commit = fork_out_q && out_last_q && !seq_dp_abort;
+
+  // fork steps of the attempt, numbered at the front
+  logic [STEP_W-1:0] step_count_q;
+  logic [STEP_W-1:0] retry_step_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_count_q <= '0;
+      retry_step_q <= '0;
+      attempt_q <= '0;
+    end else if (seq_dp_start) begin
+      step_count_q <= '0;
+      retry_step_q <= flip_step;
+      attempt_q <= seq_dp_attempt;
+    end else if (front_fork && !seq_dp_abort) begin
+      step_count_q <= step_count_q + 1'b1;
+    end
+  end
+
+  assign front_retry = front_fork && (attempt_q != '0) && (step_count_q == retry_step_q);
+  assign front_complement = front_retry && !single_path;
+
+  // Retry candidate at the set stage. The front has numbered the next step by
+  // then, or none has come, so the count is one past this step. At list size 1
+  // the kept child ranks first and the alternative second.
+  logic set_cand;
+  logic [PM_W-1:0] set_gap;
+
+  always_comb begin
+    set_cand = merge_set_cand;
+    set_gap = merge_set_gap;
+    if (single_path) begin
+      set_cand = kept_child.valid && (alt_child.pm != PM_MAX);
+      set_gap = alt_child.pm - kept_child.pm;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+    end else begin
+      cand_valid_q <= fork_set && set_cand && !seq_dp_start && !seq_dp_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fork_set) begin
+      cand_gap_q  <= set_gap;
+      cand_step_q <= step_count_q - 1'b1;
+    end
+  end
 
   // job state, leaves in flight and the sequencer hold
   logic flight_up;

@@ -18,6 +18,7 @@ module lmt_pm_lane
   input logic front_next,
   input logic front_fork,
   input logic front_r0,
+  input logic front_complement,
   input logic fork_out,
 
   // leaf of the step
@@ -109,17 +110,24 @@ module lmt_pm_lane
   assign lane_alt_word = lane_step.alt_word;
   assign lane_last = lane_step.last;
 
-  // children with their PM update
+  // Children with their PM update. The complement leaves the valid flag, and
+  // an invalid child's other fields are never read.
+  logic [PM_W-1:0] pm_mask;
+  logic [SLOT_W-1:0] pos_mask;
+
+  assign pm_mask = {PM_W{front_complement}};
+  assign pos_mask = {SLOT_W{front_complement}};
+
   always_ff @(posedge clk) begin
     if (front_fork) begin
       kept_child_q.valid <= lane_valid;
-      kept_child_q.pm <= add_pm(lane_pm, lane_step.kept_add);
-      kept_child_q.alt <= 1'b0;
-      kept_child_q.parent <= lane_pos;
+      kept_child_q.pm <= add_pm(lane_pm, lane_step.kept_add) ^ pm_mask;
+      kept_child_q.alt <= front_complement;
+      kept_child_q.parent <= lane_pos ^ pos_mask;
       alt_child_q.valid <= lane_valid;
-      alt_child_q.pm <= add_pm(lane_pm, lane_step.alt_add);
-      alt_child_q.alt <= 1'b1;
-      alt_child_q.parent <= lane_pos;
+      alt_child_q.pm <= add_pm(lane_pm, lane_step.alt_add) ^ pm_mask;
+      alt_child_q.alt <= !front_complement;
+      alt_child_q.parent <= lane_pos ^ pos_mask;
     end
   end
 

@@ -10,7 +10,9 @@
 // kept child is the only survivor and the sort and merge are skipped. The front
 // and the list positions' state sit in one lmt_pm_lane per lane,
 // lmt_pm_commit forms the commits and queues the decisions, and lmt_pm_ctrl
-// holds the pipeline control and the job state.
+// holds the pipeline control and the job state. The first attempt of a job
+// records its retry candidates in lmt_flip_list, and a later attempt keeps the
+// worst children at the step that its list entry names.
 module lmt_pm_unit
   import lmt_pkg::*;
 (
@@ -20,6 +22,7 @@ module lmt_pm_unit
   // job start and abort
   input logic seq_dp_start,
   input lmt_prep_t seq_dp_prep,
+  input logic [FLIPS_W-1:0] seq_dp_attempt,
   input logic seq_dp_abort,
 
   // leaf boundary at execute
@@ -54,7 +57,10 @@ module lmt_pm_unit
   // path metrics and list order by slot
   output logic [L_MAX-1:0] pm_crc_slot_valid,
   output logic [L_MAX-1:0][PM_W-1:0] pm_crc_pm,
-  output logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos
+  output logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos,
+
+  // retry candidates in the list
+  output logic [FLIPS_W-1:0] pm_crc_flip_count
 );
 
   // job state and list state from the path manager
@@ -71,6 +77,8 @@ module lmt_pm_unit
   logic front_next;
   logic front_fork;
   logic front_r0;
+  logic front_retry;
+  logic front_complement;
   lmt_leaf_cls_e front_cls;
   logic [LEAF_LOG_W-1:0] front_size_log2;
   lmt_leaf_t leaf_q;
@@ -101,9 +109,12 @@ module lmt_pm_unit
   lmt_child_t [L_MAX-1:0] sort_kept;
   lmt_child_t [L_MAX-1:0] sort_alt;
   logic unused_sort_alt_valid;
+  logic merge_retry;
   logic merge_set_valid;
   lmt_child_t [L_MAX-1:0] merge_set_child;
   logic [L_MAX-1:0][SLOT_W-1:0] merge_set_rank;
+  logic merge_set_cand;
+  logic [PM_W-1:0] merge_set_gap;
   logic merge_out_valid;
   lmt_child_t [L_MAX-1:0] merge_out_child;
   lmt_child_t [L_MAX-1:0] set_child;
@@ -114,12 +125,22 @@ module lmt_pm_unit
   lmt_child_t [L_MAX-1:0] out_child;
   logic [PM_W-1:0] set_best_pm;
 
+  // retry candidates and attempt
+  logic [FLIPS_W-1:0] attempt_q;
+  logic cand_valid_q;
+  logic [PM_W-1:0] cand_gap_q;
+  logic [STEP_W-1:0] cand_step_q;
+  logic flip_clear;
+  logic [$clog2(FLIP_ENTRIES)-1:0] flip_index;
+  logic [STEP_W-1:0] flip_step;
+
   // pipeline control and job state
   lmt_pm_ctrl u_ctrl (
     .clk(clk),
     .rst_n(rst_n),
     .seq_dp_start(seq_dp_start),
     .seq_dp_list_log2(seq_dp_prep.job.list_log2),
+    .seq_dp_attempt(seq_dp_attempt),
     .seq_dp_abort(seq_dp_abort),
     .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
     .seq_dp_step_last_s1(seq_dp_step_last_s1),
@@ -129,18 +150,25 @@ module lmt_pm_unit
     .red_pm_leaf(red_pm_leaf),
     .running_q(running_q),
     .list_log2_q(list_log2_q),
+    .attempt_q(attempt_q),
     .leaf_s1_r0(leaf_s1_r0),
     .front_next(front_next),
     .front_fork(front_fork),
     .front_r0(front_r0),
+    .front_retry(front_retry),
+    .front_complement(front_complement),
     .front_cls(front_cls),
     .front_size_log2(front_size_log2),
     .leaf_q(leaf_q),
     .lane_last(lane_last[0]),
     .sort_start(sort_start),
     .kept_child(kept_child_q[0]),
+    .alt_child(alt_child_q[0]),
+    .merge_retry(merge_retry),
     .merge_set_child(merge_set_child),
     .merge_set_rank(merge_set_rank),
+    .merge_set_cand(merge_set_cand),
+    .merge_set_gap(merge_set_gap),
     .merge_out_child(merge_out_child),
     .fork_set(fork_set),
     .set_first_step(set_first_step),
@@ -152,6 +180,10 @@ module lmt_pm_unit
     .out_child(out_child),
     .step_last_q(step_last_q),
     .fork_commit(fork_commit),
+    .cand_valid_q(cand_valid_q),
+    .cand_gap_q(cand_gap_q),
+    .cand_step_q(cand_step_q),
+    .flip_step(flip_step),
     .queue_hold(queue_hold),
     .queue_empty(queue_empty),
     .pm_seq_hold(pm_seq_hold),
@@ -168,6 +200,7 @@ module lmt_pm_unit
       .front_next(front_next),
       .front_fork(front_fork),
       .front_r0(front_r0),
+      .front_complement(front_complement),
       .fork_out(fork_out_q),
       .cls(front_cls),
       .size_log2(front_size_log2),
@@ -224,13 +257,34 @@ module lmt_pm_unit
     .rst_n(rst_n),
     .list_log2(list_log2_q),
     .in_valid(sort_valid),
+    .in_retry(merge_retry),
     .in_kept(sort_kept),
     .in_alt(sort_alt),
     .set_valid(merge_set_valid),
     .set_child(merge_set_child),
     .set_rank(merge_set_rank),
+    .set_cand(merge_set_cand),
+    .set_gap(merge_set_gap),
     .out_valid(merge_out_valid),
     .out_child(merge_out_child)
+  );
+
+  // Candidate list, cleared at a job's first attempt. A later attempt reads
+  // its retry step at its start.
+  assign flip_clear = seq_dp_start && (seq_dp_attempt == '0);
+  assign flip_index = $clog2(FLIP_ENTRIES)'(seq_dp_attempt - 1'b1);
+
+  lmt_flip_list u_flip_list (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(flip_clear),
+    .attempt(attempt_q),
+    .cand_valid(cand_valid_q),
+    .cand_gap(cand_gap_q),
+    .cand_step(cand_step_q),
+    .read_index(flip_index),
+    .read_step(flip_step),
+    .count(pm_crc_flip_count)
   );
 
   lmt_path_mgr u_path_mgr (
@@ -341,7 +395,7 @@ module lmt_pm_unit
   assign leaf_pos_valid = path_pos_valid;
 
   logic unused_signals;
-  assign unused_signals = ^{seq_dp_prep, running_q, sel_valid, sel_first_bit, sel_step, sel_parent, sel_alt,
+  assign unused_signals = ^{seq_dp_prep, running_q, front_retry, sel_valid, sel_first_bit, sel_step, sel_parent, sel_alt,
                             sel_pm, sel_pos_valid, leaf_valid, leaf_first_bit, leaf_pm,
                             leaf_pos_valid, merge_out_valid, unused_sort_alt_valid,
                             merge_set_valid, lane_last[L_MAX-1:1]};

@@ -1,4 +1,4 @@
-// Survivor selection checks
+// Survivor selection checks, in ordinary and retry steps
 module lmt_survivor_sel_chk
   import lmt_pkg::*;
 (
@@ -6,11 +6,14 @@ module lmt_survivor_sel_chk
   input logic rst_n,
   input logic [LIST_LOG_W-1:0] list_log2,
   input logic in_valid,
+  input logic in_retry,
   input lmt_child_t [L_MAX-1:0] in_kept,
   input lmt_child_t [L_MAX-1:0] in_alt,
   input logic set_valid,
   input lmt_child_t [L_MAX-1:0] set_child,
   input logic [L_MAX-1:0][SLOT_W-1:0] set_rank,
+  input logic set_cand,
+  input logic [PM_W-1:0] set_gap,
   input logic out_valid,
   input lmt_child_t [L_MAX-1:0] out_child
 );
@@ -79,20 +82,28 @@ module lmt_survivor_sel_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     out_valid && out_child[0].valid |-> out_child[0].pm == '0);
 
-  // exact merge: ranks over all children by key, ties to the lower index
+  // Exact merge: ranks over all children by key, ties to the lower index. A
+  // retry step's children arrive complemented, so its first L by rank are the
+  // L worst, which we turn round and complement back.
   localparam int CHILDREN = 2 * L_MAX;
 
   lmt_child_t [CHILDREN-1:0] every_child;
   lmt_child_t [L_MAX-1:0] survivor;
+  lmt_child_t [L_MAX-1:0] chosen;
   lmt_child_t [L_MAX-1:0] expected_child;
+  lmt_child_t boundary_child;
+  lmt_child_t discarded_child;
   int child_rank[CHILDREN];
+  int valid_count;
   logic distinct;
 
   always_comb begin
     every_child = {in_alt, in_kept};
     distinct = 1'b1;
+    valid_count = 0;
     for (int c = 0; c < CHILDREN; c++) begin
       child_rank[c] = 0;
+      valid_count += int'(every_child[c].valid);
       for (int d = 0; d < CHILDREN; d++) begin
         if ((child_key(every_child[d]) < child_key(every_child[c]))
             || ((child_key(every_child[d]) == child_key(every_child[c])) && (d < c))) begin
@@ -104,6 +115,16 @@ module lmt_survivor_sel_chk
       end
     end
     survivor = '0;
+    boundary_child = '0;
+    discarded_child = '0;
+    for (int c = 0; c < CHILDREN; c++) begin
+      if (every_child[c].valid && (child_rank[c] == (1 << list_log2) - 1)) begin
+        boundary_child = every_child[c];
+      end
+      if (every_child[c].valid && (child_rank[c] == (1 << list_log2))) begin
+        discarded_child = every_child[c];
+      end
+    end
     for (int k = 0; k < L_MAX; k++) begin
       for (int c = 0; c < CHILDREN; c++) begin
         if (every_child[c].valid && (child_rank[c] == k) && ((k >> list_log2) == 0)) begin
@@ -111,11 +132,44 @@ module lmt_survivor_sel_chk
         end
       end
     end
-    expected_child = survivor;
+    chosen = survivor;
+    if (in_retry) begin
+      for (int k = 0; k < L_MAX; k++) begin
+        if ((k >> list_log2) == 0) begin
+          chosen[k] = survivor[(1<<list_log2)-1-k];
+          chosen[k].pm = ~chosen[k].pm;
+          chosen[k].alt = ~chosen[k].alt;
+          chosen[k].parent = ~chosen[k].parent;
+        end
+      end
+    end
+    expected_child = chosen;
     for (int k = L_MAX - 1; k >= 0; k--) begin
       expected_child[k].pm = expected_child[k].pm - expected_child[0].pm;
     end
   end
+
+  // A retry step was a candidate of the first attempt, so it has more than L
+  // valid children, and the reversal by list size needs at least L.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    in_valid && in_retry |-> valid_count >= (1 << list_log2));
+
+  // candidate gap of an ordinary step: rank L less rank L - 1, unless rank L is saturated
+  logic expected_cand;
+  logic [PM_W-1:0] expected_gap;
+  logic expected_cand_q;
+  logic [PM_W-1:0] expected_gap_q;
+
+  assign expected_cand = !in_retry && discarded_child.valid && (discarded_child.pm != PM_MAX);
+  assign expected_gap = discarded_child.pm - boundary_child.pm;
+
+  always @(posedge clk) begin
+    expected_cand_q <= expected_cand;
+    expected_gap_q  <= expected_gap;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    set_valid |-> set_cand == expected_cand_q && (!set_cand || set_gap == expected_gap_q));
 
   for (genvar k = 0; k < L_MAX; k++) begin : g_exact
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) in_valid |=> ##1
@@ -124,7 +178,7 @@ module lmt_survivor_sel_chk
   end
 
   // split set: the survivors a cycle early, in any order
-  lmt_child_t [L_MAX-1:0] survivor_q;
+  lmt_child_t [L_MAX-1:0] chosen_q;
   logic distinct_q;
   logic [L_MAX-1:0] set_mask;
   logic [L_MAX-1:0] survivor_mask;
@@ -132,21 +186,21 @@ module lmt_survivor_sel_chk
   int survivor_copies[L_MAX];
 
   always @(posedge clk) begin
-    survivor_q <= survivor;
+    chosen_q   <= chosen;
     distinct_q <= distinct;
   end
 
   always_comb begin
     for (int i = 0; i < L_MAX; i++) begin
       set_mask[i] = set_child[i].valid;
-      survivor_mask[i] = survivor_q[i].valid;
+      survivor_mask[i] = chosen_q[i].valid;
       set_copies[i] = 0;
       survivor_copies[i] = 0;
       for (int r = 0; r < L_MAX; r++) begin
         if (set_child[r].valid && (set_child[r] == set_child[i])) begin
           set_copies[i] += 1;
         end
-        if (survivor_q[r].valid && (survivor_q[r] == set_child[i])) begin
+        if (chosen_q[r].valid && (chosen_q[r] == set_child[i])) begin
           survivor_copies[i] += 1;
         end
       end
@@ -165,7 +219,7 @@ module lmt_survivor_sel_chk
 
     // each survivor's rank is its place in the merge, for distinct valid children
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      set_valid && distinct_q && set_child[i].valid |-> survivor_q[set_rank[i]] == set_child[i]);
+      set_valid && distinct_q && set_child[i].valid |-> chosen_q[set_rank[i]] == set_child[i]);
   end
 
   // as many survivors as valid children, up to L
@@ -198,11 +252,14 @@ bind lmt_survivor_sel lmt_survivor_sel_chk u_lmt_survivor_sel_chk (
   .rst_n(rst_n),
   .list_log2(list_log2),
   .in_valid(in_valid),
+  .in_retry(in_retry),
   .in_kept(in_kept),
   .in_alt(in_alt),
   .set_valid(set_valid),
   .set_child(set_child),
   .set_rank(set_rank),
+  .set_cand(set_cand),
+  .set_gap(set_gap),
   .out_valid(out_valid),
   .out_child(out_child)
 );

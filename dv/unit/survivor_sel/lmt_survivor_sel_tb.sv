@@ -7,6 +7,7 @@ module lmt_survivor_sel_tb
 
   input logic       [LIST_LOG_W-1:0] list_log2,
   input logic                        in_valid,
+  input logic                        in_retry,
   input lmt_child_t [     L_MAX-1:0] in_kept,
   input lmt_child_t [     L_MAX-1:0] in_alt,
 
@@ -15,12 +16,22 @@ module lmt_survivor_sel_tb
   output lmt_child_t [L_MAX-1:0] sort_kept,
   output lmt_child_t [L_MAX-1:0] sort_alt,
 
-  output logic                   set_valid,
-  output lmt_child_t [L_MAX-1:0] set_child,
+  output logic                              set_valid,
+  output lmt_child_t [     L_MAX-1:0]       set_child,
+  output logic       [     L_MAX-1:0][SLOT_W-1:0] set_rank,
+  output logic                              set_cand,
+  output logic       [      PM_W-1:0]       set_gap,
 
   output logic                   out_valid,
   output lmt_child_t [L_MAX-1:0] out_child
 );
+
+  // the retry flag follows the children through the sort stage
+  logic sort_retry;
+
+  always_ff @(posedge clk) begin
+    sort_retry <= in_retry;
+  end
 
   // sort stage
   lmt_child_sort u_sort_kept (
@@ -47,10 +58,14 @@ module lmt_survivor_sel_tb
     .rst_n    (rst_n),
     .list_log2(list_log2),
     .in_valid (sort_valid),
+    .in_retry (sort_retry),
     .in_kept  (sort_kept),
     .in_alt   (sort_alt),
     .set_valid(set_valid),
     .set_child(set_child),
+    .set_rank (set_rank),
+    .set_cand (set_cand),
+    .set_gap  (set_gap),
     .out_valid(out_valid),
     .out_child(out_child)
   );

@@ -1,4 +1,9 @@
-"""Child sorters and survivor selection against the total key order of the decoding rules."""
+"""Child sorters and survivor selection against the total key order of the decoding rules.
+
+A retry step keeps the L worst valid children instead of the L best. The PM unit's lanes complement the PM
+and child index of every child before the sorters, and the harness does the same to its stimulus here, while
+the reference below works on the children as they are.
+"""
 
 import itertools
 import os
@@ -56,19 +61,43 @@ def reference_sort(children):
     return sorted((child for child in children if child[0]), key=key)
 
 
-def reference_survivors(kept, alt, list_size):
-    """The first L children by key, renormalized to the first."""
-    chosen = reference_sort(list(kept) + list(alt))[:list_size]
+def reference_survivors(kept, alt, list_size, retry=False):
+    """The first L children by key, or in a retry step the last L valid ones, renormalized to the first."""
+    ordered = reference_sort(list(kept) + list(alt))
+    chosen = ordered[-list_size:] if retry else ordered[:list_size]
     best = chosen[0][1] if chosen else 0
     return chosen, [(1, pm - best, kind, parent) for _, pm, kind, parent in chosen]
 
 
+def reference_candidate(kept, alt, list_size, retry=False):
+    """A step with more than L valid children is a retry candidate with the gap PM(rank L) - PM(rank L - 1),
+    unless PM(rank L) is saturated. A retry step records nothing."""
+    ordered = reference_sort(list(kept) + list(alt))
+    if retry or len(ordered) <= list_size or ordered[list_size][1] == PM_MAX:
+        return None
+    return ordered[list_size][1] - ordered[list_size - 1][1]
+
+
+def complement(child):
+    """A child as a lane hands it to the sorters in a retry step: PM and index complemented, valid flag kept."""
+    valid, pm, alt, parent = child
+    return (valid, pm ^ PM_MAX, alt ^ 1, parent ^ (L_MAX - 1))
+
+
 class Stimulus:
-    def __init__(self, list_log2, kept, alt):
+    def __init__(self, list_log2, kept, alt, retry=False):
         self.list_log2 = list_log2
         self.kept = kept
         self.alt = alt
-        self.chosen, self.out = reference_survivors(kept, alt, 1 << list_log2)
+        self.retry = retry
+        self.drive_kept = [complement(child) for child in kept] if retry else kept
+        self.drive_alt = [complement(child) for child in alt] if retry else alt
+        self.chosen, self.out = reference_survivors(kept, alt, 1 << list_log2, retry)
+        self.gap = reference_candidate(kept, alt, 1 << list_log2, retry)
+
+    def describe(self):
+        mode = "retry" if self.retry else "normal"
+        return f"{mode} at L = {1 << self.list_log2}: kept {self.kept}, alt {self.alt}"
 
 
 def junk(rng):
@@ -76,7 +105,7 @@ def junk(rng):
     return (0, rng.randrange(PM_MAX + 1), rng.randrange(2), rng.randrange(L_MAX))
 
 
-def make_stimulus(rng, list_log2, kept_pm, alt_pm):
+def make_stimulus(rng, list_log2, kept_pm, alt_pm, retry=False):
     """kept_pm and alt_pm per parent position, None for an invalid child; entries shuffled."""
     kept = [junk(rng) for _ in range(L_MAX)]
     alt = [junk(rng) for _ in range(L_MAX)]
@@ -87,15 +116,18 @@ def make_stimulus(rng, list_log2, kept_pm, alt_pm):
             alt[parent] = (1, alt_value, 1, parent)
     rng.shuffle(kept)
     rng.shuffle(alt)
-    return Stimulus(list_log2, kept, alt)
+    return Stimulus(list_log2, kept, alt, retry)
 
 
-def exhaustive(rng, list_log2, alphabet=(0, 1, 2)):
-    """Every kept and alternative PM over the alphabet, or invalid, at every parent position."""
+def exhaustive(rng, list_log2, alphabet=(0, 1, 2), retry=False):
+    """Every kept and alternative PM over the alphabet, or invalid, at every parent position. A retry step
+    always has at least L valid children, because it was a candidate in the first attempt."""
     states = [None] + list(alphabet)
     list_size = 1 << list_log2
     for values in itertools.product(states, repeat=2 * list_size):
-        yield make_stimulus(rng, list_log2, values[:list_size], values[list_size:])
+        if retry and sum(value is not None for value in values) < list_size:
+            continue
+        yield make_stimulus(rng, list_log2, values[:list_size], values[list_size:], retry)
 
 
 def random_pm(rng, style):
@@ -125,6 +157,30 @@ def random_stimulus(rng, list_log2):
     return make_stimulus(rng, list_log2, kept_pm, alt_pm)
 
 
+def random_retry_stimulus(rng, list_log2):
+    """A retry step: p parents with both children valid and 2p > L, so p < L when some parents were dropped,
+    or at L = 1 the one parent; or, less often, valid children anywhere with at least L of them."""
+    list_size = 1 << list_log2
+    style = rng.choice(["small", "wide", "top", "mixed"])
+    if rng.random() < 0.75:
+        count = rng.randrange(list_size // 2 + 1, list_size + 1)
+        parents = set(rng.sample(range(list_size), count))
+        kept_pm, alt_pm = [], []
+        for parent in range(list_size):
+            pm = random_pm(rng, rng.choice(["small", "wide", "top"]) if style == "mixed" else style)
+            other = min(pm + random_pm(rng, rng.choice(["small", "wide"])), PM_MAX)
+            kept_pm.append(pm if parent in parents else None)
+            alt_pm.append(other if parent in parents else None)
+        return make_stimulus(rng, list_log2, kept_pm, alt_pm, retry=True)
+    while True:
+        kept_pm = [random_pm(rng, style if style != "mixed" else "wide") if rng.random() < 0.7 else None
+                   for _ in range(list_size)]
+        alt_pm = [random_pm(rng, style if style != "mixed" else "small") if rng.random() < 0.7 else None
+                  for _ in range(list_size)]
+        if sum(value is not None for value in kept_pm + alt_pm) >= list_size:
+            return make_stimulus(rng, list_log2, kept_pm, alt_pm, retry=True)
+
+
 class Bench:
     def __init__(self, dut):
         self.dut = dut
@@ -137,6 +193,7 @@ class Bench:
         dut = self.dut
         dut.rst_n.value = 0
         dut.in_valid.value = 0
+        dut.in_retry.value = 0
         dut.list_log2.value = 0
         dut.in_kept.value = 0
         dut.in_alt.value = 0
@@ -161,8 +218,8 @@ class Bench:
         if sort_valid != (sort_expected is not None):
             self.error(f"sort out_valid {sort_valid}, expected {int(sort_expected is not None)}")
         elif sort_expected is not None:
-            for name, signal, children in (("kept", dut.sort_kept, sort_expected.kept),
-                                           ("alt", dut.sort_alt, sort_expected.alt)):
+            for name, signal, children in (("kept", dut.sort_kept, sort_expected.drive_kept),
+                                           ("alt", dut.sort_alt, sort_expected.drive_alt)):
                 got = unpack_list(int(signal.value))
                 want = reference_sort(children)
                 if got[: len(want)] != want or any(child[0] for child in got[len(want):]):
@@ -173,10 +230,25 @@ class Bench:
         if set_valid != (set_expected is not None):
             self.error(f"set_valid {set_valid}, expected {int(set_expected is not None)}")
         elif set_expected is not None:
-            got = Counter(child for child in unpack_list(int(dut.set_child.value)) if child[0])
+            children = unpack_list(int(dut.set_child.value))
+            ranks = [(int(dut.set_rank.value) >> (SLOT_W * index)) & (L_MAX - 1) for index in range(L_MAX)]
+            got = Counter(child for child in children if child[0])
             if got != Counter(set_expected.chosen):
-                self.error(f"set_child at L = {1 << set_expected.list_log2}: kept {set_expected.kept}, "
-                           f"alt {set_expected.alt}, got {sorted(got)}, expected {sorted(set_expected.chosen)}")
+                self.error(f"set_child, {set_expected.describe()}: got {sorted(got)}, "
+                           f"expected {sorted(set_expected.chosen)}")
+            elif sorted(ranks) != list(range(L_MAX)):
+                self.error(f"set_rank not a permutation, {set_expected.describe()}: {ranks}")
+            else:
+                for child, rank in zip(children, ranks):
+                    if child[0] and (rank >= len(set_expected.chosen) or set_expected.chosen[rank] != child):
+                        self.error(f"set_rank {rank} of {child}, {set_expected.describe()}: "
+                                   f"expected order {set_expected.chosen}")
+            cand = int(dut.set_cand.value)
+            if cand != (set_expected.gap is not None):
+                self.error(f"set_cand {cand}, {set_expected.describe()}: expected gap {set_expected.gap}")
+            elif cand and int(dut.set_gap.value) != set_expected.gap:
+                self.error(f"set_gap {int(dut.set_gap.value)}, {set_expected.describe()}: "
+                           f"expected {set_expected.gap}")
             self.checked["set"] += 1
 
         out_valid = int(dut.out_valid.value)
@@ -186,8 +258,7 @@ class Bench:
             got = unpack_list(int(dut.out_child.value))
             want = out_expected.out
             if got[: len(want)] != want or any(child[0] for child in got[len(want):]):
-                self.error(f"out_child at L = {1 << out_expected.list_log2}: kept {out_expected.kept}, "
-                           f"alt {out_expected.alt}, got {got}, expected {want} then invalid")
+                self.error(f"out_child, {out_expected.describe()}: got {got}, expected {want} then invalid")
             self.checked["out"] += 1
 
     async def run(self, stimuli, idle_share=0.0, seed=0):
@@ -201,13 +272,15 @@ class Bench:
             self.check()
             if item is not None and rng.random() >= idle_share:
                 dut.list_log2.value = item.list_log2
-                dut.in_kept.value = pack_list(item.kept)
-                dut.in_alt.value = pack_list(item.alt)
+                dut.in_kept.value = pack_list(item.drive_kept)
+                dut.in_alt.value = pack_list(item.drive_alt)
+                dut.in_retry.value = int(item.retry)
                 dut.in_valid.value = 1
                 self.sent[self.cycle] = item
                 item = next(pending, None)
             else:
                 dut.in_valid.value = 0
+                dut.in_retry.value = rng.randrange(2)
                 if item is None:
                     drained += 1
             self.sent.pop(self.cycle - OUT_LATENCY - 1, None)
@@ -257,6 +330,53 @@ async def random_lists(dut):
 
 
 @cocotb.test()
+async def exhaustive_retry(dut):
+    """Retry steps over PMs 0 .. 2 and invalid children at L = 1, 2 and 4, with at least L valid children,
+    and over PMs 0, 1 and 1023 at L = 1 and 2, where the complement meets saturated metrics."""
+    rng = random.Random(4)
+    bench = await start(dut)
+    total = 0
+    for list_log2, alphabet in ((0, (0, 1, 2)), (1, (0, 1, 2)), (2, (0, 1, 2)), (0, (0, 1, PM_MAX)),
+                                (1, (0, 1, PM_MAX))):
+        stimuli = list(exhaustive(rng, list_log2, alphabet, retry=True))
+        await bench.run(stimuli, seed=10 + list_log2)
+        total += len(stimuli)
+        dut._log.info(f"retry at L = {1 << list_log2} over {alphabet}: {len(stimuli)} inputs")
+    bench.finish(total)
+
+
+@cocotb.test()
+async def random_retry(dut):
+    """Random retry steps at L = 8, 4, 2 and 1 with p < L, ties and saturated metrics, mixed back to back
+    with ordinary steps so that neither mode leaks into its neighbours."""
+    rng = random.Random(5)
+    bench = await start(dut)
+    total = 0
+    for list_log2, count, idle_share in ((3, 12000, 0.0), (3, 3000, 0.3), (2, 6000, 0.0), (1, 3000, 0.2),
+                                         (0, 2000, 0.1)):
+        stimuli = [random_retry_stimulus(rng, list_log2) if rng.random() < 0.5 else random_stimulus(rng, list_log2)
+                   for _ in range(count)]
+        await bench.run(stimuli, idle_share=idle_share, seed=count + 1)
+        total += count
+    bench.finish(total)
+
+
+@cocotb.test()
+async def retry_after_drop(dut):
+    """The reviewed case at L = 4: one path dropped, kept PMs 10, 20, 30 and alternative PMs 15, 25, 35.
+    The retry keeps 20, 25, 30 and 35 in that order."""
+    rng = random.Random(6)
+    bench = await start(dut)
+    stimulus = make_stimulus(rng, 2, [10, 20, 30, None], [15, 25, 35, None], retry=True)
+    assert [child[1] for child in stimulus.out] == [0, 5, 10, 15]
+    assert [(child[2], child[1]) for child in stimulus.chosen] == [(0, 20), (1, 25), (0, 30), (1, 35)]
+    ordinary = make_stimulus(rng, 2, [10, 20, 30, None], [15, 25, 35, None])
+    assert ordinary.gap == 5
+    await bench.run([stimulus, ordinary, stimulus])
+    bench.finish(3)
+
+
+@cocotb.test()
 async def reset_mid_stream(dut):
     """A reset while children are in flight leaves no output valid, and the next inputs are exact."""
     rng = random.Random(3)
@@ -265,6 +385,7 @@ async def reset_mid_stream(dut):
         dut.list_log2.value = 3
         dut.in_kept.value = pack_list(random_stimulus(rng, 3).kept)
         dut.in_alt.value = pack_list(random_stimulus(rng, 3).alt)
+        dut.in_retry.value = 1
         dut.in_valid.value = 1
         await FallingEdge(dut.clk)
     dut.in_valid.value = 0
@@ -318,7 +439,8 @@ def _run(testcase):
     assert total > 0 and failed == 0, f"{testcase}: {failed} of {total} failed"
 
 
-CASES = ["exhaustive_small_lists", "random_lists", "reset_mid_stream"]
+CASES = ["exhaustive_small_lists", "random_lists", "exhaustive_retry", "random_retry", "retry_after_drop",
+         "reset_mid_stream"]
 
 
 @pytest.mark.parametrize("testcase", CASES)

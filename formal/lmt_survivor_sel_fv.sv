@@ -1,4 +1,5 @@
-// Survivor selection against a rank reference, from two ordered child lists
+// Survivor selection against a rank reference, from two ordered child lists,
+// in ordinary and retry steps
 module lmt_survivor_sel_fv
   import lmt_pkg::*;
 #(
@@ -8,6 +9,7 @@ module lmt_survivor_sel_fv
   input logic rst_n,
 
   input logic in_valid,
+  input logic in_retry,
   input lmt_child_t [L_MAX-1:0] in_kept,
   input lmt_child_t [L_MAX-1:0] in_alt
 );
@@ -20,6 +22,8 @@ module lmt_survivor_sel_fv
   logic set_valid;
   child_list_t set_child;
   logic [L_MAX-1:0][SLOT_W-1:0] set_rank;
+  logic set_cand;
+  logic [PM_W-1:0] set_gap;
   logic out_valid;
   child_list_t out_child;
 
@@ -28,11 +32,14 @@ module lmt_survivor_sel_fv
     .rst_n(rst_n),
     .list_log2(LIST_LOG_W'(LIST_LOG2)),
     .in_valid(in_valid),
+    .in_retry(in_retry),
     .in_kept(in_kept),
     .in_alt(in_alt),
     .set_valid(set_valid),
     .set_child(set_child),
     .set_rank(set_rank),
+    .set_cand(set_cand),
+    .set_gap(set_gap),
     .out_valid(out_valid),
     .out_child(out_child)
   );
@@ -49,15 +56,46 @@ module lmt_survivor_sel_fv
     end
   end
 
-  // reference: rank of every child among all of them by key, ties to the lower index
+  // In a retry step the PM unit has complemented the PM and child index of
+  // every valid child, and the step was a candidate of the first attempt, so
+  // it has more than L valid children. We allow any count from L up.
   lmt_child_t [CHILDREN-1:0] every_child;
-  logic [CHILDREN-1:0][$clog2(CHILDREN):0] rank;
-  child_list_t survivor;
-  child_list_t expected;
-  logic distinct;
+  logic [$clog2(CHILDREN):0] valid_count;
 
   always_comb begin
     every_child = {in_alt, in_kept};
+    valid_count = '0;
+    for (int c = 0; c < CHILDREN; c++) begin
+      if (every_child[c].valid) begin
+        valid_count += 1'b1;
+      end
+      if (in_retry && every_child[c].valid) begin
+        every_child[c].pm = ~every_child[c].pm;
+        every_child[c].alt = ~every_child[c].alt;
+        every_child[c].parent = ~every_child[c].parent;
+      end
+    end
+    if (in_valid && in_retry) begin
+      assume (valid_count >= ($clog2(CHILDREN) + 1)'(LIST_SIZE));
+    end
+  end
+
+  // Reference: rank of every child among all of them by its own key, ties to
+  // the lower index. An ordinary step keeps ranks 0 to L - 1, and a retry step
+  // ranks V - L to V - 1 of its V valid children.
+  logic [CHILDREN-1:0][$clog2(CHILDREN):0] rank;
+  logic [$clog2(CHILDREN):0] first_rank;
+  child_list_t survivor;
+  child_list_t expected;
+  lmt_child_t boundary;
+  lmt_child_t discarded;
+  logic expected_cand;
+  logic [PM_W-1:0] expected_gap;
+  logic distinct;
+
+  assign first_rank = in_retry ? valid_count - ($clog2(CHILDREN) + 1)'(LIST_SIZE) : '0;
+
+  always_comb begin
     distinct = 1'b1;
     for (int c = 0; c < CHILDREN; c++) begin
       rank[c] = '0;
@@ -72,11 +110,19 @@ module lmt_survivor_sel_fv
       end
     end
     survivor = '0;
-    for (int k = 0; k < LIST_SIZE; k++) begin
-      for (int c = 0; c < CHILDREN; c++) begin
-        if (every_child[c].valid && (rank[c] == k)) begin
+    boundary = '0;
+    discarded = '0;
+    for (int c = 0; c < CHILDREN; c++) begin
+      for (int k = 0; k < LIST_SIZE; k++) begin
+        if (every_child[c].valid && (rank[c] == first_rank + k)) begin
           survivor[k] = every_child[c];
         end
+      end
+      if (every_child[c].valid && (rank[c] == LIST_SIZE - 1)) begin
+        boundary = every_child[c];
+      end
+      if (every_child[c].valid && (rank[c] == LIST_SIZE)) begin
+        discarded = every_child[c];
       end
     end
     expected = survivor;
@@ -85,10 +131,15 @@ module lmt_survivor_sel_fv
     end
   end
 
+  assign expected_cand = !in_retry && discarded.valid && (discarded.pm != PM_MAX);
+  assign expected_gap = discarded.pm - boundary.pm;
+
   logic [1:0] expected_valid_q;
   child_list_t [1:0] expected_q;
   child_list_t survivor_q;
   logic distinct_q;
+  logic expected_cand_q;
+  logic [PM_W-1:0] expected_gap_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -102,6 +153,8 @@ module lmt_survivor_sel_fv
     expected_q <= {expected_q[0], expected};
     survivor_q <= survivor;
     distinct_q <= distinct;
+    expected_cand_q <= expected_cand;
+    expected_gap_q <= expected_gap;
   end
 
   // reset in the first cycle only
@@ -149,6 +202,16 @@ module lmt_survivor_sel_fv
         if (survivor_q[r].valid && (survivor_q[r] == set_child[i])) begin
           survivor_copies[i] += 1'b1;
         end
+      end
+    end
+  end
+
+  // candidate: the gap of an ordinary step with a valid, unsaturated rank L
+  always_comb begin
+    if (rst_n && set_valid) begin
+      assert (set_cand == expected_cand_q);
+      if (expected_cand_q) begin
+        assert (set_gap == expected_gap_q);
       end
     end
   end

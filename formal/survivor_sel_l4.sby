@@ -1,5 +1,6 @@
-# survivor selection at L = 4 from two ordered lists: exact merge, split set
-# and set ranks; two register stages, so four steps from reset check every input
+# survivor selection at L = 4 from two ordered lists, in ordinary and retry
+# steps with invalid children: exact merge, split set, set ranks and the
+# candidate gap; two register stages, so four steps from reset check every input
 [options]
 mode bmc
 depth 4

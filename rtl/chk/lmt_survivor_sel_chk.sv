@@ -94,6 +94,7 @@ module lmt_survivor_sel_chk
   lmt_child_t boundary_child;
   lmt_child_t discarded_child;
   int child_rank[CHILDREN];
+  int window_rank[CHILDREN];
   int valid_count;
   logic distinct;
 
@@ -114,15 +115,27 @@ module lmt_survivor_sel_chk
         end
       end
     end
+    // The candidate's ranks count the first L entries of each list only, the
+    // ones the PM unit fills.
     survivor = '0;
     boundary_child = '0;
     discarded_child = '0;
     for (int c = 0; c < CHILDREN; c++) begin
-      if (every_child[c].valid && (child_rank[c] == (1 << list_log2) - 1)) begin
-        boundary_child = every_child[c];
+      window_rank[c] = 0;
+      for (int d = 0; d < CHILDREN; d++) begin
+        if ((((d % L_MAX) >> list_log2) == 0)
+            && ((child_key(every_child[d]) < child_key(every_child[c]))
+            || ((child_key(every_child[d]) == child_key(every_child[c])) && (d < c)))) begin
+          window_rank[c] += 1;
+        end
       end
-      if (every_child[c].valid && (child_rank[c] == (1 << list_log2))) begin
-        discarded_child = every_child[c];
+      if (every_child[c].valid && (((c % L_MAX) >> list_log2) == 0)) begin
+        if (window_rank[c] == (1 << list_log2) - 1) begin
+          boundary_child = every_child[c];
+        end
+        if (window_rank[c] == (1 << list_log2)) begin
+          discarded_child = every_child[c];
+        end
       end
     end
     for (int k = 0; k < L_MAX; k++) begin

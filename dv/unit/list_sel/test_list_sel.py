@@ -1,4 +1,8 @@
-"""Child sorters and survivor selection against a key-order reference, one list a cycle."""
+"""Child sorters and survivor selection against a key-order reference, one list a cycle.
+
+Retry steps keep the L worst valid children. The harness input gets their PM and child index complemented, as
+the PM unit's lanes hand them to the sorters; the reference works on the children as they are.
+"""
 
 import os
 import random
@@ -39,15 +43,30 @@ def key(child):
     return (0, pm, alt, parent) if valid else (1, 0, 0, 0)
 
 
-def reference(kept, alt, list_size):
-    """Sorted lists, the first list_size children by key and their renormalized order."""
-    sort_kept = sorted([c for c in kept if c[0]], key=key)
-    sort_alt = sorted([c for c in alt if c[0]], key=key)
-    survivors = sorted(sort_kept + sort_alt, key=key)[:list_size]
+def complement(child):
+    valid, pm, alt, parent = child
+    return (valid, pm ^ PM_MAX, alt ^ 1, parent ^ 7)
+
+
+def reference(kept, alt, list_size, retry=False):
+    """Sorted input lists as driven, the survivors by key (the first list_size children, or the last list_size
+    valid ones in a retry step), their renormalized order and the candidate gap (None when there is none)."""
+    driven_kept = [complement(c) for c in kept] if retry else kept
+    driven_alt = [complement(c) for c in alt] if retry else alt
+    sort_kept = sorted([c for c in driven_kept if c[0]], key=key)
+    sort_alt = sorted([c for c in driven_alt if c[0]], key=key)
+    ordered = sorted([c for c in kept + alt if c[0]], key=key)
+    survivors = ordered[-list_size:] if retry else ordered[:list_size]
     best = survivors[0][1] if survivors else 0
     out = [(1, pm - best, kind, parent) for _, pm, kind, parent in survivors]
     out += [(0, 0, 0, 0)] * (L_MAX - len(out))
-    return sort_kept, sort_alt, survivors, out
+    # The gap is defined on the first L entries of each sorted list, the only ones the PM unit fills, so a
+    # valid child further down a list is not a candidate for rank L.
+    window = sorted(sort_kept[:list_size] + sort_alt[:list_size], key=key)
+    gap = None
+    if not retry and len(window) > list_size and window[list_size][1] != PM_MAX:
+        gap = window[list_size][1] - window[list_size - 1][1]
+    return sort_kept, sort_alt, survivors, out, gap
 
 
 def realistic(rng, list_log2):
@@ -88,15 +107,17 @@ class Bench:
 
     async def drive(self, stimuli):
         dut = self.dut
-        for list_log2, kept, alt in stimuli:
+        for list_log2, kept, alt, retry in stimuli:
             await FallingEdge(dut.clk)
             dut.list_log2.value = list_log2
             dut.in_valid.value = 1
-            dut.in_kept.value = pack_list(kept)
-            dut.in_alt.value = pack_list(alt)
-            self.sent.append((list_log2, kept, alt))
+            dut.in_retry.value = int(retry)
+            dut.in_kept.value = pack_list([complement(c) for c in kept] if retry else kept)
+            dut.in_alt.value = pack_list([complement(c) for c in alt] if retry else alt)
+            self.sent.append((list_log2, kept, alt, retry))
         await FallingEdge(dut.clk)
         dut.in_valid.value = 0
+        dut.in_retry.value = 0
 
     async def check(self, total):
         dut = self.dut
@@ -105,8 +126,8 @@ class Bench:
             await RisingEdge(dut.clk)
             await FallingEdge(dut.clk)
             if int(dut.sort_valid.value):
-                list_log2, kept, alt = self.sent[sort_seen]
-                want_kept, want_alt, _, _ = reference(kept, alt, 1 << list_log2)
+                list_log2, kept, alt, retry = self.sent[sort_seen]
+                want_kept, want_alt, _, _, _ = reference(kept, alt, 1 << list_log2, retry)
                 got_kept = unpack_list(int(dut.sort_kept.value))
                 got_alt = unpack_list(int(dut.sort_alt.value))
                 for want, got, name in ((want_kept, got_kept, "kept"), (want_alt, got_alt, "alt")):
@@ -114,8 +135,8 @@ class Bench:
                     assert not any(c[0] for c in got[len(want):]), f"list {sort_seen}: {name} valid past the end"
                 sort_seen += 1
             if int(dut.set_valid.value):
-                list_log2, kept, alt = self.sent[set_seen]
-                _, _, survivors, _ = reference(kept, alt, 1 << list_log2)
+                list_log2, kept, alt, retry = self.sent[set_seen]
+                _, _, survivors, _, gap = reference(kept, alt, 1 << list_log2, retry)
                 got = unpack_list(int(dut.set_child.value))
                 ranks = [(int(dut.set_rank.value) >> (3 * k)) & 7 for k in range(L_MAX)]
                 assert sorted(ranks) == list(range(L_MAX)), f"list {set_seen}: ranks {ranks}"
@@ -124,12 +145,16 @@ class Bench:
                     f"list {set_seen}: set {got} != {survivors}"
                 for child, rank in got_valid:
                     assert survivors[rank] == child, f"list {set_seen}: rank {rank} of {child}"
+                cand = int(dut.set_cand.value)
+                assert cand == (gap is not None), f"list {set_seen}: candidate {cand}, expected gap {gap}"
+                assert not cand or int(dut.set_gap.value) == gap, \
+                    f"list {set_seen}: gap {int(dut.set_gap.value)} != {gap}"
                 set_seen += 1
             if int(dut.out_valid.value):
-                list_log2, kept, alt = self.sent[out_seen]
-                _, _, _, want = reference(kept, alt, 1 << list_log2)
+                list_log2, kept, alt, retry = self.sent[out_seen]
+                _, _, _, want, _ = reference(kept, alt, 1 << list_log2, retry)
                 got = unpack_list(int(dut.out_child.value))
-                assert got == want, f"list {out_seen} at L={1 << list_log2}: {got} != {want}"
+                assert got == want, f"list {out_seen} at L={1 << list_log2} retry {retry}: {got} != {want}"
                 out_seen += 1
         self.checked = out_seen
 
@@ -141,6 +166,7 @@ async def list_sel_random(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     dut.rst_n.value = 0
     dut.in_valid.value = 0
+    dut.in_retry.value = 0
     dut.list_log2.value = 0
     dut.in_kept.value = 0
     dut.in_alt.value = 0
@@ -154,7 +180,10 @@ async def list_sel_random(dut):
         kept, alt = realistic(rng, list_log2) if rng.random() < 0.7 else holes(rng, list_log2)
         rng.shuffle(kept)
         rng.shuffle(alt)
-        stimuli.append((list_log2, kept, alt))
+        # a retry step has at least L valid children, the first attempt's candidate
+        valid = sum(c[0] for c in kept + alt)
+        retry = valid >= (1 << list_log2) and rng.random() < 0.4
+        stimuli.append((list_log2, kept, alt, retry))
 
     bench = Bench(dut)
     checker = cocotb.start_soon(bench.check(len(stimuli)))

@@ -10,6 +10,7 @@ rtl/chk/lmt_ch_mem_chk.sv
 rtl/chk/lmt_llr_mem_chk.sv
 rtl/chk/lmt_child_sort_chk.sv
 rtl/chk/lmt_path_mgr_chk.sv
+rtl/chk/lmt_flip_list_chk.sv
 rtl/chk/lmt_pm_unit_chk.sv
 rtl/chk/lmt_psum_chk.sv
 rtl/chk/lmt_rate_recovery_chk.sv

@@ -1,4 +1,5 @@
-// Cover points of the PM unit: ties in survivor selection and saturated metrics
+// Cover points of the PM unit: ties in survivor selection, saturated metrics,
+// the retry candidate list and retry steps
 module lmt_pm_unit_cov
   import lmt_pkg::*;
 (
@@ -8,7 +9,22 @@ module lmt_pm_unit_cov
   input logic single_path,
   input logic [LIST_LOG_W-1:0] list_log2_q,
   input lmt_child_t [L_MAX-1:0] kept_child_q,
-  input lmt_child_t [L_MAX-1:0] alt_child_q
+  input lmt_child_t [L_MAX-1:0] alt_child_q,
+  input logic [FLIPS_W-1:0] attempt_q,
+  input logic front_retry,
+  input lmt_leaf_cls_e front_cls,
+  input logic retry_sort_q,
+  input logic fork_set,
+  input logic merge_set_valid,
+  input logic discard_valid,
+  input logic [PM_W-1:0] discard_pm,
+  input logic flip_insert,
+  input logic [FLIP_ENTRIES-1:0] flip_after,
+  input logic [FLIP_ENTRIES-1:0] flip_valid,
+  input logic cand_valid_q,
+  input logic pm_dp_commit_valid,
+  input logic pm_dp_commit_last,
+  input logic [FLIPS_W-1:0] pm_crc_flip_count
 );
 
   // covers start at the first reset, because state before it is random
@@ -61,7 +77,8 @@ module lmt_pm_unit_cov
 
   logic fork_step;
 
-  assign fork_step = fork_sort_q && !single_path;
+  // a retry step's children are complemented, so it does not count here
+  assign fork_step = fork_sort_q && !single_path && !retry_sort_q;
 
   c_tie_any :
   cover property (fork_step && tie_any);
@@ -74,7 +91,58 @@ module lmt_pm_unit_cov
 
   // a child metric held at the top of the saturating range
   c_pm_saturated :
-  cover property (fork_sort_q && saturated);
+  cover property (fork_sort_q && !retry_sort_q && saturated);
+
+  // a candidate whose best discarded child is saturated, which records nothing
+  c_cand_saturated :
+  cover property (fork_set && attempt_q == '0 && (single_path
+    ? kept_child_q[0].valid && alt_child_q[0].pm == PM_MAX
+    : merge_set_valid && discard_valid && discard_pm == PM_MAX));
+
+  // insertion into a full candidate list at the head, the middle, the tail, and past it
+  logic flip_full;
+
+  assign flip_full = flip_valid[FLIP_ENTRIES-1];
+
+  c_flip_insert_head :
+  cover property (flip_insert && flip_full && !flip_after[0]);
+  c_flip_insert_middle :
+  cover property (flip_insert && flip_full && flip_after[0] && !flip_after[FLIP_ENTRIES-2]);
+  c_flip_insert_tail :
+  cover property (flip_insert && flip_full && flip_after[FLIP_ENTRIES-2]
+    && !flip_after[FLIP_ENTRIES-1]);
+  c_flip_drop :
+  cover property (flip_insert && flip_after[FLIP_ENTRIES-1]);
+
+  // a first attempt that ends with an empty list
+  c_flip_none_at_end :
+  cover property (pm_dp_commit_valid && pm_dp_commit_last && attempt_q == '0
+    && pm_crc_flip_count == '0 && !cand_valid_q);
+
+  // retry steps with dropped parents, in SPC and R1 leaves and at every list size
+  logic [SLOT_W:0] parent_count;
+
+  always_comb begin
+    parent_count = '0;
+    for (int i = 0; i < L_MAX; i++) begin
+      parent_count += (SLOT_W + 1)'(kept_child_q[i].valid);
+    end
+  end
+
+  c_retry_partial :
+  cover property (retry_sort_q && (int'(parent_count) < (1 << list_log2_q)));
+  c_retry_spc :
+  cover property (front_retry && front_cls == LEAF_SPC);
+  c_retry_r1 :
+  cover property (front_retry && front_cls == LEAF_R1);
+  c_retry_l1 :
+  cover property (front_retry && list_log2_q == 0);
+  c_retry_l2 :
+  cover property (front_retry && list_log2_q == 1);
+  c_retry_l4 :
+  cover property (front_retry && list_log2_q == 2);
+  c_retry_l8 :
+  cover property (front_retry && list_log2_q == 3);
 
 endmodule
 
@@ -85,5 +153,20 @@ bind lmt_pm_unit lmt_pm_unit_cov u_pm_unit_cov (
   .single_path(u_ctrl.single_path),
   .list_log2_q(list_log2_q),
   .kept_child_q(kept_child_q),
-  .alt_child_q(alt_child_q)
+  .alt_child_q(alt_child_q),
+  .attempt_q(attempt_q),
+  .front_retry(front_retry),
+  .front_cls(front_cls),
+  .retry_sort_q(u_ctrl.retry_sort_q),
+  .fork_set(fork_set),
+  .merge_set_valid(merge_set_valid),
+  .discard_valid(u_survivor_sel.discard_valid),
+  .discard_pm(u_survivor_sel.discard_pm),
+  .flip_insert(u_flip_list.insert),
+  .flip_after(u_flip_list.after),
+  .flip_valid(u_flip_list.valid_q),
+  .cand_valid_q(cand_valid_q),
+  .pm_dp_commit_valid(pm_dp_commit_valid),
+  .pm_dp_commit_last(pm_dp_commit.last),
+  .pm_crc_flip_count(pm_crc_flip_count)
 );

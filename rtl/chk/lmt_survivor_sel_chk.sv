@@ -91,8 +91,9 @@ module lmt_survivor_sel_chk
   lmt_child_t [L_MAX-1:0] survivor;
   lmt_child_t [L_MAX-1:0] chosen;
   lmt_child_t [L_MAX-1:0] expected_child;
-  lmt_child_t boundary_child;
-  lmt_child_t discarded_child;
+  logic [PM_W-1:0] boundary_pm;
+  logic discarded_valid;
+  logic [PM_W-1:0] discarded_pm;
   int child_rank[CHILDREN];
   int window_rank[CHILDREN];
   int valid_count;
@@ -118,8 +119,9 @@ module lmt_survivor_sel_chk
     // The candidate's ranks count the first L entries of each list only, the
     // ones the PM unit fills.
     survivor = '0;
-    boundary_child = '0;
-    discarded_child = '0;
+    boundary_pm = '0;
+    discarded_valid = 1'b0;
+    discarded_pm = '0;
     for (int c = 0; c < CHILDREN; c++) begin
       window_rank[c] = 0;
       for (int d = 0; d < CHILDREN; d++) begin
@@ -131,10 +133,11 @@ module lmt_survivor_sel_chk
       end
       if (every_child[c].valid && (((c % L_MAX) >> list_log2) == 0)) begin
         if (window_rank[c] == (1 << list_log2) - 1) begin
-          boundary_child = every_child[c];
+          boundary_pm = every_child[c].pm;
         end
         if (window_rank[c] == (1 << list_log2)) begin
-          discarded_child = every_child[c];
+          discarded_valid = 1'b1;
+          discarded_pm = every_child[c].pm;
         end
       end
     end
@@ -173,8 +176,8 @@ module lmt_survivor_sel_chk
   logic expected_cand_q;
   logic [PM_W-1:0] expected_gap_q;
 
-  assign expected_cand = !in_retry && discarded_child.valid && (discarded_child.pm != PM_MAX);
-  assign expected_gap = discarded_child.pm - boundary_child.pm;
+  assign expected_cand = !in_retry && discarded_valid && (discarded_pm != PM_MAX);
+  assign expected_gap = discarded_pm - boundary_pm;
 
   always @(posedge clk) begin
     expected_cand_q <= expected_cand;

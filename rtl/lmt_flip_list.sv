@@ -27,7 +27,7 @@ module lmt_flip_list
 );
 
   typedef struct packed {
-    logic [PM_W-1:0] gap;
+    logic [PM_W-1:0]   gap;
     logic [STEP_W-1:0] step;
   } lmt_flip_entry_t;
 
@@ -42,7 +42,7 @@ module lmt_flip_list
   lmt_flip_entry_t cand;
 
   assign insert = cand_valid && (attempt == '0);
-  assign cand = '{gap: cand_gap, step: cand_step};
+  assign cand   = '{gap: cand_gap, step: cand_step};
 
   always_comb begin
     for (int i = 0; i < FLIP_ENTRIES; i++) begin

@@ -115,7 +115,7 @@ module lmt_pm_ctrl
   logic retry_out_q;
   logic retry_set;
 
-  assign retry_set = single_path ? retry_sort_q : retry_set_q;
+  assign retry_set   = single_path ? retry_sort_q : retry_set_q;
   assign merge_retry = retry_merge_q;
 
   // Survivor set and order, from the merge or, at list size 1, the kept child.
@@ -184,19 +184,19 @@ module lmt_pm_ctrl
       retry_set_q <= 1'b0;
       retry_out_q <= 1'b0;
     end else if (seq_dp_start || seq_dp_abort) begin
-      fork_sort_q  <= 1'b0;
+      fork_sort_q <= 1'b0;
       fork_merge_q <= 1'b0;
-      fork_set_q   <= 1'b0;
-      fork_out_q   <= 1'b0;
+      fork_set_q <= 1'b0;
+      fork_out_q <= 1'b0;
       retry_sort_q <= 1'b0;
       retry_merge_q <= 1'b0;
       retry_set_q <= 1'b0;
       retry_out_q <= 1'b0;
     end else begin
-      fork_sort_q  <= front_fork;
+      fork_sort_q <= front_fork;
       fork_merge_q <= sort_start;
-      fork_set_q   <= fork_merge_q;
-      fork_out_q   <= fork_set;
+      fork_set_q <= fork_merge_q;
+      fork_out_q <= fork_set;
       retry_sort_q <= front_retry;
       retry_merge_q <= sort_start && retry_sort_q;
       retry_set_q <= retry_merge_q;
@@ -242,10 +242,10 @@ module lmt_pm_ctrl
 
   always_comb begin
     set_cand = merge_set_cand;
-    set_gap = merge_set_gap;
+    set_gap  = merge_set_gap;
     if (single_path) begin
       set_cand = kept_child.valid && (alt_child.pm != PM_MAX);
-      set_gap = alt_child.pm - kept_child.pm;
+      set_gap  = alt_child.pm - kept_child.pm;
     end
   end
 

@@ -112,10 +112,10 @@ module lmt_pm_lane
 
   // Children with their PM update. The complement leaves the valid flag, and
   // an invalid child's other fields are never read.
-  logic [PM_W-1:0] pm_mask;
+  logic [  PM_W-1:0] pm_mask;
   logic [SLOT_W-1:0] pos_mask;
 
-  assign pm_mask = {PM_W{front_complement}};
+  assign pm_mask  = {PM_W{front_complement}};
   assign pos_mask = {SLOT_W{front_complement}};
 
   always_ff @(posedge clk) begin

@@ -134,7 +134,7 @@ module lmt_survivor_sel
       end
     end
     discard_kept = wins_ext[0] ? '0 : in_kept[0];
-    discard_alt = '0;
+    discard_alt  = '0;
     for (int i = 0; i < L_MAX; i++) begin
       if (wins_ext[i] && !wins_ext[i+1]) begin
         discard_kept = kept_ext[i+1];
@@ -175,13 +175,13 @@ module lmt_survivor_sel
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      set_child   <= split_child;
-      held_q      <= first_net[HELD-1:0];
-      list_last_q <= list_last;
-      alt_count_q <= alt_count;
-      retry_q     <= in_retry;
+      set_child      <= split_child;
+      held_q         <= first_net[HELD-1:0];
+      list_last_q    <= list_last;
+      alt_count_q    <= alt_count;
+      retry_q        <= in_retry;
       discard_kept_q <= discard_kept;
-      discard_alt_q <= discard_alt;
+      discard_alt_q  <= discard_alt;
     end
   end
 
@@ -252,7 +252,7 @@ module lmt_survivor_sel
   end
 
   assign set_cand = discard_valid && (discard_pm != PM_MAX) && !retry_q;
-  assign set_gap = discard_pm - last_pm;
+  assign set_gap  = discard_pm - last_pm;
 
   // stage two: renormalize by the first output, or in a retry step reverse the
   // outputs by list size and renormalize by the last one in complement

@@ -33,7 +33,9 @@ module lmt_flip_list_chk
 
   // count and valid entries agree, valid entries from 0
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    count_q <= FLIPS_W'(FLIP_ENTRIES) && count_q == FLIPS_W'($countones(valid_q)));
+    count_q <= FLIPS_W'(FLIP_ENTRIES) && count_q == FLIPS_W'($countones(
+      valid_q
+  )));
 
   // ascending (gap, step), steps distinct
   for (genvar i = 0; i + 1 < FLIP_ENTRIES; i++) begin : g_order
@@ -50,7 +52,13 @@ module lmt_flip_list_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     insert == (cand_valid && attempt == '0));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    attempt != '0 && !clear |=> $stable(valid_q) && $stable(entry_q) && $stable(count_q));
+    attempt != '0 && !clear |=> $stable(
+      valid_q
+  ) && $stable(
+      entry_q
+  ) && $stable(
+      count_q
+  ));
 
   // Steps arrive in increasing order between clears, and the list holds the
   // smallest keys: every entry is below every candidate that was dropped or

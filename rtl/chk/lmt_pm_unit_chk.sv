@@ -101,12 +101,14 @@ module lmt_pm_unit_chk
     seq_dp_start && seq_dp_attempt != '0
     |-> seq_dp_attempt <= pm_crc_flip_count && seq_dp_attempt <= seq_dp_flips);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    attempt_q != '0 && !seq_dp_start |=> $stable(pm_crc_flip_count));
+    attempt_q != '0 && !seq_dp_start |=> $stable(
+      pm_crc_flip_count
+  ));
 
   // A retry step was a candidate of the first attempt, so more than L
   // children are valid, and at list size 1 the parent is.
   logic [L_MAX-1:0] kept_valid;
-  logic [SLOT_W:0] parent_count;
+  logic [ SLOT_W:0] parent_count;
 
   always_comb begin
     for (int p = 0; p < L_MAX; p++) begin

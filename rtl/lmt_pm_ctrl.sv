@@ -231,8 +231,13 @@ module lmt_pm_ctrl
     end
   end
 
-  assign front_retry = front_fork && (attempt_q != '0) && (step_count_q == retry_step_q);
-  assign front_complement = front_retry && !single_path;
+  // The lanes take the complement only with a fork at the front, so it comes
+  // from registers alone.
+  logic retry_here;
+
+  assign retry_here = (attempt_q != '0) && (step_count_q == retry_step_q);
+  assign front_retry = front_fork && retry_here;
+  assign front_complement = retry_here && !single_path;
 
   // Retry candidate at the set stage. The front has numbered the next step by
   // then, or none has come, so the count is one past this step. At list size 1

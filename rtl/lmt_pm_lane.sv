@@ -110,22 +110,32 @@ module lmt_pm_lane
   assign lane_alt_word = lane_step.alt_word;
   assign lane_last = lane_step.last;
 
-  // Children with their PM update. The complement leaves the valid flag, and
-  // an invalid child's other fields are never read.
-  logic [  PM_W-1:0] pm_mask;
+  // Children with their PM update. In a retry step the sum is complemented
+  // beside the saturation check, ahead of its mux, so the front gets no
+  // deeper. The complement leaves the valid flag, and an invalid child's other
+  // fields are never read.
+  function automatic logic [PM_W-1:0] child_pm(input logic [PM_W-1:0] pm,
+                                               input logic [LEAF_SUM_W-1:0] amount,
+                                               input logic complement);
+    logic [LEAF_SUM_W:0] sum;
+    logic [PM_W-1:0] mask;
+    sum  = (LEAF_SUM_W + 1)'(pm) + (LEAF_SUM_W + 1)'(amount);
+    mask = {PM_W{complement}};
+    return (sum > (LEAF_SUM_W + 1)'(PM_MAX)) ? (PM_MAX ^ mask) : (sum[PM_W-1:0] ^ mask);
+  endfunction
+
   logic [SLOT_W-1:0] pos_mask;
 
-  assign pm_mask  = {PM_W{front_complement}};
   assign pos_mask = {SLOT_W{front_complement}};
 
   always_ff @(posedge clk) begin
     if (front_fork) begin
       kept_child_q.valid <= lane_valid;
-      kept_child_q.pm <= add_pm(lane_pm, lane_step.kept_add) ^ pm_mask;
+      kept_child_q.pm <= child_pm(lane_pm, lane_step.kept_add, front_complement);
       kept_child_q.alt <= front_complement;
       kept_child_q.parent <= lane_pos ^ pos_mask;
       alt_child_q.valid <= lane_valid;
-      alt_child_q.pm <= add_pm(lane_pm, lane_step.alt_add) ^ pm_mask;
+      alt_child_q.pm <= child_pm(lane_pm, lane_step.alt_add, front_complement);
       alt_child_q.alt <= !front_complement;
       alt_child_q.parent <= lane_pos ^ pos_mask;
     end

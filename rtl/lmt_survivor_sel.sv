@@ -204,6 +204,11 @@ module lmt_survivor_sel
   // a stable merge. Positions past L take ranks L to 7. A retry step turns the
   // valid ranks round within the list.
   logic [L_MAX-1:0][SLOT_W-1:0] merged_rank;
+  logic [SLOT_W-1:0] rank_mask;
+
+  // The turned rank L - 1 - k is k XOR (L - 1). The mask comes from registers,
+  // so it adds nothing to the rank path into the next step's front.
+  assign rank_mask = retry_q ? list_last_q : '0;
 
   always_comb begin
     for (int i = 0; i < L_MAX; i++) begin
@@ -211,11 +216,11 @@ module lmt_survivor_sel
       for (int k = 0; k < L_MAX; k++) begin
         if (merged[k].child.valid && (SLOT_W'(k) <= list_last_q)
             && (merged[k].split_pos == SLOT_W'(i))) begin
-          merged_rank[i] |= SLOT_W'(k);
+          merged_rank[i] |= SLOT_W'(k) ^ rank_mask;
         end
       end
       if (set_child[i].valid) begin
-        set_rank[i] = retry_q ? (list_last_q ^ merged_rank[i]) : merged_rank[i];
+        set_rank[i] = merged_rank[i];
       end else if (SLOT_W'(i) <= list_last_q) begin
         set_rank[i] = SLOT_W'(i) + alt_count_q;
       end else begin

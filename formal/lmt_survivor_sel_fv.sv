@@ -3,16 +3,21 @@
 module lmt_survivor_sel_fv
   import lmt_pkg::*;
 #(
-  parameter int LIST_LOG2 = 2
+  parameter int LIST_LOG2 = 2,
+  // 1 checks retry steps, 0 ordinary ones
+  parameter int RETRY = 0
 ) (
   input logic clk,
   input logic rst_n,
 
   input logic in_valid,
-  input logic in_retry,
   input lmt_child_t [L_MAX-1:0] in_kept,
   input lmt_child_t [L_MAX-1:0] in_alt
 );
+
+  logic in_retry;
+
+  assign in_retry = (RETRY != 0);
 
   localparam int LIST_SIZE = 1 << LIST_LOG2;
   localparam int CHILDREN = 2 * L_MAX;

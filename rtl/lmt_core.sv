@@ -94,6 +94,7 @@ module lmt_core
   // sequencer to datapath
   logic seq_dp_start;
   lmt_prep_t seq_dp_prep;
+  logic [FLIPS_W-1:0] seq_dp_attempt;
   logic seq_dp_abort;
   logic seq_dp_step_valid_s0;
   logic [N_LOG_W-1:0] seq_dp_step_stage_s0;
@@ -143,6 +144,9 @@ module lmt_core
   logic crc_pm_dec_ready;
   lmt_dec_t pm_crc_dec;
   logic crc_seq_abort;
+  logic crc_seq_verdict;
+  logic crc_seq_retry;
+  logic [FLIPS_W-1:0] pm_crc_flip_count;
   logic [L_MAX-1:0] pm_crc_slot_valid;
   logic [L_MAX-1:0][PM_W-1:0] pm_crc_pm;
   logic [L_MAX-1:0][SLOT_W-1:0] pm_crc_list_pos;
@@ -288,8 +292,11 @@ module lmt_core
     .seq_crc_end(seq_crc_end),
     .seq_crc_cycles(seq_crc_cycles),
     .crc_seq_abort(crc_seq_abort),
+    .crc_seq_verdict(crc_seq_verdict),
+    .crc_seq_retry(crc_seq_retry),
     .seq_dp_start(seq_dp_start),
     .seq_dp_prep(seq_dp_prep),
+    .seq_dp_attempt(seq_dp_attempt),
     .seq_dp_abort(seq_dp_abort),
     .seq_dp_step_valid_s0(seq_dp_step_valid_s0),
     .seq_dp_step_stage_s0(seq_dp_step_stage_s0),
@@ -375,6 +382,7 @@ module lmt_core
     .rst_n(rst_n),
     .seq_dp_start(seq_dp_start),
     .seq_dp_prep(seq_dp_prep),
+    .seq_dp_attempt(seq_dp_attempt),
     .psum_seq_msg_free(psum_seq_msg_free),
     .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
     .seq_dp_step_g_s1(seq_dp_step_g_s1),
@@ -406,6 +414,7 @@ module lmt_core
     .rst_n(rst_n),
     .seq_dp_start(seq_dp_start),
     .seq_dp_prep(seq_dp_prep),
+    .seq_dp_attempt(seq_dp_attempt),
     .seq_dp_abort(seq_dp_abort),
     .seq_dp_step_valid_s1(seq_dp_step_valid_s1),
     .seq_dp_step_last_s1(seq_dp_step_last_s1),
@@ -428,7 +437,8 @@ module lmt_core
     .pm_crc_dec(pm_crc_dec),
     .pm_crc_slot_valid(pm_crc_slot_valid),
     .pm_crc_pm(pm_crc_pm),
-    .pm_crc_list_pos(pm_crc_list_pos)
+    .pm_crc_list_pos(pm_crc_list_pos),
+    .pm_crc_flip_count(pm_crc_flip_count)
   );
 
   // result
@@ -441,6 +451,8 @@ module lmt_core
     .seq_crc_prep(seq_crc_prep),
     .seq_crc_end(seq_crc_end),
     .seq_crc_cycles(seq_crc_cycles),
+    .seq_dp_attempt(seq_dp_attempt),
+    .pm_crc_flip_count(pm_crc_flip_count),
     .pm_crc_dec_valid(pm_crc_dec_valid),
     .crc_pm_dec_ready(crc_pm_dec_ready),
     .pm_crc_dec(pm_crc_dec),
@@ -448,6 +460,8 @@ module lmt_core
     .crc_cols_rd_addr(crc_cols_rd_addr),
     .cols_crc_col(cols_crc_col),
     .crc_seq_abort(crc_seq_abort),
+    .crc_seq_verdict(crc_seq_verdict),
+    .crc_seq_retry(crc_seq_retry),
     .pm_crc_slot_valid(pm_crc_slot_valid),
     .pm_crc_pm(pm_crc_pm),
     .pm_crc_list_pos(pm_crc_list_pos),

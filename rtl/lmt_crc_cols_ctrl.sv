@@ -49,7 +49,7 @@ module lmt_crc_cols_ctrl
 );
 
   localparam int IL_ADDR_W = $clog2(CRC_IL_WORDS);
-  localparam int STEP_W = K_W - 3;
+  localparam int LFSR_STEP_W = K_W - 3;
   localparam int USER_W = 3;
   localparam logic [USER_W-1:0] USER_MAX = '1;
 
@@ -114,7 +114,7 @@ module lmt_crc_cols_ctrl
 
   // LFSR from the 24 ones, eight powers of x a cycle for K/8 + 1 cycles
   logic lfsr_active_q;
-  logic [STEP_W-1:0] step_q;
+  logic [LFSR_STEP_W-1:0] step_q;
   logic [CRC_MAX-1:0] lfsr_q;
   logic [LANES:0][CRC_MAX-1:0] power;
   logic lfsr_last;
@@ -129,7 +129,7 @@ module lmt_crc_cols_ctrl
     end
   end
 
-  assign lfsr_last = step_q == STEP_W'(table_k_q >> 3);
+  assign lfsr_last = step_q == LFSR_STEP_W'(table_k_q >> 3);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,7 +139,7 @@ module lmt_crc_cols_ctrl
       lfsr_active_q <= 1'b1;
       step_q <= '0;
     end else if (lfsr_active_q) begin
-      step_q <= step_q + STEP_W'(1);
+      step_q <= step_q + LFSR_STEP_W'(1);
       if (lfsr_last) begin
         lfsr_active_q <= 1'b0;
       end

@@ -8,7 +8,9 @@
 // zero exactly when the register is. A path has failed once a finished syndrome bit disagrees
 // with the mask. It stays in the list, and on the downlink with early_stop we abort the job when
 // every valid path has failed. At the end of a job we pick the CRC-aided winner and the PM gap in
-// two cycles and queue them, with the job's prep token, for the result writer.
+// two cycles and queue them, with the job's prep token, for the result writer. Each attempt ends
+// with a verdict to the sequencer, and a failed attempt of a job with retries left sends no final:
+// the job decodes again and only its last attempt is reported.
 module lmt_crc_unit
   import lmt_pkg::*;
   import lmt_tables_pkg::*;
@@ -19,10 +21,14 @@ module lmt_crc_unit
   input logic rst_n,
 
   // job start and end from the sequencer
-  input logic                  seq_crc_start,
-  input lmt_prep_t             seq_crc_prep,
-  input logic                  seq_crc_end,
-  input logic      [CYC_W-1:0] seq_crc_cycles,
+  input logic                    seq_crc_start,
+  input lmt_prep_t               seq_crc_prep,
+  input logic                    seq_crc_end,
+  input logic      [  CYC_W-1:0] seq_crc_cycles,
+  input logic      [FLIPS_W-1:0] seq_dp_attempt,
+
+  // retry candidates recorded by the PM unit
+  input logic [FLIPS_W-1:0] pm_crc_flip_count,
 
   // decisions of each forking leaf, and of a last rate-0 leaf
   input  logic     pm_crc_dec_valid,
@@ -36,6 +42,10 @@ module lmt_crc_unit
 
   // early termination
   output logic crc_seq_abort,
+
+  // verdict of each attempt
+  output logic crc_seq_verdict,
+  output logic crc_seq_retry,
 
   // path metrics and list order at the end of the job
   input logic [L_MAX-1:0]             pm_crc_slot_valid,
@@ -92,6 +102,9 @@ module lmt_crc_unit
   crc_state_e state_q;
   lmt_prep_t job_q;
   lmt_prep_t next_job_q;
+  logic [FLIPS_W-1:0] attempt_q;
+  logic [FLIPS_W-1:0] next_attempt_q;
+  logic [FLIPS_W-1:0] job_init_attempt;
   logic next_pending_q;
   logic aborted_q;
   logic early_stop_on;
@@ -149,6 +162,13 @@ module lmt_crc_unit
   logic unused_head_found;
   logic [PM_W:0] gap_wide;
   lmt_final_t final_choice;
+
+  // verdict
+  logic verdict_abort;
+  logic verdict_check;
+  logic attempt_failed;
+  logic attempts_left;
+  logic retry_q;
 
   // output queue
   crc_out_t out_data;
@@ -372,11 +392,13 @@ module lmt_crc_unit
   always_comb begin
     job_init = 1'b0;
     job_init_prep = seq_crc_prep;
+    job_init_attempt = seq_dp_attempt;
     if (seq_crc_start && (state_q == CRC_RUN || state_q == CRC_GAP)) begin
       job_init = 1'b1;
     end else if (next_pending_q && state_q == CRC_GAP) begin
       job_init = 1'b1;
       job_init_prep = next_job_q;
+      job_init_attempt = next_attempt_q;
     end
   end
 
@@ -417,9 +439,11 @@ module lmt_crc_unit
   always_ff @(posedge clk) begin
     if (job_init) begin
       job_q <= job_init_prep;
+      attempt_q <= job_init_attempt;
     end
     if (seq_crc_start) begin
       next_job_q <= seq_crc_prep;
+      next_attempt_q <= seq_dp_attempt;
     end
     if (seq_crc_end) begin
       end_valid_q <= pm_crc_slot_valid;
@@ -488,6 +512,7 @@ module lmt_crc_unit
     gap_wide = {1'b0, other_pm} - {1'b0, winner_pm_q};
     final_choice.cycles = end_cycles_q;
     final_choice.winner = winner_q;
+    final_choice.attempt = attempt_q;
     if (aborted_q) begin
       final_choice.status = RES_EARLY_TERM;
       final_choice.winner = '0;
@@ -507,9 +532,31 @@ module lmt_crc_unit
     end
   end
 
-  // result queue; it never fills, because each queued job still holds a
-  // message half that the result writer has not released
-  assign out_push = (state_q == CRC_GAP);
+  // Verdict. An early-terminated attempt is decided at its end, where the
+  // sequencer's RUN_END shows that the PM unit has nothing more in flight, and
+  // any other attempt once the winner search has run. Only a CRC mismatch or an
+  // early termination fails, whatever the PM gap.
+  assign verdict_abort   = seq_crc_end && aborted_q;
+  assign verdict_check   = (state_q == CRC_CHOOSE) && !aborted_q;
+  assign attempt_failed  = aborted_q || !winner_found;
+  assign attempts_left   = (attempt_q < job_q.job.flips) && (attempt_q < pm_crc_flip_count);
+  assign crc_seq_verdict = verdict_abort || verdict_check;
+  assign crc_seq_retry   = crc_seq_verdict && attempt_failed && attempts_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_q <= 1'b0;
+    end else if (crc_seq_retry) begin
+      retry_q <= 1'b1;
+    end else if (state_q == CRC_GAP) begin
+      retry_q <= 1'b0;
+    end
+  end
+
+  // Result queue. It never fills, because each queued job still holds a
+  // message half that the result writer has not released. An attempt that is
+  // followed by a retry queues nothing.
+  assign out_push = (state_q == CRC_GAP) && !retry_q;
   assign out_data = '{final_choice: final_choice, prep: job_q};
 
   lmt_fifo #(

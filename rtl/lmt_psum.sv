@@ -20,6 +20,7 @@ module lmt_psum
   // job start
   input logic seq_dp_start,
   input lmt_prep_t seq_dp_prep,
+  input logic [FLIPS_W-1:0] seq_dp_attempt,
   output logic [1:0] psum_seq_msg_free,
 
   // left partial sums for G steps
@@ -128,6 +129,7 @@ module lmt_psum
     .rst_n(rst_n),
     .seq_dp_start(seq_dp_start),
     .seq_dp_prep(seq_dp_prep),
+    .seq_dp_attempt(seq_dp_attempt),
     .psum_seq_msg_free(psum_seq_msg_free),
     .pm_dp_commit_valid(pm_dp_commit_valid),
     .pm_dp_commit_fork(pm_dp_commit_fork),

@@ -2,9 +2,11 @@
 //
 // Message rows and the slot log are double-buffered. A half is taken by a job
 // start and given back by the result writer, and it is free again once every
-// user has let go of it. A commit writes its leaf bits, aligned to their block,
-// into the half being decoded, and a fork step also appends one slot log entry.
-// The result writer reads an even and an odd entry a cycle.
+// user has let go of it. A retry starts again on the half its job holds and
+// rewrites it from the first leaf, without taking it a second time. A commit
+// writes its leaf bits, aligned to their block, into the half being decoded,
+// and a fork step also appends one slot log entry. The result writer reads an
+// even and an odd entry a cycle.
 module lmt_psum_log
   import lmt_pkg::*;
 #(
@@ -17,6 +19,7 @@ module lmt_psum_log
   // job start
   input logic seq_dp_start,
   input lmt_prep_t seq_dp_prep,
+  input logic [FLIPS_W-1:0] seq_dp_attempt,
   output logic [1:0] psum_seq_msg_free,
 
   // leaf commit
@@ -51,8 +54,17 @@ module lmt_psum_log
   logic msg_half_q;
   logic [1:0][USERS_W-1:0] users_q;
   logic [1:0][CNT_W-1:0] log_count_q;
+  logic [1:0] user_add;
+  logic [1:0] user_remove;
 
   // job state and message half users
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      user_add[h] = seq_dp_start && (seq_dp_attempt == '0) && (int'(seq_dp_prep.msg_half) == h);
+      user_remove[h] = rw_psum_msg_release && (int'(rw_psum_msg_release_half) == h);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       msg_half_q <= 1'b0;
@@ -60,10 +72,8 @@ module lmt_psum_log
       log_count_q <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
-        if ((seq_dp_start && (int'(seq_dp_prep.msg_half) == h))
-            != (rw_psum_msg_release && (int'(rw_psum_msg_release_half) == h))) begin
-          users_q[h] <= (seq_dp_start && (int'(seq_dp_prep.msg_half) == h)) ? users_q[h] + 1'b1
-                                                                            : users_q[h] - 1'b1;
+        if (user_add[h] != user_remove[h]) begin
+          users_q[h] <= user_add[h] ? users_q[h] + 1'b1 : users_q[h] - 1'b1;
         end
       end
       if (seq_dp_start) begin

@@ -112,6 +112,7 @@ module lmt_result_writer
       hdr_q.status <= crc_rw_final.status;
       hdr_q.pm_gap <= crc_rw_final.pm_gap;
       hdr_q.cycles <= crc_rw_final.cycles;
+      hdr_q.attempt <= crc_rw_final.attempt;
     end
   end
 

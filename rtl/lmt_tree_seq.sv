@@ -6,7 +6,9 @@
 // step above it and the F steps down to it, derived from the leaf's first bit
 // and size alone. A step issues one block a cycle (s0: RAM read, s1: PE and
 // write), and a block is stalled only for a macro conflict with the write of
-// the block ahead or when the PM unit holds.
+// the block ahead or when the PM unit holds. A job with retries left keeps its
+// halves after the last leaf until the CRC unit's verdict, and a failed attempt
+// restarts the same job from its first leaf.
 module lmt_tree_seq
   import lmt_pkg::*;
 #(
@@ -54,10 +56,13 @@ module lmt_tree_seq
   output logic seq_crc_end,
   output logic [CYC_W-1:0] seq_crc_cycles,
   input logic crc_seq_abort,
+  input logic crc_seq_verdict,
+  input logic crc_seq_retry,
 
   // job start and abort to the datapath
   output logic seq_dp_start,
   output lmt_prep_t seq_dp_prep,
+  output logic [FLIPS_W-1:0] seq_dp_attempt,
   output logic seq_dp_abort,
 
   // step issue
@@ -88,11 +93,13 @@ module lmt_tree_seq
   localparam int RAM_STAGE_MIN = 5;
   localparam int BLOCK_W = CHUNK_W;
 
-  typedef enum logic [1:0] {
-    RUN_IDLE  = 2'd0,
-    RUN_STEP  = 2'd1,
-    RUN_DRAIN = 2'd2,
-    RUN_END   = 2'd3
+  typedef enum logic [2:0] {
+    RUN_IDLE    = 3'd0,
+    RUN_STEP    = 3'd1,
+    RUN_DRAIN   = 3'd2,
+    RUN_END     = 3'd3,
+    RUN_VERDICT = 3'd4,
+    RUN_RETRY   = 3'd5
   } run_state_e;
 
   // schedule builder
@@ -202,15 +209,28 @@ module lmt_tree_seq
   logic [CYC_W-1:0] cycles_q;
   logic counting_q;
   logic issue;
+  logic [FLIPS_W-1:0] attempt_q;
+  logic job_retries;
+  logic verdict_wait;
+  logic job_done;
+  logic root_read_done;
 
   assign job_start = (run_state_q == RUN_IDLE) && sched_valid_q[run_half_q] && rr_seq_prep_valid
                      && psum_seq_msg_free[msg_half_q];
   assign seq_rr_prep_ready = job_start;
   assign seq_dp_abort = crc_seq_abort && ((run_state_q == RUN_STEP) || (run_state_q == RUN_DRAIN));
-  assign sched_release = (run_state_q == RUN_END);
+
+  // A job without retries ends at RUN_END as it always has. One with retries
+  // keeps its halves until a verdict that asks for no retry.
+  assign job_retries = (job_prep_q.job.flips != '0);
+  assign verdict_wait = job_retries && ((run_state_q == RUN_END) || (run_state_q == RUN_VERDICT));
+  assign job_done = ((run_state_q == RUN_END) && !job_retries)
+                    || (verdict_wait && crc_seq_verdict && !crc_seq_retry);
+  assign sched_release = job_done;
 
   assign seq_dp_start = start_q;
   assign seq_dp_prep = job_prep_q;
+  assign seq_dp_attempt = attempt_q;
   assign seq_crc_start = start_q;
   assign seq_crc_prep = job_prep_q;
   assign seq_crc_end = (run_state_q == RUN_END);
@@ -225,14 +245,20 @@ module lmt_tree_seq
       msg_half_q <= 1'b0;
       run_half_q <= 1'b0;
       start_q <= 1'b0;
+      attempt_q <= '0;
     end else begin
-      start_q <= job_start;
+      start_q <= job_start || (run_state_q == RUN_RETRY);
+      if (job_done) begin
+        msg_half_q <= !msg_half_q;
+        run_half_q <= !run_half_q;
+      end
       case (run_state_q)
         RUN_IDLE: begin
           if (job_start) begin
             job_prep_q <= sched_prep_q[run_half_q];
             job_prep_q.ch_half <= rr_seq_prep.ch_half;
             job_prep_q.msg_half <= msg_half_q;
+            attempt_q <= '0;
             run_state_q <= RUN_STEP;
           end
         end
@@ -246,10 +272,19 @@ module lmt_tree_seq
             run_state_q <= RUN_END;
           end
         end
-        RUN_END: begin
-          msg_half_q  <= !msg_half_q;
-          run_half_q  <= !run_half_q;
-          run_state_q <= RUN_IDLE;
+        RUN_END, RUN_VERDICT: begin
+          if (!job_retries || (crc_seq_verdict && !crc_seq_retry)) begin
+            run_state_q <= RUN_IDLE;
+          end else if (crc_seq_verdict) begin
+            run_state_q <= RUN_RETRY;
+          end else begin
+            run_state_q <= RUN_VERDICT;
+          end
+        end
+        // the same job again, on the halves it holds
+        RUN_RETRY: begin
+          attempt_q   <= attempt_q + 1'b1;
+          run_state_q <= RUN_STEP;
         end
         default: begin
           run_state_q <= RUN_IDLE;
@@ -259,14 +294,17 @@ module lmt_tree_seq
   end
 
   // Decode cycles from the first step to the end of the last leaf, which
-  // includes its fork steps in the PM unit.
+  // includes its fork steps in the PM unit. A retry adds its own decode
+  // cycles to the job's count, from its first step on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycles_q   <= '0;
       counting_q <= 1'b0;
     end else begin
       if (start_q) begin
-        cycles_q   <= '0;
+        if (attempt_q == '0) begin
+          cycles_q <= '0;
+        end
         counting_q <= 1'b0;
       end else if ((run_state_q == RUN_STEP) || (run_state_q == RUN_DRAIN)) begin
         if (issue) begin
@@ -279,7 +317,11 @@ module lmt_tree_seq
     end
   end
 
-  // channel half, released after the last read of the root
+  // Channel half, released after the last read of the root. A job with
+  // retries reads it again, so it holds the half until its verdict.
+  assign root_read_done = seq_dp_step_valid_s1 && seq_dp_step_g_s1 && seq_dp_step_last_s1
+                          && (seq_dp_step_stage_s1 == job_prep_q.code.n_log2);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ch_held_q <= 1'b0;
@@ -289,8 +331,7 @@ module lmt_tree_seq
       if (start_q) begin
         ch_held_q <= 1'b1;
       end else if (ch_held_q) begin
-        if ((seq_dp_step_valid_s1 && seq_dp_step_g_s1 && seq_dp_step_last_s1
-             && (seq_dp_step_stage_s1 == job_prep_q.code.n_log2)) || (run_state_q == RUN_END)) begin
+        if ((root_read_done && !job_retries) || job_done) begin
           ch_held_q <= 1'b0;
           ch_release_q <= 1'b1;
         end

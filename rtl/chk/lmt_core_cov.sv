@@ -1,4 +1,4 @@
-// Cover points of the decoder core: codes, leaves, outcomes and stalls
+// Cover points of the decoder core: codes, leaves, outcomes, retries and stalls
 module lmt_core_cov
   import lmt_pkg::*;
 (
@@ -35,11 +35,17 @@ module lmt_core_cov
   input logic fe_core_res_ready,
   input logic [LANES-1:0] rr_ch_wr_en,
   input logic [BUF_BANKS-1:0] core_buf_rd_en,
-  input logic [1:0] seq_run_state,
+  input logic [2:0] seq_run_state,
   input logic pm_running,
   input logic [1:0] rw_state,
   input logic rw_cmp_fire,
-  input logic rw_frz_pop
+  input logic rw_frz_pop,
+  input logic [FLIPS_W-1:0] seq_dp_attempt,
+  input logic crc_seq_retry,
+  input logic [FLIPS_W-1:0] final_attempt,
+  input logic [FLIPS_W-1:0] final_flips,
+  input logic next_build_busy,
+  input logic retry_first_step
 );
 
   // Covers start at the first reset, because state before it is random, and
@@ -272,6 +278,48 @@ module lmt_core_cov
   c_compact_split_word :
   cover property (rw_cmp_fire && !rw_frz_pop);
 
+  // Retries. A failed final of a job with flips at attempt 0 means that no
+  // retry was possible, because the job had no candidates.
+  logic final_failed;
+  logic retry_decoding;
+
+  assign final_failed   = final_fire && (final_status != RES_CRC_OK);
+  assign retry_decoding = decoding_q && (seq_dp_attempt != '0);
+
+  c_retry_pass_attempt_1 :
+  cover property (final_fire && final_status == RES_CRC_OK && final_attempt == 1);
+  c_retry_pass_attempt_late :
+  cover property (final_fire && final_status == RES_CRC_OK && final_attempt >= 2);
+  c_retry_all_failed :
+  cover property (final_failed && final_attempt != 0);
+  c_retry_all_failed_flips_left :
+  cover property (final_failed && final_attempt != 0 && final_attempt < final_flips);
+  c_retry_no_candidates :
+  cover property (final_failed && final_flips != 0 && final_attempt == 0);
+
+  // only an early-terminated attempt is decided in its end cycle
+  c_retry_after_early_term :
+  cover property (crc_seq_retry && seq_crc_end);
+
+  // a retry beside the next job's preparation and the previous job's traceback
+  c_retry_during_prep :
+  cover property (retry_decoding && ((rr_ch_wr_en != '0) || next_build_busy));
+  c_retry_during_traceback :
+  cover property (retry_decoding && (rw_state != '0));
+
+  c_retry_l1 :
+  cover property (seq_dp_start && seq_dp_attempt != 0 && list_log2 == 0);
+  c_retry_l2 :
+  cover property (seq_dp_start && seq_dp_attempt != 0 && list_log2 == 1);
+  c_retry_l4 :
+  cover property (seq_dp_start && seq_dp_attempt != 0 && list_log2 == 2);
+  c_retry_l8 :
+  cover property (seq_dp_start && seq_dp_attempt != 0 && list_log2 == 3);
+
+  // the retry's first step, which the sequencer checker bounds
+  c_retry_first_step :
+  cover property (retry_first_step);
+
   // resets while a unit of the core is busy
   logic crc_busy_q;
 
@@ -341,6 +389,12 @@ bind lmt_core lmt_core_cov u_core_cov (
   .pm_running(u_pm_unit.running_q),
   .rw_state(u_result_writer.state_q),
   .rw_cmp_fire(u_result_writer.u_compact.cmp_fire),
-  .rw_frz_pop(u_result_writer.u_compact.frz_pop)
+  .rw_frz_pop(u_result_writer.u_compact.frz_pop),
+  .seq_dp_attempt(seq_dp_attempt),
+  .crc_seq_retry(crc_seq_retry),
+  .final_attempt(crc_rw_final.attempt),
+  .final_flips(crc_rw_prep.job.flips),
+  .next_build_busy(u_tree_seq.build_busy && (u_tree_seq.build_half_q != u_tree_seq.run_half_q)),
+  .retry_first_step(u_tree_seq.u_lmt_tree_seq_chk.retry_first_step)
 );
 

@@ -38,7 +38,13 @@ module lmt_crc_unit_chk
   input logic [CHUNK_W-1:0]              chunk_q,
   input logic [  L_MAX-1:0]              ap_slot_valid_q,
   input logic                            out_push,
-  input logic                            out_in_ready
+  input logic                            out_in_ready,
+
+  input logic               crc_seq_verdict,
+  input logic               crc_seq_retry,
+  input logic [FLIPS_W-1:0] attempt_q,
+  input logic [FLIPS_W-1:0] job_flips,
+  input logic [FLIPS_W-1:0] pm_crc_flip_count
 );
 
   // assertions start at the first reset, because state before it is random
@@ -122,6 +128,46 @@ module lmt_crc_unit_chk
       ap_slot_valid_q
   ) & ~slot_failed) == '0);
 
+  // Verdicts. Every attempt is decided once, after its end: an early
+  // termination in the end cycle itself, since no abort comes later, and
+  // any other attempt before the unit runs again.
+  logic ended_q;
+  logic final_due_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ended_q <= 1'b0;
+      final_due_q <= 1'b0;
+    end else begin
+      if (seq_crc_end && !crc_seq_verdict) begin
+        ended_q <= 1'b1;
+      end else if (crc_seq_verdict) begin
+        ended_q <= 1'b0;
+      end
+      if (crc_seq_verdict && !crc_seq_retry) begin
+        final_due_q <= 1'b1;
+      end else if (out_push) begin
+        final_due_q <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) state_q != STATE_RUN |-> !crc_seq_abort);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    crc_seq_verdict |-> (seq_crc_end && aborted_q) || (ended_q && !aborted_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ended_q |-> state_q != STATE_RUN);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) seq_crc_end |-> !ended_q);
+
+  // a retry only for a failed attempt with attempts and candidates left
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    crc_seq_retry |-> crc_seq_verdict && (attempt_q < job_flips) && (attempt_q < pm_crc_flip_count));
+
+  // one final for each attempt that ends its job, none for one that is retried
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_push |-> final_due_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_verdict |-> !final_due_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    crc_rw_final_valid |-> crc_rw_final.attempt <= crc_rw_prep.job.flips);
+
   // the final queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) out_push |-> out_in_ready);
 
@@ -164,5 +210,10 @@ bind lmt_crc_unit lmt_crc_unit_chk #(
   .chunk_q           (chunk_q),
   .ap_slot_valid_q   (ap_slot_valid_q),
   .out_push          (out_push),
-  .out_in_ready      (out_in_ready)
+  .out_in_ready      (out_in_ready),
+  .crc_seq_verdict   (crc_seq_verdict),
+  .crc_seq_retry     (crc_seq_retry),
+  .attempt_q         (attempt_q),
+  .job_flips         (job_q.job.flips),
+  .pm_crc_flip_count (pm_crc_flip_count)
 );

@@ -8,6 +8,7 @@ module lmt_psum_chk
   input logic rst_n,
   input logic seq_dp_start,
   input logic seq_dp_msg_half,
+  input logic [FLIPS_W-1:0] seq_dp_attempt,
   input logic [1:0][1:0] users_q,
   input logic msg_half_q,
   input logic pm_dp_commit_valid,
@@ -42,7 +43,7 @@ module lmt_psum_chk
 
   // a half is taken only when it has no users, and released only when held
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    seq_dp_start |-> users_q[seq_dp_msg_half] == '0);
+    seq_dp_start && (seq_dp_attempt == '0) |-> users_q[seq_dp_msg_half] == '0);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rw_psum_msg_release |-> users_q[rw_psum_msg_release_half] != '0);
 
@@ -76,6 +77,12 @@ module lmt_psum_chk
 
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     pm_dp_commit_valid |-> !released_q[msg_half_q]);
+
+  // a retry starts again only on the half that its own job holds and has not released
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    seq_dp_start && (seq_dp_attempt != '0)
+    |-> (users_q[seq_dp_msg_half] == 2'd1) && (msg_half_q == seq_dp_msg_half) && !released_q[seq_dp_msg_half]
+        && !(rw_psum_msg_release && (rw_psum_msg_release_half == seq_dp_msg_half)));
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     users_q[0] <= 2'd1 && users_q[1] <= 2'd1);
 
@@ -141,6 +148,7 @@ bind lmt_psum lmt_psum_chk #(
   .rst_n(rst_n),
   .seq_dp_start(seq_dp_start),
   .seq_dp_msg_half(seq_dp_prep.msg_half),
+  .seq_dp_attempt(seq_dp_attempt),
   .users_q(u_log.users_q),
   .msg_half_q(u_log.msg_half_q),
   .pm_dp_commit_valid(pm_dp_commit_valid),

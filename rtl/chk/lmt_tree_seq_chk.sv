@@ -38,7 +38,17 @@ module lmt_tree_seq_chk
   input logic next_sched_valid,
   input logic [CNT_W-1:0] next_sched_count,
   input logic next_sched_building,
-  input logic next_msg_free
+  input logic next_msg_free,
+  input logic [FLIPS_W-1:0] seq_dp_attempt,
+  input logic [FLIPS_W-1:0] job_flips,
+  input logic start_q,
+  input logic verdict_wait,
+  input logic waiting_retry,
+  input logic job_decoding,
+  input logic job_done,
+  input logic run_sched_valid,
+  input logic crc_seq_verdict,
+  input logic crc_seq_retry
 );
 
   // assertions start at the first reset, because state before it is random
@@ -174,6 +184,91 @@ module lmt_tree_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     drop_open_q && drop_ready_q && !drop_first_step |-> drop_age_q < DROP_AGE_W'(DROP_BOUND));
 
+  // Attempts
+  //
+  // A retry follows only a verdict that asks for one, with the next attempt
+  // number, and a job never runs more attempts than its flips.
+  logic retry_due_q;
+  logic [FLIPS_W-1:0] last_attempt_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_due_q <= 1'b0;
+      last_attempt_q <= '0;
+    end else begin
+      if (crc_seq_retry) begin
+        retry_due_q <= 1'b1;
+      end else if (seq_dp_start) begin
+        retry_due_q <= 1'b0;
+      end
+      if (seq_dp_start) begin
+        last_attempt_q <= seq_dp_attempt;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    seq_dp_start |-> seq_dp_attempt <= job_flips && seq_dp_attempt <= FLIPS_W'(FLIPS_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    seq_dp_start |-> (seq_dp_attempt != '0) == retry_due_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    seq_dp_start && (seq_dp_attempt != '0) |-> seq_dp_attempt == last_attempt_q + 1'b1);
+
+  // a job with flips waits for its verdict, and only such a job is told to retry
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) waiting_retry |-> job_flips != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_retry |-> crc_seq_verdict);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) crc_seq_retry |-> verdict_wait);
+
+  // A job with flips holds its channel half and its schedule half from its
+  // first start to its verdict, and gives them back only at a final verdict.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    job_decoding && (job_flips != '0) && !start_q |-> ch_held_q && run_sched_valid && !seq_rr_ch_release);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    job_done && (job_flips != '0) |-> crc_seq_verdict && !crc_seq_retry);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    seq_rr_ch_release && (job_flips != '0) |-> $past(
+      job_done
+  ));
+
+  // Retry start bound
+  //
+  // The retry's first decode step comes at most eight cycles after the verdict
+  // that asked for it. Its shortest path is six: retry state, start, two cycles
+  // of schedule read, leaf load and issue.
+  localparam int RETRY_BOUND = 8;
+
+  logic retry_open_q;
+  logic retry_started_q;
+  logic [DROP_AGE_W-1:0] retry_age_q;
+  logic retry_first_step;
+
+  assign retry_first_step = retry_open_q && (retry_started_q || seq_dp_start) && seq_dp_step_valid_s0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retry_open_q <= 1'b0;
+      retry_started_q <= 1'b0;
+      retry_age_q <= '0;
+    end else if (crc_seq_retry) begin
+      retry_open_q <= 1'b1;
+      retry_started_q <= 1'b0;
+      retry_age_q <= DROP_AGE_W'(1);
+    end else if (retry_open_q) begin
+      if (retry_first_step) begin
+        retry_open_q <= 1'b0;
+      end
+      if (seq_dp_start) begin
+        retry_started_q <= 1'b1;
+      end
+      if (retry_age_q != '1) begin
+        retry_age_q <= retry_age_q + 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    retry_open_q && !retry_first_step |-> retry_age_q < DROP_AGE_W'(RETRY_BOUND));
+
 `ifdef LMT_DROP_LOG
   // one line per drop with the conditions at the drop, for +define+LMT_DROP_LOG
   logic drop_llr_q;
@@ -241,5 +336,15 @@ bind lmt_tree_seq lmt_tree_seq_chk #(
   .next_sched_valid(sched_valid_q[!run_half_q]),
   .next_sched_count(sched_count_q[!run_half_q]),
   .next_sched_building(build_busy && (build_half_q != run_half_q)),
-  .next_msg_free(psum_seq_msg_free[!msg_half_q])
+  .next_msg_free(psum_seq_msg_free[!msg_half_q]),
+  .seq_dp_attempt(seq_dp_attempt),
+  .job_flips(job_prep_q.job.flips),
+  .start_q(start_q),
+  .verdict_wait(verdict_wait),
+  .waiting_retry(run_state_q == RUN_VERDICT || run_state_q == RUN_RETRY),
+  .job_decoding(run_state_q != RUN_IDLE),
+  .job_done(job_done),
+  .run_sched_valid(sched_valid_q[run_half_q]),
+  .crc_seq_verdict(crc_seq_verdict),
+  .crc_seq_retry(crc_seq_retry)
 );

@@ -44,7 +44,7 @@ construct.N_MAX_LOG["ul"] = N_MAX_LOG
 # field name and width, most significant first, as declared in lmt_pkg
 JOB = [("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("e", 14), ("llr_base", 13),
        ("crc", 2), ("crc_ilv", 1), ("rnti", 16), ("list_log2", 2), ("early_stop", 1),
-       ("pm_gap_min", 10), ("bit_ilv", 1), ("share_llr", 1)]
+       ("pm_gap_min", 10), ("bit_ilv", 1), ("share_llr", 1), ("flips", 4)]
 CODE = [("n_log2", 4), ("mode", 2), ("fill", 11), ("crc_init", 24), ("crc_mask", 24),
         ("a_len", 10)]
 PREP = [("job", JOB), ("code", CODE), ("tbl_half", 1), ("ch_half", 1), ("msg_half", 1)]

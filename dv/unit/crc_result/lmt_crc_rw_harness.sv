@@ -12,6 +12,8 @@ module lmt_crc_rw_harness
     input lmt_prep_t             seq_crc_prep,
     input logic                  seq_crc_end,
     input logic      [CYC_W-1:0] seq_crc_cycles,
+    input logic    [FLIPS_W-1:0] seq_dp_attempt,
+    input logic    [FLIPS_W-1:0] pm_crc_flip_count,
 
     input  logic     pm_crc_dec_valid,
     output logic     crc_pm_dec_ready,
@@ -22,6 +24,8 @@ module lmt_crc_rw_harness
     input  lmt_crc_col_t [LANES-1:0] cols_crc_col,
 
     output logic crc_seq_abort,
+    output logic crc_seq_verdict,
+    output logic crc_seq_retry,
 
     input logic [L_MAX-1:0]             pm_crc_slot_valid,
     input logic [L_MAX-1:0][  PM_W-1:0] pm_crc_pm,
@@ -75,6 +79,8 @@ module lmt_crc_rw_harness
       .seq_crc_prep      (seq_crc_prep),
       .seq_crc_end       (seq_crc_end),
       .seq_crc_cycles    (seq_crc_cycles),
+      .seq_dp_attempt    (seq_dp_attempt),
+      .pm_crc_flip_count (pm_crc_flip_count),
       .pm_crc_dec_valid  (pm_crc_dec_valid),
       .crc_pm_dec_ready  (crc_pm_dec_ready),
       .pm_crc_dec        (pm_crc_dec),
@@ -82,6 +88,8 @@ module lmt_crc_rw_harness
       .crc_cols_rd_addr  (crc_cols_rd_addr),
       .cols_crc_col      (cols_crc_col),
       .crc_seq_abort     (crc_seq_abort),
+      .crc_seq_verdict   (crc_seq_verdict),
+      .crc_seq_retry     (crc_seq_retry),
       .pm_crc_slot_valid (pm_crc_slot_valid),
       .pm_crc_pm         (pm_crc_pm),
       .pm_crc_list_pos   (pm_crc_list_pos),

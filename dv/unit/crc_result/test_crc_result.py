@@ -45,7 +45,7 @@ DEC = [
 ]
 HDR = [
     ("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("a_len", 10), ("status", 2),
-    ("pm_gap", 10), ("cycles", 16),
+    ("pm_gap", 10), ("cycles", 16), ("attempt", 4),
 ]
 
 
@@ -276,7 +276,8 @@ class Job:
         }
         self.cycles = rng.randrange(1 << 16)
         self.hdr = {"id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": k_size,
-                    "a_len": a_size, "status": status, "pm_gap": gap, "cycles": self.cycles}
+                    "a_len": a_size, "status": status, "pm_gap": gap, "cycles": self.cycles, "attempt": 0}
+        self.flip_count = 0
 
 
 class ModelJob:
@@ -393,7 +394,16 @@ class ModelJob:
         self.cycles = rng.randrange(1 << 16)
         self.hdr = {"id": seq % 16, "tag": seq % 256, "cand": seq % 64, "k": k_size,
                     "a_len": a_size, "status": result.status, "pm_gap": result.pm_gap,
-                    "cycles": self.cycles}
+                    "cycles": self.cycles, "attempt": 0}
+        self.flip_count = 0
+
+
+def set_retries(job, flips, flip_count):
+    """Gives a job its flips and the PM unit's candidate count. Every attempt of the bench repeats
+    the same decisions, so a failing job fails each attempt and ends after min(flips, count) retries."""
+    job.prep["job"]["flips"] = flips
+    job.flip_count = flip_count
+    job.hdr["attempt"] = min(flips, flip_count) if job.hdr["status"] != RES_OK else 0
 
 
 class Bench:
@@ -428,6 +438,10 @@ class Bench:
         self.dec_hold = False
         self.res_ready = False
         self.final_cycles = deque()
+        # attempt of the current job, and the verdicts still to come: job, end cycle, retry
+        self.attempt = 0
+        self.expect_verdicts = deque()
+        self.verdicts = {"retry": 0, "retry_early": 0, "final": 0}
 
     @staticmethod
     def table_column(job, index):
@@ -528,6 +542,24 @@ class Bench:
         dut.seq_crc_start.value = 0
         dut.seq_crc_end.value = 0
         dut.pm_crc_dec_valid.value = 0
+        if self.phase == "verdict":
+            return
+        if self.phase == "retry":
+            self.wait -= 1
+            if self.wait > 0:
+                return
+            job = self.current
+            self.attempt += 1
+            # the attempt takes the same decisions again
+            self.accept_cycle = {key: cycle for key, cycle in self.accept_cycle.items() if key[0] != job.seq}
+            if job.aborted:
+                self.expect_aborts.append(job)
+            dut.seq_crc_start.value = 1
+            dut.seq_crc_prep.value = fields.pack(fields.PREP, job.prep)
+            dut.seq_dp_attempt.value = self.attempt
+            self.phase = "decs"
+            self.dec_index = 0
+            return
         if self.phase == "next":
             if not self.jobs:
                 return
@@ -550,8 +582,11 @@ class Bench:
             if job.aborted:
                 self.expect_aborts.append(job)
             self.expect_records.append(job)
+            self.attempt = 0
             dut.seq_crc_start.value = 1
             dut.seq_crc_prep.value = fields.pack(fields.PREP, job.prep)
+            dut.seq_dp_attempt.value = 0
+            dut.pm_crc_flip_count.value = job.flip_count
             self.phase = "decs"
             self.dec_index = 0
             self.tail = 2 if job.aborted else 0
@@ -576,10 +611,39 @@ class Bench:
                 dut.pm_crc_slot_valid.value = job.slot_valid
                 dut.pm_crc_pm.value = join(job.pm, 10)
                 dut.pm_crc_list_pos.value = join(job.list_pos, 3)
-                self.phase = "next"
+                # A job with flips waits for its verdict, as the sequencer does, and the
+                # verdict comes in the end cycle after an early termination and two
+                # cycles later otherwise.
+                retry = self.attempt < job.hdr["attempt"]
+                self.expect_verdicts.append((job, self.cycle + (0 if job.aborted else 2), retry))
+                self.phase = "verdict" if job.prep["job"].get("flips", 0) else "next"
 
     def sample_outputs(self):
         dut = self.dut
+        if int(dut.crc_seq_verdict.value):
+            retry = int(dut.crc_seq_retry.value)
+            if not self.expect_verdicts:
+                self.errors.append(f"cycle {self.cycle}: verdict with no attempt ended")
+            else:
+                job, cycle, expect_retry = self.expect_verdicts.popleft()
+                if self.cycle != cycle or retry != expect_retry:
+                    self.errors.append(f"cycle {self.cycle}: verdict of job {job.seq} attempt {self.attempt} with "
+                                       f"retry {retry}, expected at cycle {cycle} with retry {int(expect_retry)}")
+                if self.phase == "verdict" and job is self.current:
+                    self.phase = "retry" if retry else "next"
+                    # the sequencer starts a retry two cycles after the verdict, and the
+                    # bench also tries one and three to meet the unit's end states
+                    self.wait = self.rng.choice([1, 2, 2, 3])
+                if retry:
+                    self.verdicts["retry_early" if job.aborted else "retry"] += 1
+                else:
+                    self.verdicts["final"] += 1
+        elif int(dut.crc_seq_retry.value):
+            self.errors.append(f"cycle {self.cycle}: retry without a verdict")
+        for job, cycle, _ in self.expect_verdicts:
+            if self.cycle > cycle:
+                self.errors.append(f"cycle {self.cycle}: no verdict for job {job.seq} at cycle {cycle}")
+                break
         if int(dut.crc_rw_final_valid.value) and int(dut.rw_crc_final_ready.value):
             self.final_cycles.append(self.cycle)
         if self.phase == "decs" and self.dec_hold and int(dut.crc_pm_dec_ready.value):
@@ -644,6 +708,7 @@ class Bench:
             assert self.cycle < max_cycles, f"{self.records} of {total} records after {self.cycle} cycles"
             assert not self.errors, "\n".join(self.errors[:6])
         assert not self.expect_aborts, f"{len(self.expect_aborts)} aborts never came"
+        assert not self.expect_verdicts, f"{len(self.expect_verdicts)} verdicts never came"
         assert self.tables == [None, None] and self.msg == [None, None], "a half was never released"
         assert not self.cols_users, f"{len(self.cols_users)} column table users never released"
 
@@ -653,7 +718,7 @@ async def start(dut):
     for name in ("seq_crc_start", "seq_crc_end", "pm_crc_dec_valid", "cols_crc_col",
                  "psum_rw_log", "psum_rw_log_count", "psum_rw_blk_bits", "ctor_rw_frz_data", "cols_rw_pay",
                  "fe_core_res_ready", "seq_crc_prep", "pm_crc_dec", "seq_crc_cycles",
-                 "pm_crc_slot_valid", "pm_crc_pm", "pm_crc_list_pos"):
+                 "pm_crc_slot_valid", "pm_crc_pm", "pm_crc_list_pos", "seq_dp_attempt", "pm_crc_flip_count"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)
@@ -773,6 +838,39 @@ async def model_lists(dut):
                   f"gaps of hits: {sorted(gaps)}")
     assert complete, "a status was not covered"
     assert any(gap < PM_MAX for gap in gaps), "no hit with a finite PM gap"
+
+
+@cocotb.test()
+async def retries(dut):
+    """Jobs with flips: a failed or early-terminated attempt is retried while attempts and candidates
+    last, with no final in between, and the record carries the last attempt. Jobs without flips and
+    passing jobs go between them."""
+    await start(dut)
+    rng = random.Random(17)
+    jobs = []
+    for seq in range(48):
+        if LINK == "dl":
+            k_size, e_size = rng.choice([(64, 108), (64, 432), (100, 864), (40, 108)])
+        else:
+            k_size, e_size = rng.choice([(18, 32), (40, 200), (120, 1600), (512, 1060)])
+        list_size = rng.choice([1, 2, 4, 8])
+        flip = rng.randrange(k_size) if rng.random() < 0.7 else -1
+        quiet = rng.random() < 0.3
+        job = Job(seq, rng, LINK, k_size, e_size, list_size, rng.random() < 0.6, flip,
+                  herd=quiet, noise=0.0 if quiet else 0.15, synthetic=list_size > 1)
+        if seq % 6 != 5:
+            set_retries(job, rng.choice([1, 2, 3, 8]), rng.choice([0, 1, 2, 5, 8]))
+        jobs.append(job)
+    bench = Bench(dut, rng, jobs, ready_rate=0.6, dec_rate=0.9)
+    await bench.run(len(jobs), 800_000)
+    attempts = [job.hdr["attempt"] for job in jobs]
+    dut._log.info(f"verdicts {bench.verdicts}, last attempts {attempts}")
+    assert bench.verdicts["retry"] and bench.verdicts["final"], "no retry after a CRC failure"
+    assert any(job.hdr["status"] == RES_OK and job.prep["job"].get("flips") for job in jobs), "no pass with flips"
+    assert any(job.hdr["status"] != RES_OK and job.prep["job"].get("flips") and not job.flip_count
+               for job in jobs), "no failed job without candidates"
+    if LINK == "dl":
+        assert bench.verdicts["retry_early"], "no retry after early termination"
 
 
 @cocotb.test()

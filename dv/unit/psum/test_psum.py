@@ -81,7 +81,8 @@ class Codeword:
 async def start(dut):
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     for name in ("seq_dp_start", "seq_dp_step_valid_s1", "seq_dp_step_g_s1", "pm_dp_commit_valid",
-                 "pm_dp_commit_fork", "rw_psum_log_rd_en", "rw_psum_blk_rd_en", "rw_psum_msg_release"):
+                 "pm_dp_commit_fork", "rw_psum_log_rd_en", "rw_psum_blk_rd_en", "rw_psum_msg_release",
+                 "seq_dp_attempt"):
         getattr(dut, name).value = 0
     dut.rst_n.value = 0
     await ClockCycles(dut.clk, 3)

@@ -4,7 +4,7 @@
 JOB = [
     ("id", 4), ("tag", 8), ("cand", 6), ("k", 10), ("e", 14), ("llr_base", 13),
     ("crc", 2), ("crc_ilv", 1), ("rnti", 16), ("list_log2", 2), ("early_stop", 1),
-    ("pm_gap_min", 10), ("bit_ilv", 1), ("share_llr", 1),
+    ("pm_gap_min", 10), ("bit_ilv", 1), ("share_llr", 1), ("flips", 4),
 ]
 CODE = [
     ("n_log2", 4), ("mode", 2), ("fill", 11), ("crc_init", 24), ("crc_mask", 24),

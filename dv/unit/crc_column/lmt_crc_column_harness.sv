@@ -40,6 +40,12 @@ module lmt_crc_column_harness
 
   logic [K_W-1:0] crc_cols_rd_addr;
   lmt_crc_col_t [LANES-1:0] cols_crc_col;
+  logic crc_seq_verdict;
+  logic crc_seq_retry;
+  logic unused_verdict;
+
+  // every job is a single attempt here
+  assign unused_verdict = ^{crc_seq_verdict, crc_seq_retry};
 
   lmt_crc_unit #(
     .CRC_ILV(CRC_ILV)
@@ -50,6 +56,8 @@ module lmt_crc_column_harness
     .seq_crc_prep      (seq_crc_prep),
     .seq_crc_end       (seq_crc_end),
     .seq_crc_cycles    (seq_crc_cycles),
+    .seq_dp_attempt    ('0),
+    .pm_crc_flip_count ('0),
     .pm_crc_dec_valid  (pm_crc_dec_valid),
     .crc_pm_dec_ready  (crc_pm_dec_ready),
     .pm_crc_dec        (pm_crc_dec),
@@ -57,6 +65,8 @@ module lmt_crc_column_harness
     .crc_cols_rd_addr  (crc_cols_rd_addr),
     .cols_crc_col      (cols_crc_col),
     .crc_seq_abort     (crc_seq_abort),
+    .crc_seq_verdict   (crc_seq_verdict),
+    .crc_seq_retry     (crc_seq_retry),
     .pm_crc_slot_valid (pm_crc_slot_valid),
     .pm_crc_pm         (pm_crc_pm),
     .pm_crc_list_pos   (pm_crc_list_pos),

@@ -37,7 +37,7 @@ DEC = [
     ("slot_valid", L_MAX), ("src_slot", 3 * L_MAX), ("bits", LEAF_MAX * L_MAX),
     ("info_mask", LEAF_MAX), ("first_info", 10), ("first_bit", 10), ("last", 1),
 ]
-FINAL = [("status", 2), ("winner", 3), ("pm_gap", 10), ("cycles", 16)]
+FINAL = [("status", 2), ("winner", 3), ("pm_gap", 10), ("cycles", 16), ("attempt", 4)]
 COL_W = CRC_MAX + 1 + 5
 
 
@@ -153,9 +153,9 @@ class Job:
             winner = min(matches, key=lambda s: (self.pm[s], self.list_pos[s]))
             others = [self.pm[s] for s in live if s != winner]
             gap = PM_MAX if not others else max(0, min(others) - self.pm[winner])
-            self.final = {"status": RES_OK, "winner": winner, "pm_gap": gap, "cycles": self.cycles}
+            self.final = {"status": RES_OK, "winner": winner, "pm_gap": gap, "cycles": self.cycles, "attempt": 0}
         else:
-            self.final = {"status": RES_FAIL, "winner": order[0], "pm_gap": 0, "cycles": self.cycles}
+            self.final = {"status": RES_FAIL, "winner": order[0], "pm_gap": 0, "cycles": self.cycles, "attempt": 0}
         self.prep = fields.pack(fields.PREP, {
             "job": {"id": seq % 16, "tag": seq % 256, "k": k_size, "crc": CRC_CODE[length],
                     "crc_ilv": crc_ilv, "list_log2": list_size.bit_length() - 1},

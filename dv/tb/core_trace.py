@@ -891,10 +891,10 @@ class TopTrace:
             if llrs is None:
                 return self._skip(entry, f"its LLR fetch failed and {reason}", token)
             code = result.code
-            retry = {"flips": token["flips"]} if token["flips"] else {}
             result = job_model.run("ul", code.k_size, code.e_size, code.crc_length, llrs,
                                    list_size=1 << token["list_log2"], early_stop=False, mask=0,
-                                   leaves=self.leaves, ilv=bool(token["bit_ilv"]), trace=True, **retry)
+                                   leaves=self.leaves, ilv=bool(token["bit_ilv"]), trace=True,
+                                   flips=token["flips"])
             self.counts["from the buffer"] += 1
         item = TraceJob(result, 1 << token["list_log2"], self.leaves, label=entry.label + self._core_name(core))
         item.flips = token["flips"]

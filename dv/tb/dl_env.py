@@ -128,9 +128,8 @@ class DlEnv(TopEnv):
         word = put_field(config.list_size.bit_length() - 1, REGS.LMT_DL_CFG_LIST_LOG2_MASK)
         word |= REGS.LMT_DL_CFG_EARLY_STOP if config.early_stop else 0
         word |= put_field(config.pm_gap_min, REGS.LMT_DL_CFG_GAP_MASK)
-        flips = getattr(config, "flips", 0)
-        if flips:
-            word |= put_field(flips, REGS.LMT_DL_CFG_FLIPS_MASK)
+        if config.flips:
+            word |= put_field(config.flips, REGS.LMT_DL_CFG_FLIPS_MASK)
         await self.write_ok(REGS.LMT_DL_CFG, word)
 
     async def program(self, descriptor):
@@ -334,7 +333,7 @@ class DlEnv(TopEnv):
         left out, which only moves the start earlier.
         """
         tag = entry.case.descriptor.tag
-        flips = getattr(entry.case.descriptor.config, "flips", 0)
+        flips = entry.case.descriptor.config.flips
         bound = SUMMARY_PER_CANDIDATE * (entry.case.descriptor.count * (flips + 1) + 2)
         start = max(entry.submit_issued, entry.packet.last_cycle)
         if entry.summary_queued is not None:

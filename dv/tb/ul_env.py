@@ -68,7 +68,7 @@ class UlJob:
         d = self.descriptor
         text = f"ring index {self.ring_index} (K {d.k_size}, E {d.e_size}, CRC-{d.crc_length}, ilv {int(d.ilv)}"
         text += f", L {d.list_size}, tag {d.user_tag:#06x}"
-        text += f", flips {d.flips})" if getattr(d, "flips", 0) else ")"
+        text += f", flips {d.flips})" if d.flips else ")"
         return f"{self.name} {text}" if self.name else text
 
 
@@ -91,9 +91,8 @@ def make_job(generator, k_size, e_size, crc_length=11, ilv=False, list_size=1, e
     """kind: awgn (ebn0_db per payload bit), ideal (+-31), noise (random bytes), zero."""
     a_size = k_size - crc_length
     tag = int(generator.integers(0, 1 << 16)) if user_tag is None else user_tag
-    retry = {"flips": flips} if flips else {}
     descriptor = uplink.UlDescriptor(k_size=k_size, e_size=e_size, crc_length=crc_length, ilv=ilv,
-                                     list_size=list_size, user_tag=tag, **retry)
+                                     list_size=list_size, user_tag=tag, flips=flips)
     encodable = uplink.check(descriptor) is None and 0 < e_size
     if kind in ("awgn", "ideal") and encodable:
         if payload is None:

@@ -159,10 +159,9 @@ class Job(TraceJob):
                 llr = rng.integers(-31, 32, size=e_size)
         self.llr = np.asarray(llr, dtype=np.int64)
         self.base = None
-        retry = {"flips": flips} if flips else {}
         model = job.run(LINK, k_size, e_size, crc_length, self.llr, list_size=list_size,
                         early_stop=early_stop, mask=construct.rnti_mask(rnti, crc_length),
-                        leaves=LEAVES, trace=True, **retry)
+                        leaves=LEAVES, trace=True, flips=flips)
         super().__init__(model, list_size, LEAVES, commits=LEAVES == "bit" and list_size == 1)
         self.flips = flips
         self.token = {
@@ -378,7 +377,7 @@ def record_errors(dut, items, records):
             errors.append(f"{where} status expected {model.status} observed {header['status']}")
             continue
         # a core without the retry signals predates the attempt field
-        attempt = len(item.attempts) - 1
+        attempt = model.attempt
         if (attempt or retry_core) and header["attempt"] != attempt:
             errors.append(f"{where} attempt expected {attempt} observed {header['attempt']}")
         if header["cycles"] != item.cycles:
@@ -389,8 +388,12 @@ def record_errors(dut, items, records):
             bound = step_cycles(item.code, "bit", 1, bubbles=True)
         else:
             bound = step_cycles(item.code, LEAVES, 1, bubbles=False)
+        # every attempt that runs to its last leaf counts at least the bound
+        full = sum(not getattr(attempt, "stopped", False) for attempt in item.attempts)
+        bound = min(full * bound, 0xFFFF)
         if header["cycles"] < bound:
-            errors.append(f"{where} {header['cycles']} cycles, below the PE bound {bound}")
+            errors.append(f"{where} {header['cycles']} cycles, below the PE bound {bound} of {full} full "
+                          f"attempt(s)")
         if header["pm_gap"] != model.pm_gap:
             errors.append(f"{where} PM gap expected {model.pm_gap} observed {header['pm_gap']}")
         words = (len(model.payload) + RES_DATA_W - 1) // RES_DATA_W

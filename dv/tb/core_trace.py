@@ -710,10 +710,11 @@ def buffer_llrs(token, reads):
 class Expectation:
     """A job the environment expects the core to decode, and how many decodes of it the monitor has seen."""
 
-    def __init__(self, result, label, key=None):
+    def __init__(self, result, label, key=None, flips=0):
         self.result = result
         self.label = label
         self.key = key
+        self.flips = flips
         self.from_buffer = False
         self.decodes = 0
 
@@ -774,8 +775,8 @@ class TopTrace:
     def cycle(self):
         return int(get_sim_time("ps")) // self.clock_ps
 
-    def expect(self, result, label, key=None):
-        entry = Expectation(result, label, key)
+    def expect(self, result, label, key=None, flips=0):
+        entry = Expectation(result, label, key, flips)
         self.expected.append(entry)
         return entry
 
@@ -825,11 +826,11 @@ class TopTrace:
             self.task.cancel()
             self.task = None
 
-    def _skip(self, entry, reason, token):
+    def _skip(self, entry, reason):
         self.skipped[reason] = self.skipped.get(reason, 0) + 1
         cocotb.log.info(f"trace: {entry.label} not followed, {reason}")
         skipped = SkippedJob(entry.label, reason)
-        skipped.flips = token["flips"]
+        skipped.flips = entry.flips
         return skipped
 
     def _core_name(self, core):
@@ -873,6 +874,9 @@ class TopTrace:
                 errors.append(f"trace: {where} has (K, E, L) {fields}, expected {entry.label} "
                               f"(K={code.k_size}, E={code.e_size}, L={entry.result.decode.pm.shape[1]})")
                 return None
+            # a core without the retry has no flips in its token
+            if self.traces[core].has_retry and token["flips"] != entry.flips:
+                errors.append(f"trace: {where} has flips {token['flips']}, expected {entry.flips} for {entry.label}")
             if entry.decodes:
                 self.counts["replayed"] += 1
             entry.decodes += 1
@@ -886,18 +890,18 @@ class TopTrace:
         if entry.from_buffer:
             reads = self.traces[core].captures.get(index)
             if reads is None:
-                return self._skip(entry, "its LLR fetch failed and the core had not released the buffer", token)
+                return self._skip(entry, "its LLR fetch failed and the core had not released the buffer")
             llrs, reason = buffer_llrs(token, reads)
             if llrs is None:
-                return self._skip(entry, f"its LLR fetch failed and {reason}", token)
+                return self._skip(entry, f"its LLR fetch failed and {reason}")
             code = result.code
             result = job_model.run("ul", code.k_size, code.e_size, code.crc_length, llrs,
                                    list_size=1 << token["list_log2"], early_stop=False, mask=0,
                                    leaves=self.leaves, ilv=bool(token["bit_ilv"]), trace=True,
-                                   flips=token["flips"])
+                                   flips=entry.flips)
             self.counts["from the buffer"] += 1
         item = TraceJob(result, 1 << token["list_log2"], self.leaves, label=entry.label + self._core_name(core))
-        item.flips = token["flips"]
+        item.flips = entry.flips
         return item
 
     def _compare(self, reset_cycle=None):

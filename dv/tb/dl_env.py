@@ -174,7 +174,8 @@ class DlEnv(TopEnv):
                                      trace=decodes is not None, decodes=decodes)]
         tag = case.descriptor.tag & 0xFF
         for candidate, result in decodes or []:
-            self.trace.expect(result, f"search {tag} candidate {candidate}", key=(tag, candidate))
+            self.trace.expect(result, f"search {tag} candidate {candidate}", key=(tag, candidate),
+                              flips=case.descriptor.config.flips)
         if llrs is not None and case.descriptor.header_valid() and len(llrs) <= 8 * 1024:
             self._check_transmitted(case, expected)
         entry = SearchEntry(case=case, packet_llrs=llrs, expected=expected, submit_cycle=self.cycle,

@@ -294,7 +294,7 @@ class UlEnv(TopEnv):
 
         words = len(job.expectation(trace=self.trace is not None).to_words())
         if self.trace is not None and job.decode is not None:
-            job.trace_entry = self.trace.expect(job.decode, job.label())
+            job.trace_entry = self.trace.expect(job.decode, job.label(), flips=job.seen_descriptor.flips)
         job.window = JobWindow(sequence=job.sequence, ring_index=job.ring_index,
                                descriptor_address=descriptor_address, llr_start=llr_address & ~7,
                                llr_end=(llr_address + e_size + 7) & ~7, result_start=result_start,

@@ -31,7 +31,7 @@ LEAVES = "special"
 # CAPS[11:9] holds the number of decoder cores, two unless the test module builds another count,
 # and CAPS[15:12] the largest flips
 CORES = top_parameters().get("CORES", 2)
-CAPS_BY_CORES = {1: 0x00008289, 2: 0x00008489}
+CAPS_BY_CORES = {1: REGS.LMT_CAPS_DL_ONE_CORE, 2: REGS.LMT_CAPS_DL}
 CAPS = CAPS_BY_CORES[CORES]
 
 # a record is seen by the poller some cycles after it is queued

@@ -12,7 +12,7 @@ from power_on import clock_cycles
 from regs import REGS
 
 CLOCK_PS = 15625
-VERSION = 0x00010002
+VERSION = REGS.LMT_VERSION_VALUE
 
 
 def run_dir():

@@ -31,7 +31,7 @@ STATUS_BASE = 0x0300_0000
 LEAVES = "special"
 
 # lmt_ul has one decoder core, which CAPS[11:9] counts, and CAPS[15:12] holds the largest flips
-CAPS = 0x0000838A
+CAPS = REGS.LMT_CAPS_UL
 
 
 @dataclass

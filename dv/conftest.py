@@ -85,6 +85,13 @@ DURATIONS = {
     "unit/core/test_core.py::test_core_small_roots[8-1024-bit]": 21,
     "unit/core/test_core.py::test_core_small_roots[1-512-bit]": 19,
     "unit/core/test_core.py::test_core_small_roots[1-1024-bit]": 17,
+    "unit/core/test_core.py::test_core_retry_cycles[1024-special]": 30,
+    "unit/core/test_core.py::test_core_retry_cycles[512-special]": 15,
+    "unit/core/test_core.py::test_core_retry[l1-1024-bit]": 15,
+    "unit/core/test_core.py::test_core_retry[l4-512-special]": 15,
+    "unit/core/test_core.py::test_core_retry[l8-1024-special]": 14,
+    "unit/core/test_core.py::test_core_retry[l8-512-special]": 11,
+    "unit/core/test_core.py::test_core_retry[l4-1024-special]": 10,
 }
 SHORT = 10
 

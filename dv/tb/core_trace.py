@@ -44,6 +44,9 @@ CORES_MAX = package_params("lmt_dl_pkg.sv")["CORES_MAX"]
 CHANNEL_MAX = 31
 CRC_LENGTHS = {0: 6, 1: 11, 2: 24}
 RETRY_SIGNALS = ("seq_dp_attempt", "crc_seq_verdict", "crc_seq_retry")
+# ports of the PM unit's candidate list
+CANDIDATE_SIGNALS = ("clear", "attempt", "cand_valid", "cand_gap", "cand_step", "count")
+FLIP_ENTRIES = PKG["FLIP_ENTRIES"]
 # cycles from a failing attempt's verdict to the retry's first decode step
 RETRY_START_CYCLES = 8
 
@@ -190,6 +193,18 @@ def expected_streams(result, list_size, leaves, commits=False, attempt=None):
     if not terminated:
         needed = {name: len(events) for name, events in streams.items()}
     return streams, needed, terminated
+
+
+def flip_list(candidates):
+    """The candidate list after the given (gap, step) candidates: each goes after every entry whose gap is <= its
+    own, and entries past the last fall off."""
+    entries = []
+    for gap, step in candidates:
+        position = sum(1 for entry_gap, _ in entries if entry_gap <= gap)
+        if position < FLIP_ENTRIES:
+            entries.insert(position, (gap, step))
+            del entries[FLIP_ENTRIES:]
+    return entries
 
 
 class TraceJob:
@@ -428,6 +443,7 @@ class CoreTrace:
         self.starts = []
         self.start_attempts = []
         self.verdicts = []
+        self.candidates = []
         self.tokens = []
         self.ends = []
         self.events = {name: [] for name in STREAMS}
@@ -456,9 +472,11 @@ class CoreTrace:
         self.read = {name: getter(getattr(core, name)) for name in every_cycle}
         # attempt number and verdicts of the retry, required once a job has flips
         self.retry = {name: find(core, name) for name in RETRY_SIGNALS}
+        self.retry.update({name: find(core, f"u_pm_unit.u_flip_list.{name}") for name in CANDIDATE_SIGNALS})
         self.has_retry = all(handle is not None for handle in self.retry.values())
         if self.has_retry:
-            self.read["crc_seq_verdict"] = getter(self.retry["crc_seq_verdict"])
+            for name in ("crc_seq_verdict", "clear", "cand_valid"):
+                self.read[name] = getter(self.retry[name])
         for name, group in (("sel", self.sel), ("leaf", self.leaf), ("crc", self.crc)):
             if group["valid"] is not None:
                 self.read[f"{name}_valid"] = getter(group["valid"])
@@ -481,8 +499,8 @@ class CoreTrace:
             self.starts.append(cycle)
             self.start_attempts.append(value_of(self.retry["seq_dp_attempt"]) if self.has_retry else 0)
             self.leaf_llr = {}
-        if self.has_retry and read["crc_seq_verdict"]():
-            self.verdicts.append((cycle, value_of(self.retry["crc_seq_retry"])))
+        if self.has_retry:
+            self._sample_candidates(cycle)
 
         # leaf LLRs by list position and index, over the blocks of the leaf step
         if read["seq_dp_step_valid_s1"]() and value_of(core.seq_dp_step_leaf_s1):
@@ -532,6 +550,17 @@ class CoreTrace:
             self.ends.append((cycle, value_of(core.seq_crc_cycles)))
         if self.sample_buffer:
             self._sample_buffer()
+
+    def _sample_candidates(self, cycle):
+        """Candidates offered to the list by attempt 0 of each job, its entry count at every verdict."""
+        read = self.read
+        retry = self.retry
+        if read["clear"]():
+            self.candidates.append((cycle, []))
+        if read["cand_valid"]() and self.candidates and value_of(retry["attempt"]) == 0:
+            self.candidates[-1][1].append((value_of(retry["cand_gap"]), value_of(retry["cand_step"])))
+        if read["crc_seq_verdict"]():
+            self.verdicts.append((cycle, value_of(retry["crc_seq_retry"]), value_of(retry["count"])))
 
     def _sample_buffer(self):
         """LLR buffer reads of the core, one cycle of read latency, grouped by job until its buffer release."""
@@ -632,7 +661,7 @@ class CoreTrace:
                 if item is not None and not item.cut:
                     errors.append(f"{where}: no verdict")
                 break
-            verdict, retry = self.verdicts[position]
+            verdict, retry, _ = self.verdicts[position]
             if verdict < cycle:
                 errors.append(f"{where}: verdict at cycle {verdict}, before its decode start at cycle {cycle}")
                 break
@@ -650,6 +679,28 @@ class CoreTrace:
             elif getattr(item, "flips", 0) and following is not None and following[2] <= verdict:
                 errors.append(f"{where}: the next job starts at cycle {following[2]}, not after the verdict at "
                               f"cycle {verdict} of a job with flips {item.flips}")
+        return errors
+
+    def candidate_errors(self, items):
+        """The candidate list of every job with flips against the model's: the candidates that attempt 0 offered
+        after the job's clear, put in order by the list's rule, and the entry count at attempt 0's verdict."""
+        errors = []
+        attempts = [(index, number) for index, group in enumerate(self.job_starts(items)) for _, number in group]
+        for (index, number), (verdict, _, count) in zip(attempts, self.verdicts):
+            item = items[index] if index < len(items) else None
+            if number or item is None or not item.flips or getattr(item, "attempts", None) is None:
+                continue
+            want = [tuple(entry) for entry in item.model.decode.flip_list[0]]
+            offered = [entries for cycle, entries in self.candidates if cycle <= verdict]
+            seen = flip_list(offered[-1] if offered else [])
+            where = f"[list] {item.describe()}: candidate list after attempt 0"
+            if seen != want:
+                first = next(position for position in range(max(len(seen), len(want)))
+                             if position >= len(seen) or position >= len(want) or seen[position] != want[position])
+                errors.append(f"{where}: (gap, step) entries {seen}, expected {want}, first difference at entry "
+                              f"{first}")
+            if count != len(want):
+                errors.append(f"{where}: entry count {count} at the verdict, expected {len(want)}")
         return errors
 
     def stream_errors(self, items, require_trace, commits=False):
@@ -672,7 +723,7 @@ class CoreTrace:
         for name in names:
             errors += match_stream(name, plan, starts, self.events[name])
         if self.has_retry:
-            errors += self.retry_errors(items)
+            errors += self.retry_errors(items) + self.candidate_errors(items)
         return errors
 
 

@@ -67,6 +67,12 @@ public_flat_rd -module "lmt_core" -var "seq_crc_cycles"
 public_flat_rd -module "lmt_core" -var "seq_dp_attempt"
 public_flat_rd -module "lmt_core" -var "crc_seq_verdict"
 public_flat_rd -module "lmt_core" -var "crc_seq_retry"
+public_flat_rd -module "lmt_flip_list" -var "clear"
+public_flat_rd -module "lmt_flip_list" -var "attempt"
+public_flat_rd -module "lmt_flip_list" -var "cand_valid"
+public_flat_rd -module "lmt_flip_list" -var "cand_gap"
+public_flat_rd -module "lmt_flip_list" -var "cand_step"
+public_flat_rd -module "lmt_flip_list" -var "count"
 public_flat_rd -module "lmt_pm_unit" -var "sel_valid"
 public_flat_rd -module "lmt_pm_unit" -var "sel_first_bit"
 public_flat_rd -module "lmt_pm_unit" -var "sel_step"

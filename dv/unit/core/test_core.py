@@ -815,7 +815,7 @@ def overlap_errors(bench):
     for index, item in enumerate(bench.items):
         count = len(item.attempts)
         starts = trace.starts[position:position + count]
-        verdicts = [cycle for cycle, _ in trace.verdicts[position:position + count]]
+        verdicts = [verdict[0] for verdict in trace.verdicts[position:position + count]]
         position += count
         if count < 2 or len(verdicts) < count:
             continue
@@ -848,9 +848,8 @@ async def retry(dut, list_size):
 
 
 async def retry_cycles(dut):
-    """Jobs that pass at attempt 0 report the same decode cycles with flips = FLIPS_MAX as with flips = 0,
-    each on an idle core and back to back. Back to back the next job can start later behind a job with flips,
-    which changes its schedule waits, so there the cycles less the waits must agree."""
+    """Jobs that pass at attempt 0 report the same decode cycles with flips = FLIPS_MAX as with flips = 0, each
+    on an idle core and back to back, where a job with flips holds the next one until its verdict."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     errors = []
     for list_size in (1, 2, 4, 8):
@@ -881,14 +880,12 @@ async def retry_cycles(dut):
             plain, retried = runs[(spaced, 0)], runs[(spaced, FLIPS_MAX)]
             dut._log.info(f"L = {list_size}, {'spaced' if spaced else 'back to back'}: (cycles, waits) with "
                           f"flips 0 {plain}, with flips {FLIPS_MAX} {retried}")
+            where = "on an idle core" if spaced else "back to back"
             for index, ((cycles, waits), (cycles_retry, waits_retry)) in enumerate(zip(plain, retried)):
-                if spaced and cycles != cycles_retry:
-                    errors.append(f"[sequencer] L = {list_size} job {index} on an idle core: {cycles} decode "
-                                  f"cycles with flips 0, {cycles_retry} with flips {FLIPS_MAX}")
-                if not spaced and cycles - (waits or 0) != cycles_retry - (waits_retry or 0):
-                    errors.append(f"[sequencer] L = {list_size} job {index} back to back: {cycles} decode cycles "
-                                  f"({waits} waits) with flips 0, {cycles_retry} ({waits_retry} waits) with flips "
-                                  f"{FLIPS_MAX}")
+                if cycles != cycles_retry:
+                    errors.append(f"[sequencer] L = {list_size} job {index} {where}: {cycles} decode cycles "
+                                  f"({waits} schedule waits) with flips 0, {cycles_retry} ({waits_retry}) with "
+                                  f"flips {FLIPS_MAX}")
     report(dut, errors)
 
 

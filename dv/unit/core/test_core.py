@@ -790,6 +790,33 @@ def retry_items(seed, list_size):
     return items
 
 
+def attempt_cycle_errors(bench):
+    """A retried job's decode cycles are the sum of its attempts' counts. The sequencer reports the running sum
+    at the end of every attempt, so each attempt adds a count that fits between its own start and end, and the
+    record carries the last sum."""
+    errors = []
+    position = 0
+    for item in bench.items:
+        count = len(item.attempts)
+        starts = bench.starts[position:position + count]
+        position += count
+        if count < 2 or item not in bench.ended:
+            continue
+        where = f"[sequencer] {item.describe()}"
+        if len(item.ends) != count or len(starts) != count:
+            errors.append(f"{where}: {len(item.ends)} decode ends and {len(starts)} starts for {count} attempts")
+            continue
+        total = 0
+        for number, (start, (end, running)) in enumerate(zip(starts, item.ends)):
+            added = running - total
+            saturated = running == (1 << PKG["CYC_W"]) - 1
+            if not (0 < added <= end - start or saturated):
+                errors.append(f"{where}: attempt {number} adds {added} decode cycles to the sum {total}, between "
+                              f"its start at cycle {start} and end at {end}")
+            total = running
+    return errors
+
+
 def outcome_errors(items):
     """The stimulus must bring what the plan asks of each job, or the case does not test what it claims."""
     errors = []
@@ -844,7 +871,7 @@ async def retry(dut, list_size):
     errors = outcome_errors(items)
     # long stalls of the result port keep the job ahead in traceback while a job retries
     bench, run_errors = await run_items(dut, items, ready_share=0.5, stall=(5000, 2500))
-    report(dut, errors + run_errors + overlap_errors(bench))
+    report(dut, errors + run_errors + attempt_cycle_errors(bench) + overlap_errors(bench))
 
 
 async def retry_cycles(dut):

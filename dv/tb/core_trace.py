@@ -815,7 +815,7 @@ class TopTrace:
         self.restarts = []
         self.closed_errors = []
         self.counts = {"followed": 0, "cut by a reset": 0, "early-terminated": 0, "from the buffer": 0,
-                       "replayed": 0, "retried": 0}
+                       "replayed": 0, "retried": 0, "retries": 0}
         self.followed_by_core = [0] * len(self.cores)
         self.skipped = {}
         self.task = cocotb.start_soon(self._run())
@@ -992,6 +992,7 @@ class TopTrace:
             self.counts["early-terminated"] += sum(item.model.status == decoder.EARLY_TERMINATED
                                                    for item in followed)
             self.counts["retried"] += sum(len(item.attempts) > 1 for item in followed)
+            self.counts["retries"] += sum(len(item.attempts) - 1 for item in followed)
             counts = ", ".join(f"{len(events)} {name}" for name, events in trace.events.items() if events)
             ending = "up to a reset" if reset_cycle is not None else "to the end"
             cocotb.log.info(f"trace {ending}{self._core_name(core)}: {len(items)} jobs, "

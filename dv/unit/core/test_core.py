@@ -20,8 +20,8 @@ for folder in (ROOT / "dv" / "model", ROOT / "dv" / "tb"):
         sys.path.insert(0, str(folder))
 
 from lmt_model import channel, construct, decoder, encode, job, ratemat  # noqa: E402
-from core_trace import (JOB, PKG, PM_W, PE_GROUPS, PE_PER_GROUP, RETRY_SIGNALS, RTL_ROOT, CoreTrace,  # noqa: E402
-                        TraceJob, find, pack, unpack)
+from core_trace import (JOB, PKG, PM_W, PE_GROUPS, PE_PER_GROUP, RTL_ROOT, CoreTrace, TraceJob,  # noqa: E402
+                        find, pack, unpack)
 
 N_MAX = int(os.environ.get("LMT_N_MAX", "1024"))
 LEAVES = os.environ.get("LMT_LEAVES", "bit")
@@ -362,7 +362,6 @@ class Bench:
 
 def record_errors(dut, items, records):
     errors = []
-    retry_core = all(find(dut, name) is not None for name in RETRY_SIGNALS)
     if len(records) != len(items):
         errors.append(f"[results] {len(records)} of {len(items)} records")
     statuses = [header["status"] for header, _ in records]
@@ -376,10 +375,8 @@ def record_errors(dut, items, records):
         if header["status"] != model.status:
             errors.append(f"{where} status expected {model.status} observed {header['status']}")
             continue
-        # a core without the retry signals predates the attempt field
-        attempt = model.attempt
-        if (attempt or retry_core) and header["attempt"] != attempt:
-            errors.append(f"{where} attempt expected {attempt} observed {header['attempt']}")
+        if header["attempt"] != model.attempt:
+            errors.append(f"{where} attempt expected {model.attempt} observed {header['attempt']}")
         if header["cycles"] != item.cycles:
             errors.append(f"{where} cycles {header['cycles']}, decode ended after {item.cycles}")
         if item.terminated:

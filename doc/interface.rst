@@ -103,14 +103,14 @@ Registers common to both variants
    * - 0x004
      - ``VERSION``
      - RO
-     - 0x00010001
+     - 0x00010002
      - [31:16] major, [15:0] minor
    * - 0x008
      - ``CAPS``
      - RO
-     - 0x00000489 (dl), 0x00000289 (dl built with one core), 0x0000038A (ul)
+     - 0x00008489 (dl), 0x00008289 (dl built with one core), 0x0000838A (ul)
      - [3:0] n_max (9 or 10), [7:4] largest list size (8), [8] variant (0 dl,
-       1 ul), [11:9] decoder cores (1 or 2)
+       1 ul), [11:9] decoder cores (1 or 2), [15:12] largest ``flips`` (8)
    * - 0x00C
      - ``STATUS``
      - RO
@@ -214,7 +214,8 @@ Registers
      - RW
      - 0
      - [1:0] ``list_log2`` (list size 1, 2, 4 or 8), [4] ``early_stop``,
-       [25:16] ``pm_gap_min``
+       [11:8] ``flips`` (largest number of retries of a candidate, 0 to 8,
+       see `Bit-flip retry`_), [25:16] ``pm_gap_min``
    * - 0x020
      - ``PKT_TIMEOUT``
      - RW
@@ -274,11 +275,12 @@ leaves the queue in the same cycle does not make room for it. A search leaves
 the job queue when its summary record has been queued.
 
 ``CFG`` only affects searches submitted after it is written. A search runs to
-its end with the list size, ``early_stop`` and ``pm_gap_min`` that were in force
-at its submit.
+its end with the list size, ``early_stop``, ``flips`` and ``pm_gap_min`` that
+were in force at its submit, including the retries of its candidates.
 
-A search header is valid when the CRC length is 24, 36 <= K <= 164 and the
-candidate count is 1 to 64. Candidate c is valid when K <= E <= 8,192 and
+A search header is valid when the CRC length is 24, 36 <= K <= 164, the
+candidate count is 1 to 64 and the stored ``CFG.flips`` is at most 8. A search
+submitted with ``flips`` of 9 to 15 therefore has an invalid header. Candidate c is valid when K <= E <= 8,192 and
 ``offset + E <= 8,192``. Its LLRs are LLRs ``offset`` to ``offset + E - 1`` of
 the search's packet, its span.
 
@@ -389,6 +391,12 @@ which ``seq_dp_abort`` of ``lmt_tree_seq`` is high, and the first step is the
 first cycle with ``seq_dp_step_valid_s0`` high from the following
 ``seq_dp_start`` on.
 
+With ``flips`` > 0 an early termination ends only the current attempt, and a
+candidate with retries left is decoded again (see `Bit-flip retry`_). The drop
+described above is then the early termination of the candidate's last attempt,
+and the summary counts the candidate as early-terminated only when its last
+attempt ended that way.
+
 Hit record
 ~~~~~~~~~~
 
@@ -426,10 +434,14 @@ Hit record
    * - 1
      - [25:16]
      - PM gap
+   * - 1
+     - [31:28]
+     - Attempt that gave this hit, 0 to 8 (0 when the first decode gave it)
    * - 2
      - [31:0]
-     - Decode cycles of the candidate, from its first decode step to the end of
-       its last leaf, saturating at 65,535
+     - Decode cycles of the candidate, saturating at 65,535. Each attempt
+       counts from its first decode step to the end of its last leaf, and the
+       field holds the sum over the candidate's attempts
    * - 3 to 7
      - all
      - Payload: bit a[i] (a[0] first in transmission) is bit i mod 32 of word
@@ -529,9 +541,10 @@ Summary bound
 ~~~~~~~~~~~~~
 
 With the result queue read whenever it holds a record, the summary of a search
-is queued at most 4,096 x (n + 2) cycles after the latest of its submit, the
-last beat of its packet and the summary of the search ahead of it, where n is
-the candidate count. The last of the three matters for a search with an invalid
+is queued at most 4,096 x (n x (flips + 1) + 2) cycles after the latest of its
+submit, the last beat of its packet and the summary of the search ahead of it,
+where n is the candidate count and flips the value stored with the search. With
+``flips`` = 0 this is 4,096 x (n + 2). The last of the three matters for a search with an invalid
 header, whose packet is dropped at once while the search ahead can still be
 decoding. A search closed for a missing packet is summarized within 64 cycles of
 the later of the closing event and the summary of the search ahead of it.
@@ -707,6 +720,10 @@ words.
      - [41:40]
      - ``list_log2``
    * - 0
+     - [47:44]
+     - ``flips``, the largest number of retries, 0 to 8 (see `Bit-flip
+       retry`_)
+   * - 0
      - [63:48]
      - User tag, copied to the status word
    * - 1
@@ -729,7 +746,8 @@ decoding rules give the rule in full.
 
 Other bits are reserved and ignored. A descriptor is valid when the CRC length
 is 6 or 11, A = K - CRC length satisfies 12 <= A <= 19 for CRC-6 and A >= 20
-for CRC-11, K <= E <= 8,192 and the LLR address is 8-byte aligned. A valid
+for CRC-11, K <= E <= 8,192, ``flips`` is at most 8 and the LLR address is
+8-byte aligned. A valid
 descriptor with A >= 1,013, or with A >= 360 and E >= 1,088, is a payload that
 38.212 segments and is rejected with its own status. The LLRs of an invalid or
 segmented job are not read. LLRs are read in whole beats, so up to seven bytes
@@ -740,7 +758,7 @@ Result record
 
 The result record is written to the result address as 1 + ceil(A / 64) words
 when the job was decoded, or as word 0 alone otherwise. In a record that was not
-decoded, the PM gap, the cycles and A are 0. When several checks fail, the
+decoded, the PM gap, the cycles, A and the attempt are 0. When several checks fail, the
 status code is the first of 0x10, 0x11 and 0x20 that applies.
 
 .. list-table::
@@ -761,6 +779,9 @@ status code is the first of 0x10, 0x11 and 0x20 that applies.
    * - 0
      - [57:48]
      - A
+   * - 0
+     - [63:60]
+     - Attempt that gave this result, 0 to 8
    * - 1 to 16
      - all
      - Payload: bit a[i] is bit i mod 64 of word 1 + i / 64; bits past A are 0
@@ -859,6 +880,43 @@ restart during the drain clears the halt at once, and the fetch from
 ``CONS_IDX`` starts when the drain ends. Responses that arrive for discarded
 jobs after the restart are still ignored.
 
+Bit-flip retry
+--------------
+
+Both variants can decode a failing job again, which is SCL bit-flip decoding in
+its shifted-pruning form, and SC-flip at L = 1. The first decode of a job,
+attempt 0, notes up to eight fork steps at which the choice of survivors was
+closest. When attempt 0 fails, attempt 1 decodes the job again from its first
+step with the same channel LLRs and, at the closest of those steps, keeps the
+paths that attempt 0 discarded. Attempt t does the same at the t-th closest
+step. The job's ``flips`` limits the retries. ``lmt_dl`` takes it from
+``CFG.flips`` as stored with the search, and ``lmt_ul`` from descriptor word 0.
+A job therefore makes at most ``flips`` + 1 attempts, and fewer when attempt 0
+noted fewer steps. The steps that are noted and the survivors that a retry keeps
+are specified in Lumut-SCL microarchitecture, Decoding rules.
+
+An attempt fails when no path matches the CRC at the final check, or when early
+termination ends it (``lmt_dl`` with ``early_stop`` = 1). A CRC match is not a
+failure, even when its PM gap is below ``pm_gap_min``. Such a candidate ends
+there without a hit record and is not retried. After a failed attempt the next
+one follows while the job has both retries and noted steps left, and otherwise
+the job ends with the outcome of the failed attempt.
+
+Only the last attempt of a job is reported. Its status, payload and PM gap go
+into the hit record or the result record with its number in the attempt field,
+and the decode cycles are the sum over all attempts of the job. For example, a
+candidate with ``flips`` = 3 that fails in attempts 0 and 1 and matches in
+attempt 2 gives a hit record with attempt 2 and the cycles of three decodes. An
+uplink job that fails every attempt reports status 0x01 with the payload of its
+last attempt. A job that passes in attempt 0 gives the same record, cycle count
+included, whatever its ``flips``. With ``flips`` = 0 both variants decode and
+time every job exactly as release 1.1, bit for bit and cycle for cycle.
+
+Note that a retry takes about as long as a first decode. In a blind search most
+candidates fail, so ``flips`` > 0 makes a search up to ``flips`` + 1 times
+longer and lets through roughly that many times more false hits. The `Summary
+bound`_ counts the retries.
+
 Errors and contention
 ---------------------
 
@@ -869,7 +927,7 @@ Errors and contention
      - Outcome
    * - Submit while the job queue is full (dl)
      - SLVERR, descriptor dropped, ``ERR.SUBMIT_FULL``
-   * - Invalid search header (dl)
+   * - Invalid search header (dl), including ``CFG.flips`` > 8 at the submit
      - Nothing decoded, the packet is consumed, summary with
        ``HEADER_INVALID``
    * - Invalid candidate (dl)
@@ -886,12 +944,17 @@ Errors and contention
        ``ERR.MISSING``
    * - ``CFG`` written during a search (dl)
      - Affects later submits only
+   * - ``CFG`` written, or a search submitted, while a core retries a
+       candidate (dl)
+     - The retries use the ``flips`` stored with the candidate's own search,
+       and every later search its own. Records stay in dispatch order.
    * - ``RES_WORD`` read while a record is being queued (dl)
      - Returns the head record, or 0 when empty. Records appear whole.
    * - ``RES_POP`` or ``RES_WORD`` read on an empty queue (dl)
      - Ignored, reads 0
-   * - Invalid or segmented descriptor (ul)
-     - Result word 0 and status word with the error code, no decode
+   * - Invalid or segmented descriptor (ul), including ``flips`` > 8
+     - Result word 0 and status word with the error code (0x10 for
+       ``flips`` > 8), no decode
    * - SLVERR or DECERR on an LLR read (ul)
      - The job's decode result is dropped, result word 0 and status with code
        0x20 are written, the ring continues

@@ -29,7 +29,8 @@ uplink descriptor. It passes four stages, and consecutive jobs overlap.
    N channel LLRs into one half of the channel memory. Both run for job n+1
    while job n decodes.
 3. Decode. ``lmt_tree_seq`` walks the leaf schedule and drives the PE array,
-   the partial sums, the PM unit and the CRC unit.
+   the partial sums, the PM unit and the CRC unit. A job that fails its CRC
+   can be decoded again (see `Bit-flip retry`_).
 4. Result. ``lmt_result_writer`` traces the winning path back, assembles the
    payload and hands the record to the front end while the next job decodes.
 
@@ -84,7 +85,7 @@ Units
        sub-block de-interleaving into the channel memory
    * - Tree sequencer
      - ``lmt_tree_seq``, ``lmt_sched_build``
-     - Leaf schedule per job, F and G steps at run time
+     - Leaf schedule per job, F and G steps at run time, attempts of a job
    * - LLR processing
      - ``lmt_pe_array``, ``lmt_llr_mem``, ``lmt_llr_ctrl``,
        ``lmt_llr_slice``, ``lmt_ch_mem``, ``lmt_ch_pack``, ``lmt_ch_slice``
@@ -100,15 +101,18 @@ Units
      - Hard decisions, sums and three smallest magnitudes of every leaf,
        children and PM amounts of each fork step
    * - Path metrics
-     - ``lmt_pm_unit``, ``lmt_pm_ctrl``, ``lmt_pm_lane``, ``lmt_pm_commit``
-     - List state, PM update, fork steps, commits
+     - ``lmt_pm_unit``, ``lmt_pm_ctrl``, ``lmt_pm_lane``, ``lmt_pm_commit``,
+       ``lmt_flip_list``
+     - List state, PM update, fork steps, commits, the retry candidate list
+       and the complemented keys of a retry step
    * - Survivor selection
      - ``lmt_child_sort``, ``lmt_survivor_sel``, ``lmt_path_mgr``
-     - Sorting of both child lists, merge into the survivors, slots of the
-       list positions
+     - Sorting of both child lists, merge into the survivors, reversed
+       outputs of a retry step, slots of the list positions
    * - CRC
      - ``lmt_crc_unit``, ``lmt_crc_min_tree``
-     - Syndromes per slot, early termination, CRC-aided final choice, PM gap
+     - Syndromes per slot, early termination, CRC-aided final choice, PM gap,
+       the verdict of each attempt
    * - Result writer
      - ``lmt_result_writer``, ``lmt_rw_trace``, ``lmt_rw_compact``,
        ``lmt_rw_payload``
@@ -277,8 +281,8 @@ ranks at position i, so every lane sees every other lane's step. ``lmt_pm_commit
 gathers the survivors' message bits by slot, forms the commits, keeps the
 decision queue to the CRC unit and orders the PMs by slot for it.
 
-At L = 1 the kept child is always the only survivor, and the unit skips the
-sort and both merge stages. A fork step then takes one cycle, and the commit
+At L = 1 the kept child is the only survivor, except at the retry step of a
+retry, and the unit skips the sort and both merge stages. A fork step then takes one cycle, and the commit
 comes two cycles after the front of the last step.
 
 Two decoder cores (lmt_dl)
@@ -464,6 +468,163 @@ With ``CORES`` = 1 there is no router, route FIFO or read port. The search
 controller is wired straight to the core as in release 1.0, the core's loaded
 count is tied to all ones, and the second bit of ``core_fe_llr_done`` is 0.
 
+Bit-flip retry
+~~~~~~~~~~~~~~
+
+When a job fails its CRC, the core can decode it again from the start and, at
+one fork step where the first decode was least sure, keep the children that the
+first decode threw away. This is SCL bit-flip decoding in its shifted-pruning
+form, and at L = 1 it is SC-flip. It lives in ``lmt_core``, so both tops and
+both core counts have it. We call each decode of a job an attempt. Attempt 0 is
+the ordinary decode and notes where its choices were close, and attempt t
+decodes the job again with the choice reversed at the t-th closest of those
+steps. The job token carries ``flips`` (0 to 8), which bounds the retries. With
+``flips`` = 0 every unit behaves exactly as in release 1.1, cycle for cycle.
+The rules that the model shares are in `Retry candidates and attempts`_.
+
+Candidate list
+^^^^^^^^^^^^^^
+
+The PM unit counts the fork steps of every attempt from ``seq_dp_start``. In
+attempt 0, a fork step that has to discard valid children (2p > L with p valid
+parents) is a candidate, and its gap is the PM of the best discarded child
+minus the PM of the worst survivor, both taken before renormalization. The
+worst survivor is output L - 1 of the merge network. The best discarded child
+needs no extra output. The split comparisons tell how many kept children
+survive, say a, so the best discarded child is the smaller of kept[a] and
+alt[L - a] in the two sorted lists, where an entry at index L counts as
+invalid. At L = 1 the gap is the alternative child's PM minus the kept child's.
+A step whose best discarded PM has saturated at 1023 is not noted. Its gap says
+nothing about how close the choice was, and a retry there would keep children
+at 1023 that only the child index tells apart.
+
+``lmt_flip_list`` keeps the eight candidates with the smallest gaps as (gap,
+step) pairs in ascending order, 8 x 21 bits a core (a 10-bit gap and an 11-bit
+step). A new candidate is compared with every entry at once and goes in after
+every entry whose gap is at most its own, and the entries behind it move down
+one place. Steps arrive in increasing order, so among equal gaps the earlier
+step stays first. A candidate that would land past the last entry of a full
+list is dropped. The list is cleared when attempt 0 starts and is left alone by
+the retries, which note nothing. Its entry count goes to the CRC unit as
+``pm_crc_flip_count`` and is final once the last fork step of attempt 0 is done.
+
+Retry step
+^^^^^^^^^^
+
+In attempt t the PM unit compares its fork step count with the step of list
+entry t - 1. At that step it complements the PM and the child index (kind and
+parent position) of every valid child on the way into the sort stage, and it
+leaves the valid flag alone. The sorters, the split comparisons and the pruned
+merge then run unchanged. The L smallest complemented keys are the L worst
+valid children, and invalid children still order last. The network delivers
+them worst first, so survivor selection reverses its outputs by list size
+(output r goes to list position L - 1 - r), complements the keys back and
+renormalizes by the new position 0. The survivor set that the path manager
+takes a cycle early is complemented back the same way, with rank r becoming
+L - 1 - r. We need no second network, only the complement and reversal muxes
+around the one we have. At L = 1, where the unit skips the sort and the merge,
+the alternative child survives instead of the kept child.
+
+Reversing the two sorted lists, without the complement, picks the same children
+only while every child is valid. Take L = 4 with three valid parents, kept PMs
+10, 20 and 30, alternative PMs 15, 25 and 35, and an invalid child at the end of
+each list. Reversed, both lists start with the invalid child, so they are no
+longer in order for the merge, and the network keeps the invalid child, 35, 25
+and 30 where it should keep 20, 25, 30 and 35. Failed paths stay in our list,
+so a candidate step always has L valid parents (2p > L only when p = L), but
+the complemented keys keep the selection exact at any p.
+
+Attempts and the verdict
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The sequencer pulses ``seq_dp_start`` at the start of every attempt, so every
+unit starts afresh. PMs, the slot map and pointers, partial sums, syndromes and
+the early-termination state are set up as at a job start, while
+``seq_dp_prep`` stays the job's. The CRC unit decides each attempt after its
+final check, or when early termination ends it, and pulses
+``crc_seq_verdict``. It raises ``crc_seq_retry`` with the verdict when the
+attempt failed and the attempt number is below both the job's ``flips`` and
+``pm_crc_flip_count``. A CRC match is never a failure, even with a PM gap below
+``pm_gap_min``. On a retry the CRC unit sends nothing to the result writer and
+the sequencer starts the same job again from its first leaf. Otherwise the
+final choice goes out as before, with the attempt number in
+``lmt_final_t.attempt``, which the result writer copies into
+``lmt_res_hdr_t.attempt``. The sequencer adds the decode cycles of each attempt
+into the job's count.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - From
+     - To
+     - Meaning
+   * - ``seq_dp_start``, ``seq_dp_prep``
+     - tree sequencer
+     - every unit of the decode
+     - A pulse at the start of every attempt. ``seq_dp_prep`` is the job's and
+       does not change between attempts
+   * - ``seq_dp_attempt``
+     - tree sequencer
+     - PM unit, CRC unit
+     - Attempt number, valid from ``seq_dp_start`` to the end of the attempt
+   * - ``pm_crc_flip_count``
+     - PM unit
+     - CRC unit
+     - Number of entries in the candidate list, 0 to 8, final after the last
+       fork step of attempt 0
+   * - ``crc_seq_verdict``
+     - CRC unit
+     - tree sequencer
+     - One-cycle pulse when the CRC unit has decided the current attempt
+   * - ``crc_seq_retry``
+     - CRC unit
+     - tree sequencer
+     - With the verdict, the attempt failed and the next attempt follows. No
+       final choice goes to the result writer
+
+Holding the job
+^^^^^^^^^^^^^^^
+
+A retry needs the job's channel LLRs, leaf schedule and tables again. A job
+with ``flips`` > 0 therefore keeps its channel memory half, its schedule half
+and its code tables, and on ``lmt_dl`` its claim on the column table, until its
+verdict, and the sequencer takes the next job only after that verdict. With
+``flips`` = 0 the halves are released as before. Preparation of the next job
+into the other halves goes on meanwhile, so a job that passes in attempt 0
+delays the next one only by the few cycles from its last leaf to its verdict,
+and the uplink latency target still holds for it.
+
+Every attempt writes the message rows and the slot log of the job's own message
+half, so the result writer traces back only the last attempt, and the
+traceback of the job before, which reads the other half, is not disturbed. A
+retry reads nothing from the LLR buffer. On ``lmt_dl`` it leaves the read port,
+the buffer release and the route FIFO alone, and a retrying core just keeps its
+token longer, which the route FIFO's depth already allows. The early drop
+applies only when early termination ends a job's last attempt.
+
+A retry's first decode step comes at most eight cycles after the verdict, the
+same bound as for an early drop. The verdict is the cycle of
+``crc_seq_verdict``, and the first step is the first cycle with
+``seq_dp_step_valid_s0`` high from the following ``seq_dp_start`` on. Nothing
+has to be prepared for a retry, so the bound has no conditions, and the
+sequencer's checker asserts it in every simulation of the core.
+
+Cost
+^^^^
+
+A retry costs one more decode of the job. At N = 1,024 and L = 8 that is about
+900 to 1,300 cycles depending on K, and the job (K = 512, E = 1,060) of the
+`Uplink latency budget`_ decodes in 1,328, so a failing job with ``flips`` = 8
+takes about nine decodes. In a blind search most candidates carry noise or
+another RNTI's DCI and fail, and each of them is then decoded ``flips`` + 1
+times. The search takes up to that many times longer, and since every retry is
+one more chance of a false CRC match, the false-alarm rate grows roughly
+(``flips`` + 1)-fold as well. The specification's summary bound counts the
+retries, and the 32,000-cycle target of the search mix is for ``flips`` = 0.
+The added logic is the candidate list, the attempt state and the complement and
+reversal muxes, which we expect to stay well under 0.1 mm² a core.
+
 Uplink intake
 ~~~~~~~~~~~~~
 
@@ -613,14 +774,15 @@ are in ``rtl/lmt_pkg.sv``.
 
 * ``lmt_job_t`` goes from the front end to code construction. It carries the
   search tag, candidate index, K, E, the buffer index of the first LLR, the CRC
-  type, the RNTI, the search's configuration, the two interleaver flags and
-  whether the job reuses the previous job's channel LLRs, so no unit needs to
-  look back at a register.
+  type, the RNTI, the search's configuration, the two interleaver flags,
+  ``flips`` and whether the job reuses the previous job's channel LLRs, so no
+  unit needs to look back at a register.
 * ``lmt_prep_t`` adds the code parameters (``lmt_code_t``) and the halves of the
   tables, the channel memory and the message rows that the job uses. Code
   construction hands it to rate recovery and to the tree sequencer, rate
   recovery hands it on when the channel LLRs are written, and the CRC unit hands
-  it to the result writer with the final choice.
+  it to the result writer with the final choice of the job's last attempt
+  (``lmt_final_t``, which carries the attempt number).
 * Tables are read through ports with a one-cycle latency: the frozen map 64
   positions a word, and on the downlink the syndrome columns and the payload
   index of each information bit eight entries a read.
@@ -761,7 +923,8 @@ The table lists every array of 2 kbit or more in ``lmt_ul`` (N_MAX = 1,024)
 and ``lmt_dl`` (N_MAX = 512), with its form in the IHP SG13G2 build
 (``IHP_MACRO`` = 1). Ports are what the array serves in one cycle. Apart from
 the downlink job queue, no FIFO or queue reaches 2 kbit: the largest, the PM
-unit's decision queue, holds 4 x 341 bits.
+unit's decision queue, holds 4 x 341 bits. The retry candidate list of
+``lmt_flip_list`` is 8 x 21 bits of registers a core.
 
 .. list-table::
    :header-rows: 1
@@ -1444,7 +1607,8 @@ child. The first L children by key survive, and their key order becomes the new
 list order. The survivors are then renormalized: the PM of the first survivor is
 subtracted from every survivor's PM, so the first survivor has PM 0. At L = 1
 the only survivor is the kept child of the only path, so the PM returns to 0
-after every fork step.
+after every fork step. The retry step of a retry is the one exception to both
+rules (see `Retry candidates and attempts`_).
 
 The list starts with one valid path at position 0 with PM 0. At L = 1, and
 until the list is full, no child is discarded except by the L limit.
@@ -1516,3 +1680,61 @@ job reports a CRC failure, the payload of the path at list position 0 and a PM
 gap of 0. A job ended by early termination reports an all-zero payload and a PM
 gap of 0. A downlink hit needs a CRC match and a PM gap of at least
 pm_gap_min.
+
+Retry candidates and attempts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A job is decoded in attempts 0, 1, 2 and so on, at most ``flips`` + 1 of them.
+Every attempt starts from the job's first step with the same channel LLRs,
+schedule and tables, and with the PMs, the list, the partial sums, the
+syndromes and the failed marks set up as at a job start.
+
+The fork steps of an attempt are numbered from 0 in decoding order. A fork step
+is a step in which the PM unit forms a kept and an alternative child of every
+valid parent, which is the fork step of a BIT or REP leaf and each of the two
+fork steps of an SPC or R1 leaf, at every list size, L = 1 included. Frozen
+bits and R0 leaves take no fork step. The fork steps are exactly the steps that
+give a selection in the model's trace, and at L = 1 the forking steps, where
+the kept child survives.
+
+Only attempt 0 records candidates. A fork step with p valid parents has 2p
+valid children and keeps L of them. When 2p > L it is a candidate with the gap
+g = PM(rank L) - PM(rank L - 1). Ranks count from 0 in the total key order of
+`Survivor selection`_, and the PMs are those the children carry before
+renormalization, the parent's PM plus the step's amount, saturated at 1023.
+PM(rank L), the best discarded child, is the smaller key of kept[a] and alt[b],
+where kept and alt are the two child lists in key order, a and b (a + b = L)
+are the numbers of kept and alternative children among the L best, and kept[L]
+and alt[L] count as invalid. When PM(rank L) is 1023 the step records nothing.
+At L = 1 there is no sort or merge. Rank 0 is the kept child and rank 1 the
+alternative child, so g = PM(alt) - PM(kept), and nothing is recorded when
+PM(alt) is 1023.
+
+The candidate list has eight entries of (gap, step), in ascending order of gap
+and then step. A new candidate goes in after every entry whose gap is at most
+its own. Steps arrive in increasing order, so an equal gap keeps the earlier
+step first. When the list is full, a candidate that would land past entry 7 is
+dropped, and otherwise entry 7 falls off. The list is cleared at the start of
+attempt 0 and stays unchanged through the job's retries, which record nothing.
+
+Attempt t (t >= 1) is identical to attempt 0 up to its retry step s_t, the step
+of list entry t - 1 (entry 0 holds the smallest gap). At s_t the survivors are
+the L worst valid children, ranks 2p - L to 2p - 1, instead of the L best. They
+take list positions 0 to L - 1 in ascending key order, and their PMs are
+renormalized by the smallest of them, so position 0 has PM 0. At L = 1 the
+alternative child survives, with PM 0. Every other fork step of an attempt is
+an ordinary one.
+
+An attempt fails when the final check finds no path whose CRC matches (status
+CRC fail), or when early termination has marked every path failed (status
+early-terminated, ``lmt_dl`` with early_stop = 1). A CRC match whose PM gap is
+below pm_gap_min is not a failure and is not retried. After a failed attempt t,
+attempt t + 1 follows when t is below both ``flips`` and the number of entries
+in the list. Otherwise the job ends with the outcome of attempt t. Only the
+last attempt is reported, with its status, the winner's payload, its PM gap and
+its number t, which is 0 for a job decided by its first decode.
+
+A job's decode cycle count is the sum of the decode cycles of its attempts.
+Each attempt is counted as a job without retries is, from its first decode step
+to the end of its last leaf, and the sum saturates at 65,535. A job that passes
+in attempt 0 therefore reports the same count whatever its ``flips``.

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show, and each fault was fixed in the plan before the RTL was written. A budget review of the list, special-leaf and uplink-intake work recomputed both cycle targets at L = 8 from the model's frozen sets and found the rows on the margin at (512, 1,060), on preparation behind a short fetch and on the combining order of gathered rows. Four rows come from a review of the storage revision for synthesis, in which the channel memory became its own module of 64-LLR rows and survivor selection became an odd-even merge network. The next four come from a review of the storage area revision, which put the path LLRs and the downlink result queue into SRAM macros, gave the uplink CRC unit a running column instead of a table and left the downlink one column table sized by K. The last five come from a review of the two-core revision of lmt_dl, which worked the router, the route FIFO, the result merge and the shared read port of the LLR buffer through the blind search. Four rows were not found by a review but later, during the work: the dropped packet that blocks the stream, the shared tables released too early, the puncturing frozen prefix and the row gather behind the fetch. They are kept in the same form. The last column names the test or run that covers each row, by its pytest node or make target, or says what is missing. Every pytest node and unit test named here runs in make test and so in CI, where make formal runs as well. make synth and make pnr run outside CI.
+The architecture was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show, and each fault was fixed in the plan before the RTL was written. A budget review of the list, special-leaf and uplink-intake work recomputed both cycle targets at L = 8 from the model's frozen sets and found the rows on the margin at (512, 1,060), on preparation behind a short fetch and on the combining order of gathered rows. Four rows come from a review of the storage revision for synthesis, in which the channel memory became its own module of 64-LLR rows and survivor selection became an odd-even merge network. The next four come from a review of the storage area revision, which put the path LLRs and the downlink result queue into SRAM macros, gave the uplink CRC unit a running column instead of a table and left the downlink one column table sized by K. Five come from a review of the two-core revision of lmt_dl, which worked the router, the route FIFO, the result merge and the shared read port of the LLR buffer through the blind search. The review of the bit-flip retry revision has its own section below. Four rows were not found by a review but later, during the work: the dropped packet that blocks the stream, the shared tables released too early, the puncturing frozen prefix and the row gather behind the fetch. They are kept in the same form. The last column names the test or run that covers each row, by its pytest node or make target, or says what is missing. Every pytest node and unit test named here runs in make test and so in CI, where make formal runs as well. make synth and make pnr run outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -197,3 +197,38 @@ The architecture was reviewed before any design work by reviewers who had only t
      - minor
      - The plan starts from the measured one-core 12.48 mm², about 11 mm² of it the core, so about 23 to 24 mm².
      - make synth of the two-core lmt_dl (README, Synthesis and layout) gives the area and the per-unit table.
+
+Review of the bit-flip retry revision
+-------------------------------------
+
+One reviewer worked cases through the retry design and where it meets list management, the CRC unit, the double-buffered halves, the blind search and the uplink engine. Many cases held as designed: an L = 8 job that fails once and then passes, L = 1, a job with fewer candidates than its flips (an R1 root at N = 32 and L = 8 has none), retry steps inside SPC and R1 leaves, tied PMs at the split, a retry while the next job is prepared and the one before is traced back, a new search or a CFG write during a retry, both cores retrying, a reset in mid-retry, back-to-back uplink jobs, the eight-cycle start bound and the area. The four faults below were fixed in the plan before the RTL was written. Their tests are planned and have not run yet, so the last column names the test or run that each row will need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 8 30 18
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Retry selection with missing parents
+     - At L = 4 with three valid parents, the kept PMs are 10, 20 and 30 and the alternative PMs 15, 25 and 35, each list ending with an invalid child. Reversing the sorted lists puts the invalid children first, so the merge no longer gets ordered inputs and keeps the invalid child, 35, 25 and 30, losing 20. The split set holds two invalid children as well.
+     - serious
+     - In a retry step the PM unit complements the PM and child index of every valid child before the sort stage and leaves the valid flag alone, so the unchanged sorters, split comparisons and merge select the L worst valid children at any number of parents. Survivor selection reverses the outputs by list size and complements them back.
+     - Planned: directed cases of dv/tests/test_dl_retry.py and test_ul_retry.py with retry steps at L = 2 and 4, whose lists are narrower than the network, bit-exact at the top under the trace monitor, and the L = 4 merge proof extended to the retry mode with invalid inputs (formal/survivor_sel_l4.sby). Failed paths stay in the list, so the top never reaches a retry step with fewer than L parents, and only the proof covers that case.
+   * - Retry cost below the plan's own estimate
+     - The uplink latency budget puts the decode of (K = 512, E = 1,060) at about 1,150 cycles, while the plan gave 880 cycles for a retry.
+     - minor
+     - The plan now costs a retry at 900 to 1,300 cycles by K at N = 1,024 and L = 8.
+     - Planned: make perf reports an uplink job at N = 1,024 and L = 8 that fails every attempt with flips = 8, with its cycle count and the cost per retry.
+   * - Saturation judged on the kept side only
+     - With PM 1,020 at rank 7 and ranks 8 to 15 saturated at 1,023, the step recorded a gap of 3 and was retried early, and that retry kept eight children at 1,023 that only the child index told apart.
+     - minor
+     - A step whose best discarded PM is saturated records nothing.
+     - Planned: a directed job with saturated discarded children in the retry test modules, bit-exact, and the cover point of a candidate step skipped for saturation.
+   * - Read past the kept list
+     - When all L survivors are kept children (a = L), the rule for the best discarded PM read kept[L], past the end of the list.
+     - minor
+     - kept[L] and alt[L] count as invalid.
+     - Planned: the ordinary top-level jobs, where a = L is the usual case at high SNR, bit-exact under the trace monitor.

@@ -314,6 +314,123 @@ The random downlink search draws K with 36 and 164 often, 1 to 12 candidates wit
 
 The top-level tests run with special leaves and list decoding at every list size, and none of them is an expected failure.
 
+Bit-flip retry
+--------------
+
+The retry is checked at the top level against the model, which decodes a job in attempts by the rules of Lumut-SCL microarchitecture, Retry candidates and attempts, and returns the record of the last attempt with a trace of every attempt. Every existing case runs at the reset value ``flips`` = 0 and must keep passing unchanged, which checks that a job without retries is decoded and timed as before. Two modules hold the retry's directed cases, dv/tests/test_dl_retry.py and test_ul_retry.py. The tests below are planned, and this section names each one once it runs.
+
+Directed cases
+~~~~~~~~~~~~~~
+
+Each case runs under the scoreboard and the trace monitor, so every record is bit-exact against the model, attempt field included, and its cycle count must be the sum of the decode cycles of the job's attempts as the monitor sees them. The stimulus is chosen with the model, for example a DCI whose LLRs the model decodes only in a given attempt, and each case asserts from the records or the trace that it reached what it was written for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Case
+     - Covers
+   * - A job that fails in attempt 0 and passes in a later attempt, at L = 1
+       (SC-flip) and at L = 8, in both tops
+     - The candidate list, the retry step, the fresh start of every unit at
+       each attempt, the reported attempt and the cycles summed over the
+       attempts.
+   * - Retry steps at L = 2 and 4
+     - The complemented keys and the reversal by list size where the lists are
+       narrower than the network (the row on the retry selection with missing
+       parents in the design review).
+   * - Retry steps in both fork steps of SPC and R1 leaves, and at a step
+       whose PMs tie at the split
+     - The retry step in the second fork step of a leaf, which starts from the
+       survivor set, and the reversed order of the child index on equal PMs.
+   * - A job whose discarded children are saturated at 1023 next to a
+       survivor below it
+     - Steps with a saturated best discarded PM record nothing (the row on
+       saturation in the design review).
+   * - Jobs that fail every attempt with ``flips`` = 8, and jobs with fewer
+       candidates than ``flips`` (an R1 root at N = 32 and L = 8 has none)
+     - The end of the retries by ``flips`` and by the list, the reported
+       outcome and attempt of the last attempt, and an uplink status 0x01
+       with its payload.
+   * - A job that passes in attempt 0, run with ``flips`` = 0 and 8
+     - The same record, cycle count included.
+   * - A downlink CRC match with its PM gap below ``pm_gap_min`` and
+       ``flips`` > 0
+     - No retry and no hit record.
+   * - Noise candidates with ``early_stop`` = 1 and ``flips`` > 0
+     - Early termination as a failed attempt, the retry after it, the early
+       drop only after the last attempt, and the summary's count of
+       early-terminated candidates.
+   * - ``CFG.flips`` of 9 to 15 at a submit, and a descriptor with ``flips``
+       of 9 to 15
+     - The invalid header summary with its packet consumed, and status 0x10
+       with no LLR read.
+   * - A ``CFG`` write and a new search submitted while a core retries, and
+       both cores retrying at once
+     - The stored ``flips`` of each search and the records in dispatch order.
+   * - Back-to-back uplink jobs with different ``flips``, each retried while
+       the next job is prepared and the one before is traced back
+     - The halves held until the verdict and the traceback of the last attempt
+       only.
+   * - A reset in mid-retry on each top
+     - Nothing from before the reset reports, and the next jobs decode as if
+       nothing came before.
+
+Random runs
+~~~~~~~~~~~
+
+The random generators of the stress and soak modules draw ``flips`` for every search and uplink job: 0 in about half of them, 1 to 8 otherwise, and now and then 9 to 15 as an invalid value. The random searches keep their mix of hits, other RNTIs and noise, so most candidates with ``flips`` > 0 are retried, and the random uplink jobs at low SNR retry as well.
+
+Trace monitor
+~~~~~~~~~~~~~
+
+The core trace monitor follows each attempt as a decode of its own. It takes every ``seq_dp_start`` of a job after the first as the start of its next attempt, checks ``seq_dp_attempt`` against the model, and compares the leaf LLRs, selections, leaf PMs and CRC state of each attempt with the model's trace of that attempt, with the same rules as for a job without retries. The selection of a retry step must show the L worst valid children. The monitor also compares the candidate list after attempt 0 with the model's, so that a wrong gap shows even when no retry follows (the row on the read past the kept list in the design review). An attempt that ends by early termination is compared up to its stopping leaf, like an early drop.
+
+Timing
+~~~~~~
+
+The sequencer's checker asserts in every simulation of the core that a retry's first decode step comes at most eight cycles after the verdict, counted as the microarchitecture gives it, and that with ``flips`` > 0 no next job starts before the verdict of the job ahead. The downlink scoreboard checks every summary against the summary bound of the interface specification, which counts the retries.
+
+Performance and BLER
+~~~~~~~~~~~~~~~~~~~~
+
+The 32,000-cycle target of the search mix and the 1,600-cycle target of the uplink jobs stay, measured at ``flips`` = 0, and every figure of ``make perf`` at ``flips`` = 0 must equal the release 1.1 figure in the README. ``make perf`` adds two measurements without a target. One is an uplink job at N = 1,024 and L = 8 that fails every attempt with ``flips`` = 8, reported with its cycle count and the cost of each retry (the row on the retry cost in the design review). The other is the three uplink target jobs, which pass in attempt 0, run with ``flips`` = 8, which must still meet 1,600 cycles. ``make bler`` adds the model's BLER at L = 1 and L = 8 with ``flips`` = 8 against ``flips`` = 0 for the three (K, E) pairs, reported as the measured gain without a target.
+
+Formal
+~~~~~~
+
+The survivor_sel_l4 proof gains the retry mode. With the complemented keys at its inputs and invalid children allowed at any position of either list, the reversed and complemented-back outputs must be exactly the L worst valid children in key order, renormalized to the first, and a cycle earlier the survivor set must hold the same children with ranks L - 1 - r. The sorter proof needs no change, because the complemented children are ordinary inputs to it.
+
+Cover points
+~~~~~~~~~~~~
+
+The retry adds these cover points to ``make coverage``. Their labels are set when the cover modules are written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Points
+     - Covered when
+   * - A retry step at each list size
+     - The PM unit runs a retry step at L = 1, 2, 4 and 8.
+   * - A retry step in an SPC leaf and in an R1 leaf
+     - A retry step falls on the first and on the second fork step of a leaf.
+   * - A candidate skipped for saturation
+     - A candidate step's best discarded PM is 1023, so it records nothing.
+   * - A full candidate list
+     - A candidate is dropped from a full list, and one pushes entry 7 out.
+   * - Retry outcomes
+     - A job passes in a retry, ends with every retry used, ends because the
+       list ran out before ``flips``, and an early-terminated attempt is
+       retried.
+   * - A retry at the bound
+     - A retry's first decode step comes exactly eight cycles after the
+       verdict.
+   * - Retries on both cores
+     - Both cores of ``lmt_dl`` retry in the same cycle, and a search is
+       submitted or ``CFG`` written while a core retries.
+
 Targets
 -------
 

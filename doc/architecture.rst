@@ -281,9 +281,9 @@ ranks at position i, so every lane sees every other lane's step. ``lmt_pm_commit
 gathers the survivors' message bits by slot, forms the commits, keeps the
 decision queue to the CRC unit and orders the PMs by slot for it.
 
-At L = 1 the kept child is the only survivor, except at the retry step of a
-retry, and the unit skips the sort and both merge stages. A fork step then takes one cycle, and the commit
-comes two cycles after the front of the last step.
+At L = 1 the kept child is the only survivor, except at a retry step, and the
+unit skips the sort and both merge stages. A fork step then takes one cycle, and
+the commit comes two cycles after the front of the last step.
 
 Two decoder cores (lmt_dl)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -491,7 +491,7 @@ parents) is a candidate, and its gap is the PM of the best discarded child
 minus the PM of the worst survivor, both taken before renormalization. The
 worst survivor is output L - 1 of the merge network. The best discarded child
 needs no extra output. The split comparisons tell how many kept children
-survive, say a, so the best discarded child is the smaller of kept[a] and
+survive, say a, so the best discarded child is the smaller key of kept[a] and
 alt[L - a] in the two sorted lists, where an entry at index L counts as
 invalid. At L = 1 the gap is the alternative child's PM minus the kept child's.
 A step whose best discarded PM has saturated at 1023 is not noted. Its gap says
@@ -1607,8 +1607,8 @@ child. The first L children by key survive, and their key order becomes the new
 list order. The survivors are then renormalized: the PM of the first survivor is
 subtracted from every survivor's PM, so the first survivor has PM 0. At L = 1
 the only survivor is the kept child of the only path, so the PM returns to 0
-after every fork step. The retry step of a retry is the one exception to both
-rules (see `Retry candidates and attempts`_).
+after every fork step. A retry step is the one exception to both rules (see
+`Retry candidates and attempts`_).
 
 The list starts with one valid path at position 0 with PM 0. At L = 1, and
 until the list is full, no child is discarded except by the L limit.

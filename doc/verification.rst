@@ -19,6 +19,7 @@ The tests in dv/model/tests check the model against independent references befor
 - Decoding at high SNR against py3gpp's nrPolarDecode for repetition cases at N = 512 and 1024, and against a plain scalar SC and SCL decoder on the same inputs. The top-level case test_ul_jobs[py3gpp_sc_reference] checks the block's own payloads against nrPolarDecode in the same way.
 - Blind search and uplink job handling on short directed cases.
 - Repetition combining in both orders against a scalar reference (test_uplink.py). The case (K = 64, E = 3,000, ilv = 1) has 440 positions with six copies, and with five copies of +31 and a last copy of -31 those positions must read 124 with the interleaver and 96 without it.
+- The bit-flip retry (test_retry.py): the candidate list's order, ties and drops, the gap rules with saturated and invalid children, the retry selection at every list size and with missing parents, retry steps inside decodes, codes with fewer candidates than ``flips``, early termination as a failure, and ``flips`` = 0 giving the results and traces of a decode without retries. The scalar SCL reference has its own retry, written from the rules, and the cross-check compares every attempt, candidate list and outcome with it.
 - BLER of the fixed-point model against floating-point CA-SCL (marked ``bler``, run by ``make bler`` outside CI).
 
 Unit testbenches
@@ -394,7 +395,7 @@ The sequencer's checker asserts in every simulation of the core that a retry's f
 Performance and BLER
 ~~~~~~~~~~~~~~~~~~~~
 
-The 32,000-cycle target of the search mix and the 1,600-cycle target of the uplink jobs stay, measured at ``flips`` = 0, and every figure of ``make perf`` at ``flips`` = 0 must equal the release 1.1 figure in the README. ``make perf`` adds two measurements without a target. One is an uplink job at N = 1,024 and L = 8 that fails every attempt with ``flips`` = 8, reported with its cycle count and the cost of each retry (the row on the retry cost in the design review). The other is the three uplink target jobs, which pass in attempt 0, run with ``flips`` = 8, which must still meet 1,600 cycles. ``make bler`` adds the model's BLER at L = 1 and L = 8 with ``flips`` = 8 against ``flips`` = 0 for the three (K, E) pairs, reported as the measured gain without a target.
+The 32,000-cycle target of the search mix and the 1,600-cycle target of the uplink jobs stay, measured at ``flips`` = 0, and every figure of ``make perf`` at ``flips`` = 0 must equal the release 1.1 figure in the README. ``make perf`` adds two measurements without a target. One is an uplink job at N = 1,024 and L = 8 that fails every attempt with ``flips`` = 8, reported with its cycle count and the cost of each retry (the row on the retry cost in the design review). The other is the three uplink target jobs, which pass in attempt 0, run with ``flips`` = 8, which must still meet 1,600 cycles. ``make bler`` adds the model's gain at BLER 1e-2 with ``flips`` = 8 against ``flips`` = 0 at L = 1 and L = 8 for the three (K, E) pairs, on the same noise and without a target (test_bler.py, test_retry_gain), and the false hits of the 36-candidate search mix on noise alone at L = 8 with ``early_stop`` = 1, with ``flips`` = 0 and 8, reported with a one-sided 95 % bound and the decodes a candidate (test_search_mix_false_alarms).
 
 Formal
 ~~~~~~

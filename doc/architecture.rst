@@ -512,16 +512,18 @@ Retry step
 ^^^^^^^^^^
 
 In attempt t the PM unit compares its fork step count with the step of list
-entry t - 1. At that step it complements the PM and the child index (kind and
-parent position) of every valid child on the way into the sort stage, and it
-leaves the valid flag alone. The sorters, the split comparisons and the pruned
-merge then run unchanged. The L smallest complemented keys are the L worst
-valid children, and invalid children still order last. The network delivers
-them worst first, so survivor selection reverses its outputs by list size
-(output r goes to list position L - 1 - r), complements the keys back and
-renormalizes by the new position 0. The survivor set that the path manager
-takes a cycle early is complemented back the same way, with rank r becoming
-L - 1 - r. We need no second network, only the complement and reversal muxes
+entry t - 1. At that step the lanes complement the PM and the child index (kind
+and parent position) of every valid child as they form the children at the
+front, and they leave the valid flag alone. The complement of the PM sits beside
+the saturation check, ahead of its mux, so the front gets no deeper. The
+sorters, the split comparisons and the pruned merge then run unchanged. The L
+smallest complemented keys are the L worst valid children, and invalid children
+still order last. The network delivers them worst first, so survivor selection
+reverses its outputs by list size (output r goes to list position L - 1 - r),
+complements the keys back and renormalizes by the new position 0. The survivor
+set that the path manager takes a cycle early is complemented back the same way,
+with rank r becoming L - 1 - r, which is r XOR (L - 1) with a mask taken from
+registers. We need no second network, only the complement and reversal muxes
 around the one we have. At L = 1, where the unit skips the sort and the merge,
 the alternative child survives instead of the kept child.
 
@@ -539,18 +541,22 @@ Attempts and the verdict
 
 The sequencer pulses ``seq_dp_start`` at the start of every attempt, so every
 unit starts afresh. PMs, the slot map and pointers, partial sums, syndromes and
-the early-termination state are set up as at a job start, while
-``seq_dp_prep`` stays the job's. The CRC unit decides each attempt after its
-final check, or when early termination ends it, and pulses
-``crc_seq_verdict``. It raises ``crc_seq_retry`` with the verdict when the
-attempt failed and the attempt number is below both the job's ``flips`` and
-``pm_crc_flip_count``. A CRC match is never a failure, even with a PM gap below
-``pm_gap_min``. On a retry the CRC unit sends nothing to the result writer and
-the sequencer starts the same job again from its first leaf. Otherwise the
-final choice goes out as before, with the attempt number in
-``lmt_final_t.attempt``, which the result writer copies into
-``lmt_res_hdr_t.attempt``. The sequencer adds the decode cycles of each attempt
-into the job's count.
+the early-termination state are set up as at a job start, while ``seq_dp_prep``
+stays the job's. The CRC unit decides an attempt once its winner search has run,
+or, when early termination has stopped it, in the cycle in which the sequencer
+ends it. A job whose last attempt stops early therefore frees the decoder
+exactly as before. The CRC unit pulses ``crc_seq_verdict`` with each decision
+and raises ``crc_seq_retry`` with it when the attempt failed and the attempt
+number is below both the job's ``flips`` and ``pm_crc_flip_count``. A CRC match
+is never a failure, even with a PM gap below ``pm_gap_min``.
+
+On a retry the CRC unit sends nothing to the result writer. The sequencer of a
+job with ``flips`` > 0 waits after the attempt's last leaf until the verdict. On
+a retry it takes one cycle to count the attempt up and then starts the same job
+again from its first leaf, on the halves it holds. Otherwise the final choice
+goes out as before, with the attempt number in ``lmt_final_t.attempt``, which
+the result writer copies into ``lmt_res_hdr_t.attempt``. The sequencer adds the
+decode cycles of each attempt into the job's count.
 
 .. list-table::
    :header-rows: 1
@@ -566,7 +572,7 @@ into the job's count.
        does not change between attempts
    * - ``seq_dp_attempt``
      - tree sequencer
-     - PM unit, CRC unit
+     - PM unit, partial sums, CRC unit
      - Attempt number, valid from ``seq_dp_start`` to the end of the attempt
    * - ``pm_crc_flip_count``
      - PM unit
@@ -586,29 +592,34 @@ into the job's count.
 Holding the job
 ^^^^^^^^^^^^^^^
 
-A retry needs the job's channel LLRs, leaf schedule and tables again. A job
-with ``flips`` > 0 therefore keeps its channel memory half, its schedule half
-and its code tables, and on ``lmt_dl`` its claim on the column table, until its
-verdict, and the sequencer takes the next job only after that verdict. With
-``flips`` = 0 the halves are released as before. Preparation of the next job
-into the other halves goes on meanwhile, so a job that passes in attempt 0
-delays the next one only by the few cycles from its last leaf to its verdict,
-and the uplink latency target still holds for it.
+A retry needs the job's channel LLRs, leaf schedule and tables again. The
+sequencer of a job with ``flips`` > 0 therefore keeps the channel memory half
+and the schedule half until a verdict that asks for no retry, and takes the next
+job only then. With ``flips`` = 0 the sequencer releases them as before. The
+code tables, and on ``lmt_dl`` the claim on the column table, are released by
+the result writer, which sees the job only after its last attempt, so they are
+held in any case. Preparation of the next job into the other halves goes on
+meanwhile, so a job that passes in attempt 0 delays the next one only by the few
+cycles from its last leaf to its verdict, and the uplink latency target still
+holds for it.
 
 Every attempt writes the message rows and the slot log of the job's own message
-half, so the result writer traces back only the last attempt, and the
-traceback of the job before, which reads the other half, is not disturbed. A
-retry reads nothing from the LLR buffer. On ``lmt_dl`` it leaves the read port,
-the buffer release and the route FIFO alone, and a retrying core just keeps its
-token longer, which the route FIFO's depth already allows. The early drop
-applies only when early termination ends a job's last attempt.
+half, which the job takes once, at attempt 0, and the retries use without taking
+it again. The result writer traces back only the last attempt, and the traceback
+of the job before, which reads the other half, is not disturbed. A retry reads
+nothing from the LLR buffer. On ``lmt_dl`` it leaves the read port, the buffer
+release and the route FIFO alone, and a retrying core just keeps its token
+longer, which the route FIFO's depth already allows. The early drop applies only
+when early termination ends a job's last attempt.
 
 A retry's first decode step comes at most eight cycles after the verdict, the
 same bound as for an early drop. The verdict is the cycle of
 ``crc_seq_verdict``, and the first step is the first cycle with
 ``seq_dp_step_valid_s0`` high from the following ``seq_dp_start`` on. Nothing
-has to be prepared for a retry, so the bound has no conditions, and the
-sequencer's checker asserts it in every simulation of the core.
+has to be prepared for a retry, so the bound has no conditions. The shortest
+path takes six cycles (the retry cycle, the start, two cycles of schedule read,
+the leaf load and the issue), and the sequencer's checker asserts the bound in
+every simulation of the core.
 
 Cost
 ^^^^

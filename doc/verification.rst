@@ -318,12 +318,12 @@ The top-level tests run with special leaves and list decoding at every list size
 Bit-flip retry
 --------------
 
-The retry is checked at the top level against the model, which decodes a job in attempts by the rules of Lumut-SCL microarchitecture, Retry candidates and attempts, and returns the record of the last attempt with a trace of every attempt. Every existing case runs at the reset value ``flips`` = 0 and must keep passing unchanged, which checks that a job without retries is decoded and timed as before. Two modules hold the retry's directed cases, dv/tests/test_dl_retry.py and test_ul_retry.py. The tests below are planned, and this section names each one once it runs.
+The retry is checked at the top level against the model, which decodes a job in attempts by the rules of Lumut-SCL microarchitecture, Retry candidates and attempts, and returns the record of the last attempt with a trace of every attempt. Every existing case runs at the reset value ``flips`` = 0 and must keep passing unchanged, which checks that a job without retries is decoded and timed as before. Two modules hold the retry's directed cases, dv/tests/test_dl_retry.py and test_ul_retry.py. These modules, the random draws of ``flips`` and the trace monitor's attempts are planned, and this section names each case once it runs. The checkers, unit tests, proofs and cover points below are in the tree.
 
 Directed cases
 ~~~~~~~~~~~~~~
 
-Each case runs under the scoreboard and the trace monitor, so every record is bit-exact against the model, attempt field included, and its cycle count must be the sum of the decode cycles of the job's attempts as the monitor sees them. The stimulus is chosen with the model, for example a DCI whose LLRs the model decodes only in a given attempt, and each case asserts from the records or the trace that it reached what it was written for.
+Each case runs under the scoreboard and the trace monitor, so every record is bit-exact against the model, attempt field included, and its cycle count must be the sum of the decode cycles of the job's attempts as the monitor sees them. The stimulus is chosen with the model's finder (dv/model/lmt_model/retry_cases.py), which draws noisy codewords from a fixed seed and returns the first that passes at the first retry, at a later one, or never, and each case asserts from the records or the trace that it reached what it was written for.
 
 .. list-table::
    :header-rows: 1
@@ -387,10 +387,12 @@ Trace monitor
 
 The core trace monitor follows each attempt as a decode of its own. It takes every ``seq_dp_start`` of a job after the first as the start of its next attempt, checks ``seq_dp_attempt`` against the model, and compares the leaf LLRs, selections, leaf PMs and CRC state of each attempt with the model's trace of that attempt, with the same rules as for a job without retries. The selection of a retry step must show the L worst valid children. The monitor also compares the candidate list after attempt 0 with the model's, so that a wrong gap shows even when no retry follows (the row on the read past the kept list in the design review). An attempt that ends by early termination is compared up to its stopping leaf, like an early drop.
 
-Timing
-~~~~~~
+Checkers and unit tests
+~~~~~~~~~~~~~~~~~~~~~~~
 
-The sequencer's checker asserts in every simulation of the core that a retry's first decode step comes at most eight cycles after the verdict, counted as the microarchitecture gives it, and that with ``flips`` > 0 no next job starts before the verdict of the job ahead. The downlink scoreboard checks every summary against the summary bound of the interface specification, which counts the retries.
+The bound checkers assert the retry in every simulation that includes the unit. lmt_tree_seq_chk asserts that attempts count up from 0 without a gap and never past the job's ``flips``, that a retry follows only a verdict that asks for it, that a job with ``flips`` > 0 holds its channel and schedule halves from its first start to a verdict without a retry and gives them back only then, and that a retry's first decode step comes at most eight cycles after its verdict. lmt_crc_unit_chk asserts one verdict per attempt after its end, in the end cycle itself for an early termination, a retry only for a failed attempt with retries and candidates left, and one final choice for each attempt that ends its job and none for one that is retried. lmt_flip_list_chk asserts the list's count and its ascending (gap, step) order, and lmt_pm_unit_chk that a later attempt starts only while the job has ``flips`` and candidates left, that the list holds still through it, and that every later attempt has exactly one retry step, with a full list, before its last leaf commits. lmt_survivor_sel_chk checks the exact merge, the set and the candidate gap in ordinary and retry steps, and lmt_core_chk that no job leaves a second final choice or record. On the downlink, lmt_search_ctrl_chk asserts that a token carries the ``flips`` of its search and that a hit record reports the attempt of its result. The downlink scoreboard (dv/tb/dl_env.py) still checks every summary against the bound without retries, 4,096 x (n + 2), and must take the stored ``flips`` into it, as the interface specification's summary bound does, before searches with ``flips`` > 0 run through it.
+
+The unit testbenches carry the retry as well. dv/unit/survivor_sel and dv/unit/list_sel drive retry steps with complemented children into the sorters and survivor selection, at every list size and with at least L valid children, and check the survivors, their order and ranks and the candidate gap of ordinary steps against a key-order reference. dv/unit/crc_result gives jobs ``flips`` and a candidate count and checks the cycle and the retry flag of every verdict, two cycles after the end of an attempt with a final check and in the end cycle of an early termination, and the attempt in the result header. The front-end testbenches check ``flips`` in the job tokens, the invalid values and the attempt field of the records.
 
 Performance and BLER
 ~~~~~~~~~~~~~~~~~~~~
@@ -400,12 +402,12 @@ The 32,000-cycle target of the search mix and the 1,600-cycle target of the upli
 Formal
 ~~~~~~
 
-The survivor_sel_l4 proof gains the retry mode. With the complemented keys at its inputs and invalid children allowed at any position of either list, the reversed and complemented-back outputs must be exactly the L worst valid children in key order, renormalized to the first, and a cycle earlier the survivor set must hold the same children with ranks L - 1 - r. The sorter proof needs no change, because the complemented children are ordinary inputs to it.
+Two proofs of ``make formal`` cover the retry (see Formal proofs). survivor_sel_l4_retry proves survivor selection at L = 4 in retry steps, with invalid children among the inputs, and flip_list proves the candidate list against its rule.
 
 Cover points
 ~~~~~~~~~~~~
 
-The retry adds these cover points to ``make coverage``. Their labels are set when the cover modules are written.
+The retry adds 26 cover points, 13 in lmt_core_cov and 13 in lmt_pm_unit_cov, one of them excluded (see Cover points below).
 
 .. list-table::
    :header-rows: 1
@@ -413,24 +415,28 @@ The retry adds these cover points to ``make coverage``. Their labels are set whe
 
    * - Points
      - Covered when
-   * - A retry step at each list size
-     - The PM unit runs a retry step at L = 1, 2, 4 and 8.
-   * - A retry step in an SPC leaf and in an R1 leaf
-     - A retry step falls on the first and on the second fork step of a leaf.
-   * - A candidate skipped for saturation
-     - A candidate step's best discarded PM is 1023, so it records nothing.
-   * - A full candidate list
-     - A candidate is dropped from a full list, and one pushes entry 7 out.
-   * - Retry outcomes
-     - A job passes in a retry, ends with every retry used, ends because the
-       list ran out before ``flips``, and an early-terminated attempt is
-       retried.
-   * - A retry at the bound
-     - A retry's first decode step comes exactly eight cycles after the
-       verdict.
-   * - Retries on both cores
-     - Both cores of ``lmt_dl`` retry in the same cycle, and a search is
-       submitted or ``CFG`` written while a core retries.
+   * - u_core_cov.c_retry_l1 to c_retry_l8, u_pm_unit_cov.c_retry_l1 to c_retry_l8
+     - A retry starts at each list size, and the PM unit runs a retry step at each list size.
+   * - u_pm_unit_cov.c_retry_spc, c_retry_r1
+     - A retry step falls in an SPC leaf and in an R1 leaf.
+   * - u_pm_unit_cov.c_cand_saturated
+     - A fork step of attempt 0 has a saturated best discarded PM, so it records nothing.
+   * - u_pm_unit_cov.c_flip_insert_head, c_flip_insert_middle, c_flip_insert_tail, c_flip_drop
+     - A candidate goes into a full list at its head, in its middle and at its tail, and one is dropped past its end.
+   * - u_pm_unit_cov.c_flip_none_at_end
+     - Attempt 0 ends with an empty list.
+   * - u_core_cov.c_retry_pass_attempt_1, c_retry_pass_attempt_late
+     - A job passes in attempt 1, and in attempt 2 or later.
+   * - u_core_cov.c_retry_all_failed, c_retry_all_failed_flips_left, c_retry_no_candidates
+     - A job fails after retries, fails with retries left because its list ran out, and fails with ``flips`` > 0 and no candidate.
+   * - u_core_cov.c_retry_after_early_term
+     - An early-terminated attempt is retried.
+   * - u_core_cov.c_retry_during_prep, c_retry_during_traceback
+     - A retry decodes while the next job is prepared, and while the job before is traced back.
+   * - u_core_cov.c_retry_first_step
+     - A retry takes its first decode step, which the sequencer's checker bounds.
+   * - u_pm_unit_cov.c_retry_partial (excluded)
+     - A retry step with fewer than L valid parents. Failed paths stay in the list, so the valid parents are the first 1, 2, 4 or 8 positions, and a retry step, a candidate of attempt 0, always has L of them. The survivor selection unit tests and the survivor_sel_l4_retry proof cover fewer parents.
 
 Targets
 -------
@@ -515,7 +521,7 @@ Each downlink soak case reached all 44 (N, mode, L) combinations of lmt_dl, and 
 Formal proofs
 -------------
 
-``make formal`` runs seven SymbiYosys proofs and two cover runs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has its own timeout (300 s for survivor_sel_l4 and the two cover runs, 600 s for llr_ptr, core_dispatch, core_dispatch_pdr and llr_port, 900 s for child_sort and 1,800 s for path_mgr), and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The timeouts are set for a shared machine, and the inductions run their base case and step side by side on two cores. ``make -j2 formal`` runs two proofs at a time, the longest (path_mgr) first, and took 479 s on two cores at a load average of about 25 on eight cores. The path_mgr proof at L = 8 takes 2.5 to 13 minutes on two cores, depending on the load, for about 150 s of processor time. At a load average of about 40, llr_ptr reached its 600 s timeout in a serial ``make formal`` and passed after 570 s in ``make -j2 formal``, so a machine that busy can fail the formal stage on time alone. Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
+``make formal`` runs nine SymbiYosys proofs and two cover runs on the harnesses in formal/. A harness instantiates the unit unchanged at a small size and plays its neighbours with free inputs, restricted only by the assumptions in the table. Each proof has its own timeout (300 s for survivor_sel_l4, survivor_sel_l4_retry, flip_list and the two cover runs, 600 s for llr_ptr, core_dispatch, core_dispatch_pdr and llr_port, 900 s for child_sort and 1,800 s for path_mgr), and any result other than a pass (a failure, an error, a timeout or an undecided induction) fails the target. The timeouts are set for a shared machine, and the inductions run their base case and step side by side on two cores. ``make -j2 formal`` runs two proofs at a time, the longest (path_mgr) first, and took 479 s on two cores at a load average of about 25 on eight cores. The path_mgr proof at L = 8 takes 2.5 to 13 minutes on two cores, depending on the load, for about 150 s of processor time. At a load average of about 40, llr_ptr reached its 600 s timeout in a serial ``make formal`` and passed after 570 s in ``make -j2 formal``, so a machine that busy can fail the formal stage on time alone. Yosys reads the design through read_slang, because its own SystemVerilog reader stops at the packed structs and functions of lmt_pkg. The metric width is the design's own (PM_W = 10 bits) throughout.
 
 .. list-table::
    :header-rows: 1
@@ -533,6 +539,14 @@ Formal proofs
      - At L = 4, out_child is exactly the first L of all 16 children in the total key order (valid, pm, kind, parent), each PM less the first one's, with valid = 0 elsewhere. A cycle earlier, set_child holds the same children before renormalization in any order, as a multiset. For inputs whose valid children are all distinct, set_rank is a permutation and gives each survivor its place in that order.
      - BMC of 4 steps from reset, which covers every input of the two feed-forward stages.
      - Both lists in key order, which child_sort proves, and valid children only at the four list positions, as the PM unit builds them. Ties in PM, identical children and invalid children with any fields are allowed.
+   * - survivor_sel_l4_retry
+     - At L = 4 in a retry step, with complemented children at the inputs, out_child is exactly the L worst valid children in ascending key order, renormalized to the first, and set_child a cycle earlier holds the same children with their ranks.
+     - BMC of 4 steps from reset, as survivor_sel_l4.
+     - Both lists in key order as complemented, invalid children at any position of either list, and at least L valid children, which a candidate step of attempt 0 always has.
+   * - flip_list
+     - lmt_flip_list holds the smallest (gap, step) keys of the candidates of attempt 0 since the last clear, at most eight, valid from entry 0 in strictly ascending order, with the count of arrivals up to eight. A candidate stays unless eight smaller keys are held, no key that did not arrive gets in, and the read port returns the step of the entry it names. The harness watches one candidate and one key that the solver picks.
+     - k-induction of depth 8, unbounded.
+     - Steps that rise between clears, as the fork step count does. Reset only in the first cycle.
    * - path_mgr
      - The list map and the composed sources (below), at L = 1, 2, 4 and 8, through any sequence of fork steps, commits and job starts.
      - k-induction of depth 3, unbounded.
@@ -610,7 +624,7 @@ The test plan's cover points are SystemVerilog cover properties in four cover mo
 
 Verilator counts a cover property under ``--coverage-user`` on the page v_user/<module>, with its label as the comment. It merges the points of one source line over every instance, so a property that several units need (a reset while busy) is written once for each unit, and the points of lmt_core_cov and lmt_pm_unit_cov add up over both tops. The report names a point by its instance and label, for example u_core_cov.c_leaf_spc_l8.
 
-dv/cover_points.txt lists every cover property of the tops, 136 in all, and ``make coverage`` requires the 134 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and the report fails if it is ever hit, because its reason is then wrong.
+dv/cover_points.txt lists every cover property of the tops, 162 in all, and ``make coverage`` requires the 159 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and the report fails if it is ever hit, because its reason is then wrong.
 
 .. list-table::
    :header-rows: 1
@@ -669,7 +683,7 @@ dv/cover_points.txt lists every cover property of the tops, 136 in all, and ``ma
    * - u_ul_cov.c_halt_desc_read, c_halt_result_write, c_halt_status_write, c_restart_halted, c_reg_busy_error, c_axil_write_error, c_axil_read_error
      - The engine halts with each cause, RESTART is written while halted, and a register write is refused while busy. SLVERR on a register write and read.
 
-Two points are excluded. u_core_cov.c_n32_e_below_puncture cannot be hit, because N = 32 comes only from lmt_ul, whose smallest K is 18, and E = 31 punctures only for K of 13 or less (K/E <= 7/16). u_dl_cov.c_cols_rebuild_waited is not reached by lmt_dl as built. The search controller takes a search only after the summary of the search before it, and that summary waits for the record of every dispatched candidate. A job releases the column table when its payload is scattered, before its record leaves the core, so the first job of a new K always finds the table without users. The candidates of one search share its K, so a K change never meets a job in flight. This is argued from the RTL, not proved. A K change while the table still has users is exercised only by the column table's unit testbench (k_change_waits_for_users in dv/unit/code_ctor).
+Three points are excluded, u_pm_unit_cov.c_retry_partial for the reason given under Bit-flip retry and two more. u_core_cov.c_n32_e_below_puncture cannot be hit, because N = 32 comes only from lmt_ul, whose smallest K is 18, and E = 31 punctures only for K of 13 or less (K/E <= 7/16). u_dl_cov.c_cols_rebuild_waited is not reached by lmt_dl as built. The search controller takes a search only after the summary of the search before it, and that summary waits for the record of every dispatched candidate. A job releases the column table when its payload is scattered, before its record leaves the core, so the first job of a new K always finds the table without users. The candidates of one search share its K, so a K change never meets a job in flight. This is argued from the RTL, not proved. A K change while the table still has users is exercised only by the column table's unit testbench (k_change_waits_for_users in dv/unit/code_ctor).
 
 Exclusions
 ~~~~~~~~~~

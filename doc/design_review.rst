@@ -216,7 +216,7 @@ One reviewer worked cases through the retry design and where it meets list manag
      - At L = 4 with three valid parents, the kept PMs are 10, 20 and 30 and the alternative PMs 15, 25 and 35, each list ending with an invalid child. Reversing the sorted lists puts the invalid children first, so the merge no longer gets ordered inputs and keeps the invalid child, 35, 25 and 30, losing 20. The split set holds two invalid children as well.
      - serious
      - In a retry step the PM unit complements the PM and child index of every valid child before the sort stage and leaves the valid flag alone, so the unchanged sorters, split comparisons and merge select the L worst valid children at any number of parents. Survivor selection reverses the outputs by list size and complements them back.
-     - Planned: directed cases of dv/tests/test_dl_retry.py and test_ul_retry.py with retry steps at L = 2 and 4, whose lists are narrower than the network, bit-exact at the top under the trace monitor, and the L = 4 merge proof extended to the retry mode with invalid inputs (formal/survivor_sel_l4.sby). Failed paths stay in the list, so the top never reaches a retry step with fewer than L parents, and only the proof covers that case.
+     - Planned: directed cases of dv/tests/test_dl_retry.py and test_ul_retry.py with retry steps at L = 2 and 4, whose lists are narrower than the network, bit-exact at the top under the trace monitor, and the L = 4 merge proof in the retry mode with invalid inputs (formal/survivor_sel_l4_retry.sby), beside the retry steps of dv/unit/survivor_sel and dv/unit/list_sel. Failed paths stay in the list, so the top never reaches a retry step with fewer than L parents (the cover point u_pm_unit_cov.c_retry_partial is excluded for that reason), and only the proof and the unit tests cover that case.
    * - Retry cost below the plan's own estimate
      - The uplink latency budget puts the decode of (K = 512, E = 1,060) at about 1,150 cycles, while the plan gave 880 cycles for a retry.
      - minor
@@ -226,7 +226,7 @@ One reviewer worked cases through the retry design and where it meets list manag
      - With PM 1,020 at rank 7 and ranks 8 to 15 saturated at 1,023, the step recorded a gap of 3 and was retried early, and that retry kept eight children at 1,023 that only the child index told apart.
      - minor
      - A step whose best discarded PM is saturated records nothing.
-     - Planned: a directed job with saturated discarded children in the retry test modules, bit-exact, and the cover point of a candidate step skipped for saturation.
+     - Planned: a directed job with saturated discarded children in the retry test modules, bit-exact, and its cover point u_pm_unit_cov.c_cand_saturated.
    * - Read past the kept list
      - When all L survivors are kept children (a = L), the rule for the best discarded PM read kept[L], past the end of the list.
      - minor

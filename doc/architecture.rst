@@ -270,7 +270,9 @@ composed over the leaf's fork steps, so the leaf commits once.
 Beside the sorters, the survivor selection and the path manager, the PM unit
 has three more kinds of submodule and no logic of its own in the netlist.
 ``lmt_pm_ctrl`` holds the pipeline control, the job state, the count of leaves
-in flight with the sequencer hold, and the choice of the survivor set at L = 1.
+in flight with the sequencer hold, the choice of the survivor set at L = 1,
+and the fork step count with the retry candidate of each step (see
+`Bit-flip retry`_).
 The trace registers that the testbench reads stay in ``lmt_pm_unit``, and
 synthesis removes them because no port reads them. The front sits in eight
 ``lmt_pm_lane`` instances, one per lane. Lane i evaluates the path at list position i, or

@@ -201,7 +201,7 @@ The architecture was reviewed before any design work by reviewers who had only t
 Review of the bit-flip retry revision
 -------------------------------------
 
-One reviewer worked cases through the retry design and where it meets list management, the CRC unit, the double-buffered halves, the blind search and the uplink engine. Many cases held as designed: an L = 8 job that fails once and then passes, L = 1, a job with fewer candidates than its flips (an R1 root at N = 32 and L = 8 has none), retry steps inside SPC and R1 leaves, tied PMs at the split, a retry while the next job is prepared and the one before is traced back, a new search or a CFG write during a retry, both cores retrying, a reset in mid-retry, back-to-back uplink jobs, the eight-cycle start bound and the area. The four faults below were fixed in the plan before the RTL was written. Their tests are planned and have not run yet, so the last column names the test or run that each row will need.
+One reviewer worked cases through the retry design and where it meets list management, the CRC unit, the double-buffered halves, the blind search and the uplink engine. Many cases held as designed: an L = 8 job that fails once and then passes, L = 1, a job with fewer candidates than its flips (an R1 root at N = 32 and L = 8 has none), retry steps inside SPC and R1 leaves, tied PMs at the split, a retry while the next job is prepared and the one before is traced back, a new search or a CFG write during a retry, both cores retrying, a reset in mid-retry, back-to-back uplink jobs, the eight-cycle start bound and the area. The four faults below were fixed in the plan before the RTL was written. The tests in the last column are not yet confirmed to run and pass, so each row names the test or run that it needs, marked as planned.
 
 .. list-table::
    :header-rows: 1

@@ -380,7 +380,7 @@ Each case runs under the scoreboard and the trace monitor, so every record is bi
 Random runs
 ~~~~~~~~~~~
 
-The random generators of the stress and soak modules draw ``flips`` for every search and uplink job: 0 in about half of them, 1 to 8 otherwise, and now and then 9 to 15 as an invalid value. The random searches keep their mix of hits, other RNTIs and noise, so most candidates with ``flips`` > 0 are retried, and the random uplink jobs at low SNR retry as well.
+The random generators of the stress and soak modules draw ``flips`` for every search and uplink job, 0 often, 1 to 8 otherwise and now and then 9 to 15 as an invalid value. The random searches keep their mix of hits, other RNTIs and noise, so most candidates with ``flips`` > 0 are retried, and the random uplink jobs at low SNR retry as well.
 
 Trace monitor
 ~~~~~~~~~~~~~

@@ -31,7 +31,7 @@ LEAVES = "special"
 # CAPS[11:9] holds the number of decoder cores, two unless the test module builds another count,
 # and CAPS[15:12] the largest flips
 CORES = top_parameters().get("CORES", 2)
-CAPS_BY_CORES = {1: 0x00008289, 2: 0x00008489}
+CAPS_BY_CORES = {1: REGS.LMT_CAPS_DL_ONE_CORE, 2: REGS.LMT_CAPS_DL}
 CAPS = CAPS_BY_CORES[CORES]
 
 # a record is seen by the poller some cycles after it is queued
@@ -128,9 +128,8 @@ class DlEnv(TopEnv):
         word = put_field(config.list_size.bit_length() - 1, REGS.LMT_DL_CFG_LIST_LOG2_MASK)
         word |= REGS.LMT_DL_CFG_EARLY_STOP if config.early_stop else 0
         word |= put_field(config.pm_gap_min, REGS.LMT_DL_CFG_GAP_MASK)
-        flips = getattr(config, "flips", 0)
-        if flips:
-            word |= put_field(flips, REGS.LMT_DL_CFG_FLIPS_MASK)
+        if config.flips:
+            word |= put_field(config.flips, REGS.LMT_DL_CFG_FLIPS_MASK)
         await self.write_ok(REGS.LMT_DL_CFG, word)
 
     async def program(self, descriptor):
@@ -175,7 +174,8 @@ class DlEnv(TopEnv):
                                      trace=decodes is not None, decodes=decodes)]
         tag = case.descriptor.tag & 0xFF
         for candidate, result in decodes or []:
-            self.trace.expect(result, f"search {tag} candidate {candidate}", key=(tag, candidate))
+            self.trace.expect(result, f"search {tag} candidate {candidate}", key=(tag, candidate),
+                              flips=case.descriptor.config.flips)
         if llrs is not None and case.descriptor.header_valid() and len(llrs) <= 8 * 1024:
             self._check_transmitted(case, expected)
         entry = SearchEntry(case=case, packet_llrs=llrs, expected=expected, submit_cycle=self.cycle,
@@ -334,7 +334,7 @@ class DlEnv(TopEnv):
         left out, which only moves the start earlier.
         """
         tag = entry.case.descriptor.tag
-        flips = getattr(entry.case.descriptor.config, "flips", 0)
+        flips = entry.case.descriptor.config.flips
         bound = SUMMARY_PER_CANDIDATE * (entry.case.descriptor.count * (flips + 1) + 2)
         start = max(entry.submit_issued, entry.packet.last_cycle)
         if entry.summary_queued is not None:

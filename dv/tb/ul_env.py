@@ -31,7 +31,7 @@ STATUS_BASE = 0x0300_0000
 LEAVES = "special"
 
 # lmt_ul has one decoder core, which CAPS[11:9] counts, and CAPS[15:12] holds the largest flips
-CAPS = 0x0000838A
+CAPS = REGS.LMT_CAPS_UL
 
 
 @dataclass
@@ -68,7 +68,7 @@ class UlJob:
         d = self.descriptor
         text = f"ring index {self.ring_index} (K {d.k_size}, E {d.e_size}, CRC-{d.crc_length}, ilv {int(d.ilv)}"
         text += f", L {d.list_size}, tag {d.user_tag:#06x}"
-        text += f", flips {d.flips})" if getattr(d, "flips", 0) else ")"
+        text += f", flips {d.flips})" if d.flips else ")"
         return f"{self.name} {text}" if self.name else text
 
 
@@ -91,9 +91,8 @@ def make_job(generator, k_size, e_size, crc_length=11, ilv=False, list_size=1, e
     """kind: awgn (ebn0_db per payload bit), ideal (+-31), noise (random bytes), zero."""
     a_size = k_size - crc_length
     tag = int(generator.integers(0, 1 << 16)) if user_tag is None else user_tag
-    retry = {"flips": flips} if flips else {}
     descriptor = uplink.UlDescriptor(k_size=k_size, e_size=e_size, crc_length=crc_length, ilv=ilv,
-                                     list_size=list_size, user_tag=tag, **retry)
+                                     list_size=list_size, user_tag=tag, flips=flips)
     encodable = uplink.check(descriptor) is None and 0 < e_size
     if kind in ("awgn", "ideal") and encodable:
         if payload is None:
@@ -295,7 +294,7 @@ class UlEnv(TopEnv):
 
         words = len(job.expectation(trace=self.trace is not None).to_words())
         if self.trace is not None and job.decode is not None:
-            job.trace_entry = self.trace.expect(job.decode, job.label())
+            job.trace_entry = self.trace.expect(job.decode, job.label(), flips=job.seen_descriptor.flips)
         job.window = JobWindow(sequence=job.sequence, ring_index=job.ring_index,
                                descriptor_address=descriptor_address, llr_start=llr_address & ~7,
                                llr_end=(llr_address + e_size + 7) & ~7, result_start=result_start,

@@ -20,8 +20,8 @@ for folder in (ROOT / "dv" / "model", ROOT / "dv" / "tb"):
         sys.path.insert(0, str(folder))
 
 from lmt_model import channel, construct, decoder, encode, job, ratemat  # noqa: E402
-from core_trace import (JOB, PKG, PM_W, PE_GROUPS, PE_PER_GROUP, RETRY_SIGNALS, RTL_ROOT, CoreTrace,  # noqa: E402
-                        TraceJob, find, pack, unpack)
+from core_trace import (JOB, PKG, PM_W, PE_GROUPS, PE_PER_GROUP, RTL_ROOT, CoreTrace, TraceJob,  # noqa: E402
+                        find, pack, unpack)
 
 N_MAX = int(os.environ.get("LMT_N_MAX", "1024"))
 LEAVES = os.environ.get("LMT_LEAVES", "bit")
@@ -159,10 +159,9 @@ class Job(TraceJob):
                 llr = rng.integers(-31, 32, size=e_size)
         self.llr = np.asarray(llr, dtype=np.int64)
         self.base = None
-        retry = {"flips": flips} if flips else {}
         model = job.run(LINK, k_size, e_size, crc_length, self.llr, list_size=list_size,
                         early_stop=early_stop, mask=construct.rnti_mask(rnti, crc_length),
-                        leaves=LEAVES, trace=True, **retry)
+                        leaves=LEAVES, trace=True, flips=flips)
         super().__init__(model, list_size, LEAVES, commits=LEAVES == "bit" and list_size == 1)
         self.flips = flips
         self.token = {
@@ -363,7 +362,6 @@ class Bench:
 
 def record_errors(dut, items, records):
     errors = []
-    retry_core = all(find(dut, name) is not None for name in RETRY_SIGNALS)
     if len(records) != len(items):
         errors.append(f"[results] {len(records)} of {len(items)} records")
     statuses = [header["status"] for header, _ in records]
@@ -377,10 +375,8 @@ def record_errors(dut, items, records):
         if header["status"] != model.status:
             errors.append(f"{where} status expected {model.status} observed {header['status']}")
             continue
-        # a core without the retry signals predates the attempt field
-        attempt = len(item.attempts) - 1
-        if (attempt or retry_core) and header["attempt"] != attempt:
-            errors.append(f"{where} attempt expected {attempt} observed {header['attempt']}")
+        if header["attempt"] != model.attempt:
+            errors.append(f"{where} attempt expected {model.attempt} observed {header['attempt']}")
         if header["cycles"] != item.cycles:
             errors.append(f"{where} cycles {header['cycles']}, decode ended after {item.cycles}")
         if item.terminated:
@@ -389,8 +385,12 @@ def record_errors(dut, items, records):
             bound = step_cycles(item.code, "bit", 1, bubbles=True)
         else:
             bound = step_cycles(item.code, LEAVES, 1, bubbles=False)
+        # every attempt that runs to its last leaf counts at least the bound
+        full = sum(not getattr(attempt, "stopped", False) for attempt in item.attempts)
+        bound = min(full * bound, 0xFFFF)
         if header["cycles"] < bound:
-            errors.append(f"{where} {header['cycles']} cycles, below the PE bound {bound}")
+            errors.append(f"{where} {header['cycles']} cycles, below the PE bound {bound} of {full} full "
+                          f"attempt(s)")
         if header["pm_gap"] != model.pm_gap:
             errors.append(f"{where} PM gap expected {model.pm_gap} observed {header['pm_gap']}")
         words = (len(model.payload) + RES_DATA_W - 1) // RES_DATA_W
@@ -787,6 +787,33 @@ def retry_items(seed, list_size):
     return items
 
 
+def attempt_cycle_errors(bench):
+    """A retried job's decode cycles are the sum of its attempts' counts. The sequencer reports the running sum
+    at the end of every attempt, so each attempt adds a count that fits between its own start and end, and the
+    record carries the last sum."""
+    errors = []
+    position = 0
+    for item in bench.items:
+        count = len(item.attempts)
+        starts = bench.starts[position:position + count]
+        position += count
+        if count < 2 or item not in bench.ended:
+            continue
+        where = f"[sequencer] {item.describe()}"
+        if len(item.ends) != count or len(starts) != count:
+            errors.append(f"{where}: {len(item.ends)} decode ends and {len(starts)} starts for {count} attempts")
+            continue
+        total = 0
+        for number, (start, (end, running)) in enumerate(zip(starts, item.ends)):
+            added = running - total
+            saturated = running == (1 << PKG["CYC_W"]) - 1
+            if not (0 < added <= end - start or saturated):
+                errors.append(f"{where}: attempt {number} adds {added} decode cycles to the sum {total}, between "
+                              f"its start at cycle {start} and end at {end}")
+            total = running
+    return errors
+
+
 def outcome_errors(items):
     """The stimulus must bring what the plan asks of each job, or the case does not test what it claims."""
     errors = []
@@ -812,7 +839,7 @@ def overlap_errors(bench):
     for index, item in enumerate(bench.items):
         count = len(item.attempts)
         starts = trace.starts[position:position + count]
-        verdicts = [cycle for cycle, _ in trace.verdicts[position:position + count]]
+        verdicts = [verdict[0] for verdict in trace.verdicts[position:position + count]]
         position += count
         if count < 2 or len(verdicts) < count:
             continue
@@ -841,13 +868,12 @@ async def retry(dut, list_size):
     errors = outcome_errors(items)
     # long stalls of the result port keep the job ahead in traceback while a job retries
     bench, run_errors = await run_items(dut, items, ready_share=0.5, stall=(5000, 2500))
-    report(dut, errors + run_errors + overlap_errors(bench))
+    report(dut, errors + run_errors + attempt_cycle_errors(bench) + overlap_errors(bench))
 
 
 async def retry_cycles(dut):
-    """Jobs that pass at attempt 0 report the same decode cycles with flips = FLIPS_MAX as with flips = 0,
-    each on an idle core and back to back. Back to back the next job can start later behind a job with flips,
-    which changes its schedule waits, so there the cycles less the waits must agree."""
+    """Jobs that pass at attempt 0 report the same decode cycles with flips = FLIPS_MAX as with flips = 0, each
+    on an idle core and back to back, where a job with flips holds the next one until its verdict."""
     cocotb.start_soon(Clock(dut.clk, 10, unit="ns").start())
     errors = []
     for list_size in (1, 2, 4, 8):
@@ -878,14 +904,12 @@ async def retry_cycles(dut):
             plain, retried = runs[(spaced, 0)], runs[(spaced, FLIPS_MAX)]
             dut._log.info(f"L = {list_size}, {'spaced' if spaced else 'back to back'}: (cycles, waits) with "
                           f"flips 0 {plain}, with flips {FLIPS_MAX} {retried}")
+            where = "on an idle core" if spaced else "back to back"
             for index, ((cycles, waits), (cycles_retry, waits_retry)) in enumerate(zip(plain, retried)):
-                if spaced and cycles != cycles_retry:
-                    errors.append(f"[sequencer] L = {list_size} job {index} on an idle core: {cycles} decode "
-                                  f"cycles with flips 0, {cycles_retry} with flips {FLIPS_MAX}")
-                if not spaced and cycles - (waits or 0) != cycles_retry - (waits_retry or 0):
-                    errors.append(f"[sequencer] L = {list_size} job {index} back to back: {cycles} decode cycles "
-                                  f"({waits} waits) with flips 0, {cycles_retry} ({waits_retry} waits) with flips "
-                                  f"{FLIPS_MAX}")
+                if cycles != cycles_retry:
+                    errors.append(f"[sequencer] L = {list_size} job {index} {where}: {cycles} decode cycles "
+                                  f"({waits} schedule waits) with flips 0, {cycles_retry} ({waits_retry}) with "
+                                  f"flips {FLIPS_MAX}")
     report(dut, errors)
 
 

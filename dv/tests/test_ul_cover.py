@@ -3,13 +3,15 @@
 import pytest
 
 import cocotb
-from lmt_model import construct
+from cocotb.triggers import FallingEdge
+from lmt_model import channel, construct, decoder, retry_cases
 
 import build
 from axi4_mem import SLVERR
+from core_trace import getter, top_cores
 from regs import REGS
 from top_env import cores_busy_conditions, reset_in_busy_state
-from ul_env import MemoryTiming, make_job, mode, mother_length, start_env
+from ul_env import LEAVES, MemoryTiming, make_job, mode, mother_length, start_env
 
 TOP = "lmt_ul"
 BUILD = "tb_ul_cover"
@@ -142,11 +144,101 @@ async def halt_flushes_rejected_jobs(dut):
     await env.finish()
 
 
+# retries beside the next job's preparation and the previous job's traceback
+class RetryNeighbours:
+    """Cycles in which the core decodes a retry (attempt 1 or later, from its start to its end) while rate
+    recovery writes the channel memory or the other schedule half is built, and while the result writer is busy."""
+
+    def __init__(self, dut):
+        self.prep = 0
+        self.traceback = 0
+        self.task = cocotb.start_soon(self._run(dut, top_cores(dut)[0]))
+
+    async def _run(self, dut, core):
+        seq = core.u_tree_seq
+        start, end, attempt = getter(core.seq_dp_start), getter(core.seq_crc_end), getter(core.seq_dp_attempt)
+        channel_write, writer_state = getter(core.rr_ch_wr_en), getter(core.u_result_writer.state_q)
+        build_busy, build_half, run_half = getter(seq.build_busy), getter(seq.build_half_q), getter(seq.run_half_q)
+        rst_n = getter(dut.rst_n)
+        falling = FallingEdge(dut.clk)
+        decoding = False
+        while True:
+            await falling
+            if not rst_n():
+                decoding = False
+                continue
+            if decoding and attempt():
+                self.prep += channel_write() != 0 or (build_busy() and build_half() != run_half())
+                self.traceback += writer_state() != 0
+            if start():
+                decoding = True
+            elif end():
+                decoding = False
+
+    def stop(self):
+        self.task.cancel()
+
+
+def failing_input(k_size, e_size, list_size, ebn0_db, seed):
+    """LLRs that fail every attempt at flips = 8, by the model's finder."""
+    crc_length = crc_for(k_size)
+    esn0 = channel.ebn0_to_esn0(ebn0_db, k_size - crc_length, e_size)
+    case = retry_cases.find("ul", k_size, e_size, crc_length, list_size, False, 8, retry_cases.NEVER, esn0,
+                            seed=seed, leaves=LEAVES)
+    assert case.result.status != decoder.CRC_OK and case.result.attempt == 8, "stimulus: no failing input"
+    return case.llr
+
+
+def failing_job(generator, k_size, e_size, list_size, llrs, name):
+    work = job(generator, k_size, e_size, list_size=list_size, flips=8, name=name)
+    work.llrs = [int(value) for value in llrs]
+    return work
+
+
+@cocotb.test()
+async def retry_beside_prep_and_traceback(dut):
+    """A job that fails all eight retries runs alone, and the next job, with a long rate recovery, is rung once its
+    first retry has started, so that job is prepared during the retries. Then a job of N = 32 that fails every
+    attempt follows long jobs whose records slow writes hold back, so its retries start while the result writer
+    is still busy with the job before."""
+    env, generator = await start_env(dut, 64, watchdog_cycles=800_000, ring_size=16)
+    probe = RetryNeighbours(dut)
+    core = top_cores(dut)[0]
+    start = getter(core.seq_dp_start)
+    long_failing = failing_input(120, 400, 8, 0.0, 64)
+    short_failing = failing_input(25, 120, 1, -1.0, 64)
+    shortest_failing = failing_input(18, 32, 1, -1.0, 64)
+
+    # next job prepared during a retry
+    await env.submit([failing_job(generator, 120, 400, 8, long_failing, "fails every attempt")])
+    starts = 0
+    while starts < 2:
+        await FallingEdge(dut.clk)
+        starts += start()
+    await env.submit([job(generator, 120, 1600, list_size=4, ilv=True, ebn0_db=3.0, name="long rate recovery"),
+                      failing_job(generator, 25, 120, 1, short_failing, "fails every attempt")])
+    await env.finish()
+    assert probe.prep, "no retry decoded while the next job was prepared"
+
+    # previous job traced back during a retry
+    env.memory.timing = MemoryTiming(write_latency=(1500, 1500), aw_stall=80, w_stall=80)
+    jobs = []
+    for _ in range(2):
+        jobs += [job(generator, 500, 1000, list_size=8, ebn0_db=4.0, name="long record") for _ in range(4)]
+        jobs += [failing_job(generator, 18, 32, 1, shortest_failing, "fails every attempt")]
+    await env.submit(jobs)
+    await env.finish()
+    probe.stop()
+    assert probe.traceback, "no retry decoded while the result writer was busy"
+    cocotb.log.info(f"retry cycles beside preparation {probe.prep}, beside the result writer {probe.traceback}")
+
+
 CASES = [
     "codes_at_every_list_size",
     "reset_in_busy_states",
     "writeback_queue_full",
     "halt_flushes_rejected_jobs",
+    "retry_beside_prep_and_traceback",
 ]
 
 

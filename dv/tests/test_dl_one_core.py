@@ -15,7 +15,7 @@ BUILD = "tb_dl_one_core"
 MODULE = __name__.rsplit(".", 1)[-1]
 PARAMETERS = {"CORES": 1}
 
-CAPS_ONE_CORE = 0x00000289
+CAPS_ONE_CORE = REGS.LMT_CAPS_DL_ONE_CORE
 
 
 @cocotb.test()

@@ -191,7 +191,7 @@ async def reserved_bits_ignored(dut):
     env, generator = await start_env(dut, 33)
     jobs = short_jobs(generator, 4) + [job(generator, 18, 60, crc_length=6)]
     await env.submit(jobs)
-    reserved_word0 = (0x1F << 11) | (0x3 << 30) | (0x7 << 37) | (0x3F << 42)
+    reserved_word0 = (0x1F << 11) | (0x3 << 30) | (0x7 << 37) | (0x3 << 42)
     reserved = [reserved_word0] + [0xFFFF_FFFF << 32] * 3
     for work in jobs:
         address = work.window.descriptor_address

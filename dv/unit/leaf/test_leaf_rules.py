@@ -30,10 +30,10 @@ def fork_steps(monkeypatch, code, llr, list_size):
     select = decoder._select
     reorder = decoder._State.reorder
 
-    def capture_select(state, kept_pm, alt_pm, debug):
+    def capture_select(state, kept_pm, alt_pm, debug, *worst):
         steps.append({"pm": state.pm.copy(), "valid": state.valid.copy(),
                       "kept_pm": np.array(kept_pm), "alt_pm": np.array(alt_pm)})
-        return select(state, kept_pm, alt_pm, debug)
+        return select(state, kept_pm, alt_pm, debug, *worst)
 
     def capture_reorder(state, parent, stage, extra):
         if len(extra) == 5 and steps and "alpha" not in steps[-1]:

@@ -716,15 +716,15 @@ OUTCOMES = {
 }
 
 
-def scan_retry_inputs(seed, list_size, early_stop, wanted=tuple(OUTCOMES)):
+def scan_retry_inputs(seed, list_size, early_stop, wanted=tuple(OUTCOMES), first_code=0):
     """Channel LLRs at low SNR from a fixed seed, one for each wanted outcome of the model's decode with
-    flips = FLIPS_MAX: {outcome: (code, rnti, llr)}. The codes and SNRs are taken in turn, a batch of frames
-    each, until every outcome is found."""
+    flips = FLIPS_MAX: {outcome: (code, rnti, llr)}. The codes from first_code on and the SNRs are taken in
+    turn, a batch of frames each, until every outcome is found."""
     rng = np.random.default_rng(seed)
     codes = RETRY_CODES[LINK]
     found = {}
     for round_index in range(SCAN_ROUNDS):
-        code = codes[round_index % len(codes)]
+        code = codes[(first_code + round_index) % len(codes)]
         snr_db = RETRY_SNRS[(round_index // len(codes)) % len(RETRY_SNRS)]
         k_size, e_size, crc_length = code
         built = job.code_for(LINK, k_size, e_size, crc_length)
@@ -758,7 +758,11 @@ def retry_items(seed, list_size):
     """Jobs that pass at attempt 1, at a later attempt and never, one that runs out of flips, one that passes
     at once with flips, noise with flips, and jobs without flips between them, back to back."""
     early_stop = LINK == "dl"
-    found = scan_retry_inputs(seed, list_size, early_stop)
+    # each outcome starts its search at another code, so that the retries cover several N
+    found = {}
+    for position, name in enumerate(OUTCOMES):
+        found.update(scan_retry_inputs(seed + position, list_size, early_stop, wanted=(name,),
+                                       first_code=position))
     missing = [name for name in OUTCOMES if name not in found]
     assert not missing, f"no input found for the outcomes {missing} (seed {seed}, L = {list_size})"
     rng = np.random.default_rng(seed + 1000)

@@ -92,6 +92,18 @@ DURATIONS = {
     "unit/core/test_core.py::test_core_retry[l8-1024-special]": 14,
     "unit/core/test_core.py::test_core_retry[l8-512-special]": 11,
     "unit/core/test_core.py::test_core_retry[l4-1024-special]": 10,
+    "tests/test_dl_retry.py::test_dl_retry[saturated_discarded_children]": 48,
+    "tests/test_dl_retry.py::test_dl_retry[random_seed_822]": 39,
+    "tests/test_dl_retry.py::test_dl_retry[random_seed_821]": 35,
+    "tests/test_dl_retry.py::test_dl_retry[list_sizes_2_and_4]": 18,
+    "tests/test_dl_retry.py::test_dl_retry[early_terminated_attempts_retried]": 15,
+    "tests/test_dl_retry.py::test_dl_retry[tied_metrics_at_retry_steps]": 13,
+    "tests/test_ul_retry.py::test_ul_retry[n1024_list_size_8]": 35,
+    "tests/test_ul_retry.py::test_ul_retry[random_ring_seed_922]": 23,
+    "tests/test_ul_retry.py::test_ul_retry[random_ring_seed_921]": 23,
+    "tests/test_ul_retry.py::test_ul_retry[back_to_back_with_retries]": 16,
+    "tests/test_dl_perf.py::test_dl_perf_flips": 32,
+    "tests/test_ul_jobs.py::test_ul_perf[perf_retry]": 20,
 }
 SHORT = 10
 

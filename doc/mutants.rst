@@ -6,8 +6,8 @@ build/mutants/, never to the product, to show that the named test notices it.
 
 The lines were drawn with ``shuf`` by syn/mutants/draw.py, half in control logic (state machines,
 handshakes, counters and enables, and every ``if`` condition) and half in the datapath, from the statement
-lines of every module in rtl/ except the packages, the generated tables and the bound checkers. Seed 5 drew only from lmt_core_dispatch.sv and lmt_llr_port.sv, which were added after the earlier draws. The script
-feeds ``shuf --random-source`` a byte stream made from SHA-256 of a fixed seed (1, 2, 3, 4, 5), so the same RTL
+lines of every module in rtl/ except the packages, the generated tables and the bound checkers. Seed 5 drew only from lmt_core_dispatch.sv and lmt_llr_port.sv, which were added after the earlier draws. Seed 6 drew only from the lines that the bit-flip retry revision added or changed since commit d796514, each against the test of that revision. The script
+feeds ``shuf --random-source`` a byte stream made from SHA-256 of a fixed seed (1, 2, 3, 4, 5, 6), so the same RTL
 and the same GNU coreutils (shuf (GNU coreutils) 9.7) draw the same lines again. Each line gets the first operator of a
 fixed list that applies to it: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` and ``<=``
 swapped (likewise ``>`` and ``>=``), binary ``+`` and ``-`` swapped, the arms of a top-level ternary
@@ -468,3 +468,63 @@ row then goes back to a waiver with its reason.
      - ``assign disp_core_job = '0;``
      - ``dv/unit/core_dispatch/test_core_dispatch.py::test_core_dispatch``
      - killed (test failed)
+   * - M42
+     - rtl/lmt_crc_unit.sv:549
+     - 1 of 1
+     - crc_result
+     - control
+     - invert-condition
+     - ``end else if (crc_seq_retry) begin``
+     - ``end else if (!(crc_seq_retry)) begin``
+     - ``dv/unit/core/test_core.py::test_core_retry``
+     - not run
+   * - M43
+     - rtl/lmt_pm_ctrl.sv:189
+     - 2 of 2
+     - core
+     - datapath
+     - stuck-at-1
+     - ``fork_set_q <= 1'b0;``
+     - ``fork_set_q <= 1'b1;``
+     - ``dv/unit/core/test_core.py::test_core_retry``
+     - not run
+   * - M44
+     - rtl/lmt_pm_ctrl.sv:261
+     - 1 of 1
+     - core
+     - control
+     - and-to-or
+     - ``cand_valid_q <= fork_set && set_cand && !seq_dp_start && !seq_dp_abort;``
+     - ``cand_valid_q <= fork_set || set_cand && !seq_dp_start && !seq_dp_abort;``
+     - ``dv/unit/core/test_core.py::test_core_retry``
+     - not run
+   * - M45
+     - rtl/lmt_pm_unit.sv:274
+     - 1 of 1
+     - core
+     - datapath
+     - eq-to-ne
+     - ``assign flip_clear = seq_dp_start && (seq_dp_attempt == '0);``
+     - ``assign flip_clear = seq_dp_start && (seq_dp_attempt != '0);``
+     - ``dv/unit/core/test_core.py::test_core_retry``
+     - not run
+   * - M46
+     - rtl/lmt_psum_log.sv:75
+     - 1 of 1
+     - core
+     - control
+     - ne-to-eq
+     - ``if (user_add[h] != user_remove[h]) begin``
+     - ``if (user_add[h] == user_remove[h]) begin``
+     - ``dv/unit/core/test_core.py::test_core_retry``
+     - not run
+   * - M47
+     - rtl/lmt_psum_log.sv:76
+     - 1 of 1
+     - core
+     - datapath
+     - add-to-sub
+     - ``users_q[h] <= user_add[h] ? users_q[h] + 1'b1 : users_q[h] - 1'b1;``
+     - ``users_q[h] <= user_add[h] ? users_q[h] - 1'b1 : users_q[h] - 1'b1;``
+     - ``dv/unit/core/test_core.py::test_core_retry``
+     - not run

@@ -17,6 +17,10 @@ FIRST_SEED = 1
 # draws could not reach
 SEED_FILES = {5: ("lmt_core_dispatch.sv", "lmt_llr_port.sv")}
 
+# seeds that draw only from the lines that a revision added or changed since
+# the named commit, each with the test that exercises that revision
+SEED_SINCE = {6: ("d796514", "bit-flip retry", "dv/unit/core/test_core.py::test_core_retry")}
+
 # packages only declare, so they have no statements to mutate
 PACKAGES = {"lmt_pkg.sv", "lmt_dl_pkg.sv", "lmt_ul_pkg.sv", "lmt_ilv_pkg.sv", "lmt_leaf_pkg.sv"}
 
@@ -68,6 +72,7 @@ UNITS = {
     "lmt_pm_lane.sv": CORE_LIST,
     "lmt_pm_commit.sv": CORE_LIST,
     "lmt_path_mgr.sv": CORE_LIST,
+    "lmt_flip_list.sv": CORE_LIST,
     "lmt_child_sort.sv": SURVIVOR_SEL,
     "lmt_survivor_sel.sv": SURVIVOR_SEL,
     "lmt_leaf_reduce.sv": LEAF,
@@ -306,6 +311,22 @@ def candidates():
     return found
 
 
+def changed_lines(commit):
+    """(file, line) of every RTL line added or changed since commit."""
+    diff = subprocess.run(["git", "-C", str(ROOT), "diff", "-U0", commit, "--", "rtl"],
+                          capture_output=True, text=True, check=True).stdout
+    changed = set()
+    path = None
+    for line in diff.splitlines():
+        if line.startswith("+++ "):
+            path = line[len("+++ b/"):] if line.startswith("+++ b/") else None
+        elif line.startswith("@@") and path:
+            added = re.search(r"\+(\d+)(?:,(\d+))?", line)
+            start, count = int(added.group(1)), int(added.group(2) or 1)
+            changed.update((path, number) for number in range(start, start + count))
+    return changed
+
+
 def random_source(seed):
     """A fixed byte stream for shuf, so the same seed draws the same lines."""
     RANDOM_SOURCE.parent.mkdir(parents=True, exist_ok=True)
@@ -399,6 +420,9 @@ def write_table(rows, seeds):
     coreutils = subprocess.run(["shuf", "--version"], capture_output=True, text=True).stdout.split("\n")[0]
     scope = "".join(f" Seed {seed} drew only from {' and '.join(SEED_FILES[seed])}, which were added after the"
                     f" earlier draws." for seed in seeds if seed in SEED_FILES)
+    scope += "".join(f" Seed {seed} drew only from the lines that the {SEED_SINCE[seed][1]} revision added or"
+                     f" changed since commit {SEED_SINCE[seed][0]}, each against the test of that revision."
+                     for seed in seeds if seed in SEED_SINCE)
     lines = [HEADER.format(seeds=", ".join(str(seed) for seed in seeds), coreutils=coreutils, scope=scope),
              ".. list-table::", "   :header-rows: 1", "", "   * - " + COLUMNS[0]]
     lines += [f"     - {column}" for column in COLUMNS[1:]]
@@ -457,6 +481,10 @@ def main():
     pool = [row for row in pool if (row["file"], row["old"]) not in taken]
     if args.seed in SEED_FILES:
         pool = [row for row in pool if Path(row["file"]).name in SEED_FILES[args.seed]]
+    if args.seed in SEED_SINCE:
+        commit, _, test = SEED_SINCE[args.seed]
+        changed = changed_lines(commit)
+        pool = [dict(row, test=test) for row in pool if (row["file"], row["line"]) in changed]
     first = len(rows) + 1
     for index, row in enumerate(draw(pool, args.count, args.seed)):
         row["id"] = f"M{first + index:02d}"

@@ -427,8 +427,8 @@ soak:
 sweep:
 	$(call run_pytest,sweep,dv/model,-rP -m sweep)
 
-# BLER curves: six cases of 10,000 frames a point, about four minutes on six
-# workers, run outside CI.
+# BLER curves and the retry's gain and false alarms: fourteen cases of 10,000
+# frames a point, about twelve minutes on two workers, run outside CI.
 bler:
 	$(call run_pytest,bler,dv/model,-rP -m bler)
 

@@ -477,7 +477,7 @@ row then goes back to a waiver with its reason.
      - ``end else if (crc_seq_retry) begin``
      - ``end else if (!(crc_seq_retry)) begin``
      - ``dv/unit/core/test_core.py::test_core_retry``
-     - not run
+     - killed (test failed)
    * - M43
      - rtl/lmt_pm_ctrl.sv:189
      - 2 of 2
@@ -487,7 +487,7 @@ row then goes back to a waiver with its reason.
      - ``fork_set_q <= 1'b0;``
      - ``fork_set_q <= 1'b1;``
      - ``dv/unit/core/test_core.py::test_core_retry``
-     - not run
+     - killed (assertion in lmt_core.u_pm_unit.u_path_mgr.u_lmt_path_mgr_chk)
    * - M44
      - rtl/lmt_pm_ctrl.sv:261
      - 1 of 1
@@ -497,7 +497,7 @@ row then goes back to a waiver with its reason.
      - ``cand_valid_q <= fork_set && set_cand && !seq_dp_start && !seq_dp_abort;``
      - ``cand_valid_q <= fork_set || set_cand && !seq_dp_start && !seq_dp_abort;``
      - ``dv/unit/core/test_core.py::test_core_retry``
-     - not run
+     - killed (assertion in lmt_core.u_pm_unit.u_flip_list.u_lmt_flip_list_chk)
    * - M45
      - rtl/lmt_pm_unit.sv:274
      - 1 of 1
@@ -507,7 +507,7 @@ row then goes back to a waiver with its reason.
      - ``assign flip_clear = seq_dp_start && (seq_dp_attempt == '0);``
      - ``assign flip_clear = seq_dp_start && (seq_dp_attempt != '0);``
      - ``dv/unit/core/test_core.py::test_core_retry``
-     - not run
+     - killed (assertion in lmt_core.u_pm_unit.u_flip_list.u_lmt_flip_list_chk)
    * - M46
      - rtl/lmt_psum_log.sv:75
      - 1 of 1
@@ -517,7 +517,7 @@ row then goes back to a waiver with its reason.
      - ``if (user_add[h] != user_remove[h]) begin``
      - ``if (user_add[h] == user_remove[h]) begin``
      - ``dv/unit/core/test_core.py::test_core_retry``
-     - not run
+     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk)
    * - M47
      - rtl/lmt_psum_log.sv:76
      - 1 of 1
@@ -527,4 +527,4 @@ row then goes back to a waiver with its reason.
      - ``users_q[h] <= user_add[h] ? users_q[h] + 1'b1 : users_q[h] - 1'b1;``
      - ``users_q[h] <= user_add[h] ? users_q[h] - 1'b1 : users_q[h] - 1'b1;``
      - ``dv/unit/core/test_core.py::test_core_retry``
-     - not run
+     - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk)

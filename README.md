@@ -2,7 +2,7 @@
 
 Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar codes, written in SystemVerilog for IHP SG13G2 at 64 MHz. The code is a run-time property of each job: list size 1, 2, 4 or 8, mother code length 32 to 1024 and any 3GPP TS 38.212 rate-matching mode (puncturing, shortening, repetition). Two variants share one decoder core. lmt_dl serves a UE modem and decodes a whole downlink control search space from one descriptor. lmt_ul serves a base-station receiver and walks a ring of uplink control jobs in memory. A fixed-point Python model is the bit-exact reference for every decision, metric and result.
 
-This is release 1.1, which the VERSION register reports as 0x00010001. Its new feature is a second decoder core in lmt_dl, which is the default (`CORES = 2`) and halves the time of a search, while the one-core lmt_dl of release 1.0 stays a tested configuration. Every feature is built and tested at the top level, and no data corruption or hang is known. The layout is not complete: 42 of the 48 unit builds of `make pnr` pass, and the others are listed under Known issues with their best figures or as not yet run.
+This is release 1.2, which the VERSION register reports as 0x00010002. Its new feature is SCL bit-flip retry in the decoder core, so both tops and both core counts of lmt_dl have it. A job that fails its CRC is decoded again from the start, up to `flips` times (0 to 8, set per search in lmt_dl and per descriptor in lmt_ul), and each retry keeps the other survivors at one of the fork steps where the first decode was least sure. With `flips = 0` the block is release 1.1 bit for bit and cycle for cycle. The second decoder core of release 1.1 is the default in lmt_dl (`CORES = 2`), and the one-core lmt_dl of release 1.0 stays a tested configuration. Every feature is built and tested at the top level, and no data corruption or hang is known. The retry revision has not been synthesized or routed yet, and the layout is not complete. Known issues lists both.
 
 ```
   lmt_dl                                       lmt_ul
@@ -81,6 +81,7 @@ The interface specification gives the ports, registers and records. sw/lmt_regs.
 - Per-path CRC-24C with the RNTI mask, CRC-11 and CRC-6, early termination on the interleaved CRC, and a CRC-aided final choice with a PM gap.
 - lmt_dl: search descriptors through AXI4-Lite, LLR packets on AXI4-Stream bound to their search by tag, candidate dispatch by span end, shared LLR reuse, early drop, a duplicate check against the first eight hits, and exactly one summary per search, also for a search whose packet never comes.
 - lmt_dl with two decoder cores: one token at a time to a free core, and when both are free to the one that holds the candidate's channel LLRs or else to core 0, a route FIFO of 12 that restores dispatch order, the LLR buffer's read port shared span by span with the older token first, CAPS[11:9] with the core count and STATUS.busy while either core works.
+- Bit-flip retry (shifted pruning, SC-flip at L = 1) with `flips` from 0 to 8 per job. The first decode records the fork steps that discard children, with the PM gap at the split, in an eight-entry list of the smallest gaps. Retry t repeats the decode and at the t-th of those steps keeps the L worst valid children, through the same sorters and merge with complemented keys. The hit record and the uplink result carry the attempt number, and the decode cycles count every attempt. `CFG[11:8]` (lmt_dl), descriptor word 0 [47:44] (lmt_ul) and `CAPS[15:12]` hold the new fields.
 - lmt_ul: descriptor ring walk with prefetch, up to four LLR bursts in flight, the coded-bit interleaver (ilv = 1) for every E up to 8,192, write-back in ring order overlapping the next job, and halt and restart on AXI errors.
 
 ### Uplink subset
@@ -101,7 +102,7 @@ The test command is `make test`, which is also the test stage of CI, and plain `
 | `make mutants` | each row of the mutant table on its own copy of the tree, against the test the row names | yes |
 | `make perf` | the cycle measurements, which `make test` also runs | within `make test` |
 | `make soak` | the long random runs of both tops (Verification plan, Soak) | no |
-| `make bler` | the BLER comparison of the model against floating-point CA-SCL, about four minutes on six workers | no |
+| `make bler` | the BLER comparison of the model against floating-point CA-SCL, and the retry's gain and false alarms, about twelve minutes on two workers | no |
 | `make sweep` | the model checks that sweep every downlink code | no |
 | `make planted` | each deliberate test bug of syn/planted/bugs.toml on its own copy, passing only when the named test fails on the named check (Verification plan, Planted bugs) | no |
 | `make mutant-proofs` | eqy proofs that the surviving mutants are equivalent to the RTL (Mutants) | no |
@@ -125,6 +126,10 @@ Both tops decode bit-exactly against the model in every record, at list sizes 1,
 | lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) (`make perf`) | 811 / 1,270 / 1,400 | 1,600 |
 | lmt_ul, the same jobs back to back (`make perf`) | 811 / 1,735 / 2,935 | reported only |
 | lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` (480 of 583 drops with the next candidate prepared, all 480 at 8 cycles, in the coverage data of `bash .ci/run`). test_dl_drop (`make test`) also reaches it with a decision queued in the PM unit (39 prepared drops, all at 8 cycles) and with the result queue full (57, all at 8 cycles) | 8 cycles (specification) |
+| lmt_ul, the target job (K, E) = (512, 1,060) at L = 8 with flips = 8, passing at its first decode on an idle core, last LLR beat to result write response (test_ul_perf[perf_retry], `make perf`) | 1,400, as with flips = 0 | 1,600 |
+| lmt_ul, the same job failing every attempt with flips = 8 (N = 1,024, L = 8, nine decodes) (`make perf`) | 12,088, of which 11,952 decode cycles (1,328 an attempt) | reported only |
+| lmt_dl at two cores, the search mix with flips = 2, early_stop = 1 / 0, summary's cycle count (test_dl_perf_flips, `make perf`) | 14,382 / 15,554, 102 decodes in each run | reported only, the 32,000-cycle target is for flips = 0 |
+| first decode step of a retry after the failing attempt's verdict | asserted in every simulation of the core (`make test`). The sequencer starts the retry 2 cycles after the verdict and issues its first step 4 cycles later | 8 cycles (specification) |
 
 The search mix at both core counts is test_dl_perf, which runs it on both builds with the same stimulus and checks the bound between them; test_dl_search[perf_search_mix_target] and test_dl_one_core[perf_search_mix_target] also report the decoder's idle cycles and schedule waits at two cores and one. The figures are the summary's cycle count. The testbench's own count, from the cycle the first beat is presented to the cycle the summary is queued, is 19 cycles more (5,245 / 5,593 at two cores). The uplink jobs are test_ul_perf[perf_target]. The decode cycles per codeword below come from test_core_perf in dv/unit/core (`make perf`), on uplink codes, one code per N. The schedule waits 3 cycles on the first job after reset and none after it. No target applies to them.
 
@@ -152,6 +157,16 @@ At N = 1024 with special leaves, L = 2 and L = 4 take 615 and 697 cycles.
 | (120, 1,600), repetition | −7.50 / −7.25 | 0.0194 / 0.0097 | 0.0144 / 0.0064 | −7.26 / −7.39 |
 
 At high SNR, test_ul_jobs[py3gpp_sc_reference] also decodes repetition jobs at N = 512 and 1024 with py3gpp's own SC decoder and requires its payload and the block's to equal the one sent.
+
+`make bler` also runs the model with flips = 8 against flips = 0 on the same noise. The gain is measured only, since the retry has no target.
+
+| (K, E) | gain at BLER 1e-2, L = 1 | gain at BLER 1e-2, L = 8 |
+|---|---|---|
+| (64, 432), puncturing | +0.75 dB | +0.14 dB |
+| (140, 240), shortening | +0.66 dB | +0.08 dB |
+| (120, 1,600), repetition | +0.56 dB | +0.06 dB |
+
+A blind search pays for the retry in time and in false alarms, because most of its candidates fail and every failing candidate is decoded flips + 1 times when it has candidate steps. On noise-only LLRs (the search mix at L = 8 with early_stop = 1, 72,000 candidates a run, `make bler`) the model decodes 1.00 times a candidate with flips = 0 and 9.00 times with flips = 8, and it returns 0 false hits with flips = 0 (below 4.2e-5 a candidate at 95 % confidence) and 1 with flips = 8 (1.4e-5, below 6.6e-5 at 95 %). The expected rate is about L times 2^-24 a decode, so these runs confirm the ninefold number of decodes but are too short to measure the rate itself. The search mix with flips = 2 takes 14,382 cycles at two cores against 5,226 with flips = 0 (`make perf`).
 
 ### Verification
 
@@ -233,6 +248,18 @@ Proofs and mutants:
 - At a load average of about 40 on eight cores llr_ptr reached its 600 s timeout in a serial `make formal`, so a busy CI machine can fail the formal stage on time alone.
 - The eqy proof of mutant M17 holds only with lmt_search_rec driving the search start, so it must be run again after a change to that module.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
+
+Bit-flip retry:
+
+- The retry revision has not been synthesized (`make synth`) or routed. The units whose logic it changed (the search controller's issue and record stages, csr_dl, csr_ul, the uplink fetch and write-back, the tree sequencer, the PM unit's control and lanes, survivor selection, the CRC unit, the result writer and the slot log) keep the layout results of release 1.1, and the timing of the retry's added logic (about two mux levels before renormalization in merge stage two, the complement beside the front's saturation check, the candidate list) is not measured.
+- A retry step with fewer than L valid parents, the case of the design review's first retry finding, cannot occur at the top level, because a path that fails an early check stays in the list, so every fork step that discards children has L valid parents. The complemented selection at p < L is covered only by dv/unit/survivor_sel and the L = 4 retry proof (formal/survivor_sel_l4_retry.sby), and its cover point u_pm_unit_cov.c_retry_partial is excluded for that reason.
+- An lmt_dl job with no candidate step cannot come from an R1 root, because K is at least 36 there, so N is at least 64. test_dl_retry[fewer_candidates_than_flips] reaches a job without candidates through early termination before its only candidate step, and lmt_ul reaches an R1 root (K = E = 32).
+- test_dl_retry[saturated_discarded_children] shows at L = 1, 2 and 4 that recording a saturated step would change a retry. At L = 8 a short search of the model found no such input, so that job has the saturated step without the effect.
+- A job with flips > 0 that passes at its first decode holds the sequencer until the CRC unit's verdict, which costs the next job 2 cycles after a final check, and nothing after an early termination.
+- A retry can end on a wrong codeword whose CRC matches, as any extra decode can. The model met one on the uplink with CRC-11 at (120, 400), L = 8 and -3 dB while it searched for test inputs. `make bler` counts such frames as errors.
+- `seq_dp_abort` of the tree sequencer also fires for an early-terminated attempt that is retried, so a probe that counts early drops inside the core counts those attempts too.
+- The trace monitor checks the candidate list of every job with flips > 0 against the model from the candidates offered to the list, its entry count and the retry steps that follow, not from the list's registers.
+- The candidate list's 168 data flip-flops have a reset, so that a gate-level run from X never compares an unknown gap, although only valid entries are read.
 
 Two decoder cores (lmt_dl):
 

@@ -82,7 +82,7 @@ The core testbench drives job tokens into lmt_core and answers the LLR buffer re
    * - Commits
      - At L = 1 with bit leaves, the bit, fork flag and last flag of every commit.
 
-Every result record must carry the model's status, PM gap and payload, and the cycle count that the sequencer reported at the job's end, which may not be below the PE bound (one cycle per 64 LLRs of every F and G step). A job that ends by early termination must produce every event up to its stopping leaf and may stop anywhere after it. A failure names the unit owner, the job (K, E, CRC, L, N, mode, seed and leaf kind), the leaf and step, and the expected and observed values.
+Every result record must carry the model's status, PM gap, payload and attempt, and the cycle count that the sequencer reported at the job's end, which may not be below the PE bound (one cycle per 64 LLRs of every F and G step). A job that ends by early termination must produce every event up to its stopping leaf and may stop anywhere after it. A failure names the unit owner, the job (K, E, CRC, L, N, mode, seed and leaf kind), the leaf and step, and the expected and observed values.
 
 .. list-table::
    :header-rows: 1

@@ -318,7 +318,7 @@ The top-level tests run with special leaves and list decoding at every list size
 Bit-flip retry
 --------------
 
-The retry is checked at the top level against the model, which decodes a job in attempts by the rules of Lumut-SCL microarchitecture, Retry candidates and attempts, and returns the record of the last attempt with a trace of every attempt. Every existing case runs at the reset value ``flips`` = 0 and must keep passing unchanged, which checks that a job without retries is decoded and timed as before. Two modules hold the retry's directed cases, dv/tests/test_dl_retry.py and test_ul_retry.py. These modules, the random draws of ``flips`` and the trace monitor's attempts are planned, and this section names each case once it runs. The checkers, unit tests, proofs and cover points below are in the tree.
+The retry is checked at the top level against the model, which decodes a job in attempts by the rules of Lumut-SCL microarchitecture, Retry candidates and attempts, and returns the record of the last attempt with a trace of every attempt. Every existing case runs at the reset value ``flips`` = 0 and must keep passing unchanged, which checks that a job without retries is decoded and timed as before. Two modules hold the retry's directed and random cases, dv/tests/test_dl_retry.py and test_ul_retry.py, and none of their cases is an expected failure. The draws of ``flips`` in the stress and soak modules are still planned.
 
 Directed cases
 ~~~~~~~~~~~~~~
@@ -377,15 +377,17 @@ Each case runs under the scoreboard and the trace monitor, so every record is bi
      - Nothing from before the reset reports, and the next jobs decode as if
        nothing came before.
 
+The cases of test_dl_retry are [fail_once_then_pass_list_size_8], [sc_flip_list_size_1], [list_sizes_2_and_4], [fewer_candidates_than_flips], [retry_steps_in_spc_and_r1_leaves], [early_terminated_attempts_retried], [tied_metrics_at_retry_steps], [saturated_discarded_children], [retry_beside_held_result_and_prepared_job], [cfg_and_next_search_during_retry], [both_cores_retrying], [reset_mid_retry] and [flips_above_8]. Those of test_ul_retry are [back_to_back_with_retries], [back_to_back_without_retries], [flips_above_8], [reset_mid_retry], [fewer_candidates_than_flips] and [n1024_list_size_8]. An lmt_dl job cannot have an R1 root, since K is at least 36 and so N at least 64, so test_dl_retry[fewer_candidates_than_flips] reaches a job without candidates through early termination before its only candidate step, and lmt_ul reaches the R1 root (K = E = 32).
+
 Random runs
 ~~~~~~~~~~~
 
-The random generators of the stress and soak modules draw ``flips`` for every search and uplink job, 0 often, 1 to 8 otherwise and now and then 9 to 15 as an invalid value. The random searches keep their mix of hits, other RNTIs and noise, so most candidates with ``flips`` > 0 are retried, and the random uplink jobs at low SNR retry as well.
+test_dl_retry[random_seed_821] and [random_seed_822] and test_ul_retry[random_ring_seed_921] and [random_ring_seed_922] run random searches and rings with retries at SNRs just below the decoding threshold. The random generators of the stress and soak modules are to draw ``flips`` for every search and uplink job as well, 0 often, 1 to 8 otherwise and now and then 9 to 15 as an invalid value. The random searches keep their mix of hits, other RNTIs and noise, so most candidates with ``flips`` > 0 are retried, and the random uplink jobs at low SNR retry as well.
 
 Trace monitor
 ~~~~~~~~~~~~~
 
-The core trace monitor follows each attempt as a decode of its own. It takes every ``seq_dp_start`` of a job after the first as the start of its next attempt, checks ``seq_dp_attempt`` against the model, and compares the leaf LLRs, selections, leaf PMs and CRC state of each attempt with the model's trace of that attempt, with the same rules as for a job without retries. The selection of a retry step must show the L worst valid children. The monitor also compares the candidate list after attempt 0 with the model's, so that a wrong gap shows even when no retry follows (the row on the read past the kept list in the design review). An attempt that ends by early termination is compared up to its stopping leaf, like an early drop.
+The core trace monitor follows each attempt as a decode of its own. It takes every ``seq_dp_start`` of a job after the first as the start of its next attempt, checks ``seq_dp_attempt`` against the model, and compares the leaf LLRs, selections, leaf PMs and CRC state of each attempt with the model's trace of that attempt, with the same rules as for a job without retries. The selection of a retry step must show the L worst valid children. The monitor also checks the candidate list of every job with ``flips`` > 0 against the model's, from the candidates offered to the list, its entry count and the retry steps that follow (not from the list's registers), so that a wrong gap shows even when no retry follows (the row on the read past the kept list in the design review). An attempt that ends by early termination is compared up to its stopping leaf, like an early drop.
 
 Checkers and unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -397,7 +399,7 @@ The unit testbenches carry the retry as well. dv/unit/survivor_sel and dv/unit/l
 Performance and BLER
 ~~~~~~~~~~~~~~~~~~~~
 
-The 32,000-cycle target of the search mix and the 1,600-cycle target of the uplink jobs stay, measured at ``flips`` = 0, and every figure of ``make perf`` at ``flips`` = 0 must equal the release 1.1 figure in the README. ``make perf`` adds two measurements without a target. One is an uplink job at N = 1,024 and L = 8 that fails every attempt with ``flips`` = 8, reported with its cycle count and the cost of each retry (the row on the retry cost in the design review). The other is the three uplink target jobs, which pass in attempt 0, run with ``flips`` = 8, which must still meet 1,600 cycles. ``make bler`` adds the model's gain at BLER 1e-2 with ``flips`` = 8 against ``flips`` = 0 at L = 1 and L = 8 for the three (K, E) pairs, on the same noise and without a target (test_bler.py, test_retry_gain), and the false hits of the 36-candidate search mix on noise alone at L = 8 with ``early_stop`` = 1, with ``flips`` = 0 and 8, reported with a one-sided 95 % bound and the decodes a candidate (test_search_mix_false_alarms).
+The 32,000-cycle target of the search mix and the 1,600-cycle target of the uplink jobs stay, measured at ``flips`` = 0, and every figure of ``make perf`` at ``flips`` = 0 must equal the release 1.1 figure in the README. ``make perf`` adds three measurements. The job (K = 512, E = 1,060) at L = 8 with ``flips`` = 8, passing in attempt 0 on an idle core, must still meet 1,600 cycles (test_ul_perf[perf_retry]). The same job failing every attempt with ``flips`` = 8 is reported with its cycle count and the cost of each retry (the row on the retry cost in the design review), and the search mix at two cores with ``flips`` = 2 is reported for early_stop = 1 and 0 (test_dl_perf), both without a target. ``make bler`` adds the model's gain at BLER 1e-2 with ``flips`` = 8 against ``flips`` = 0 at L = 1 and L = 8 for the three (K, E) pairs, on the same noise and without a target (test_bler.py, test_retry_gain), and the false hits of the 36-candidate search mix on noise alone at L = 8 with ``early_stop`` = 1, with ``flips`` = 0 and 8, reported with a one-sided 95 % bound and the decodes a candidate (test_search_mix_false_alarms).
 
 Formal
 ~~~~~~

@@ -399,7 +399,7 @@ The unit testbenches carry the retry as well. dv/unit/survivor_sel and dv/unit/l
 Performance and BLER
 ~~~~~~~~~~~~~~~~~~~~
 
-The 32,000-cycle target of the search mix and the 1,600-cycle target of the uplink jobs stay, measured at ``flips`` = 0, and every figure of ``make perf`` at ``flips`` = 0 must equal the release 1.1 figure in the README. ``make perf`` adds three measurements. The job (K = 512, E = 1,060) at L = 8 with ``flips`` = 8, passing in attempt 0 on an idle core, must still meet 1,600 cycles (test_ul_perf[perf_retry]). The same job failing every attempt with ``flips`` = 8 is reported with its cycle count and the cost of each retry (the row on the retry cost in the design review), and the search mix at two cores with ``flips`` = 2 is reported for early_stop = 1 and 0 (test_dl_perf), both without a target. ``make bler`` adds the model's gain at BLER 1e-2 with ``flips`` = 8 against ``flips`` = 0 at L = 1 and L = 8 for the three (K, E) pairs, on the same noise and without a target (test_bler.py, test_retry_gain), and the false hits of the 36-candidate search mix on noise alone at L = 8 with ``early_stop`` = 1, with ``flips`` = 0 and 8, reported with a one-sided 95 % bound and the decodes a candidate (test_search_mix_false_alarms).
+The 32,000-cycle target of the search mix and the 1,600-cycle target of the uplink jobs stay, measured at ``flips`` = 0, and every figure of ``make perf`` at ``flips`` = 0 must equal the release 1.1 figure in the README. ``make perf`` adds three measurements. The job (K = 512, E = 1,060) at L = 8 with ``flips`` = 8, passing in attempt 0 on an idle core, must still meet 1,600 cycles. The same job failing every attempt with ``flips`` = 8 is reported with its cycle count and the cost of each retry (the row on the retry cost in the design review), both in test_ul_perf[perf_retry], and the search mix at two cores with ``flips`` = 2 is reported for early_stop = 1 and 0 (test_dl_perf), both without a target. ``make bler`` adds the model's gain at BLER 1e-2 with ``flips`` = 8 against ``flips`` = 0 at L = 1 and L = 8 for the three (K, E) pairs, on the same noise and without a target (test_bler.py, test_retry_gain), and the false hits of the 36-candidate search mix on noise alone at L = 8 with ``early_stop`` = 1, with ``flips`` = 0 and 8, reported with a one-sided 95 % bound and the decodes a candidate (test_search_mix_false_alarms).
 
 Formal
 ~~~~~~

@@ -201,7 +201,7 @@ The architecture was reviewed before any design work by reviewers who had only t
 Review of the bit-flip retry revision
 -------------------------------------
 
-One reviewer worked cases through the retry design and where it meets list management, the CRC unit, the double-buffered halves, the blind search and the uplink engine. Many cases held as designed: an L = 8 job that fails once and then passes, L = 1, a job with fewer candidates than its flips (an R1 root at N = 32 and L = 8 has none), retry steps inside SPC and R1 leaves, tied PMs at the split, a retry while the next job is prepared and the one before is traced back, a new search or a CFG write during a retry, both cores retrying, a reset in mid-retry, back-to-back uplink jobs, the eight-cycle start bound and the area. The four faults below were fixed in the plan before the RTL was written. The tests in the last column are not yet confirmed to run and pass, so each row names the test or run that it needs, marked as to be confirmed.
+One reviewer worked cases through the retry design and where it meets list management, the CRC unit, the double-buffered halves, the blind search and the uplink engine. Many cases held as designed: an L = 8 job that fails once and then passes, L = 1, a job with fewer candidates than its flips (an R1 root at N = 32 and L = 8 has none), retry steps inside SPC and R1 leaves, tied PMs at the split, a retry while the next job is prepared and the one before is traced back, a new search or a CFG write during a retry, both cores retrying, a reset in mid-retry, back-to-back uplink jobs, the eight-cycle start bound and the area. The four faults below were fixed in the plan before the RTL was written. The last column names the test or run that covers each row. The tests run in make test, and the proof in make formal.
 
 .. list-table::
    :header-rows: 1
@@ -216,19 +216,19 @@ One reviewer worked cases through the retry design and where it meets list manag
      - At L = 4 with three valid parents, the kept PMs are 10, 20 and 30 and the alternative PMs 15, 25 and 35, each list ending with an invalid child. Reversing the sorted lists puts the invalid children first, so the merge no longer gets ordered inputs and keeps the invalid child, 35, 25 and 30, losing 20. The split set holds two invalid children as well.
      - serious
      - In a retry step the PM unit complements the PM and child index of every valid child before the sort stage and leaves the valid flag alone, so the unchanged sorters, split comparisons and merge select the L worst valid children at any number of parents. Survivor selection reverses the outputs by list size and complements them back.
-     - To be confirmed: test_dl_retry[list_sizes_2_and_4], retry steps at L = 2 and 4, whose lists are narrower than the network, bit-exact at the top under the trace monitor, and the L = 4 merge proof in the retry mode with invalid inputs (formal/survivor_sel_l4_retry.sby), beside the retry steps of dv/unit/survivor_sel and dv/unit/list_sel. Failed paths stay in the list, so the top never reaches a retry step with fewer than L parents (the cover point u_pm_unit_cov.c_retry_partial is excluded for that reason), and only the proof and the unit tests cover that case.
+     - test_dl_retry[list_sizes_2_and_4], retry steps at L = 2 and 4, whose lists are narrower than the network, bit-exact at the top under the trace monitor, and the L = 4 merge proof in the retry mode with invalid inputs (formal/survivor_sel_l4_retry.sby), beside the retry steps of dv/unit/survivor_sel and dv/unit/list_sel. Failed paths stay in the list, so the top never reaches a retry step with fewer than L parents (the cover point u_pm_unit_cov.c_retry_partial is excluded for that reason), and only the proof and the unit tests cover that case.
    * - Retry cost below the plan's own estimate
      - The uplink latency budget puts the decode of (K = 512, E = 1,060) at about 1,150 cycles, while the plan gave 880 cycles for a retry.
      - minor
      - The plan now costs a retry at 900 to 1,300 cycles by K at N = 1,024 and L = 8.
-     - To be confirmed: test_ul_perf[perf_retry] (make perf) reports the job (K = 512, E = 1,060) at L = 8 failing every attempt with flips = 8, with its cycle count and the cost per retry.
+     - test_ul_perf[perf_retry] (make perf) reports the job (K = 512, E = 1,060) at L = 8 failing every attempt with flips = 8, with its cycle count and the cost per retry.
    * - Saturation judged on the kept side only
      - With PM 1,020 at rank 7 and ranks 8 to 15 saturated at 1,023, the step recorded a gap of 3 and was retried early, and that retry kept eight children at 1,023 that only the child index told apart.
      - minor
      - A step whose best discarded PM is saturated records nothing.
-     - To be confirmed: test_dl_retry[saturated_discarded_children], bit-exact, and its cover point u_pm_unit_cov.c_cand_saturated.
+     - test_dl_retry[saturated_discarded_children], bit-exact, and its cover point u_pm_unit_cov.c_cand_saturated.
    * - Read past the kept list
      - When all L survivors are kept children (a = L), the rule for the best discarded PM read kept[L], past the end of the list.
      - minor
      - kept[L] and alt[L] count as invalid.
-     - To be confirmed: the ordinary top-level jobs, where a = L is the usual case at high SNR, bit-exact under the trace monitor, which checks the candidate list of every job with flips > 0.
+     - The ordinary top-level jobs, where a = L is the usual case at high SNR, bit-exact under the trace monitor, which checks the candidate list of every job with flips > 0.

@@ -392,7 +392,7 @@ The core trace monitor follows each attempt as a decode of its own. It takes eve
 Checkers and unit tests
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-The bound checkers assert the retry in every simulation that includes the unit. lmt_tree_seq_chk asserts that attempts count up from 0 without a gap and never past the job's ``flips``, that a retry follows only a verdict that asks for it, that a job with ``flips`` > 0 holds its channel and schedule halves from its first start to a verdict without a retry and gives them back only then, and that a retry's first decode step comes at most eight cycles after its verdict. lmt_crc_unit_chk asserts one verdict per attempt after its end, in the end cycle itself for an early termination, a retry only for a failed attempt with retries and candidates left, and one final choice for each attempt that ends its job and none for one that is retried. lmt_flip_list_chk asserts the list's count and its ascending (gap, step) order, and lmt_pm_unit_chk that a later attempt starts only while the job has ``flips`` and candidates left, that the list holds still through it, and that every later attempt has exactly one retry step, with a full list, before its last leaf commits. lmt_survivor_sel_chk checks the exact merge, the set and the candidate gap in ordinary and retry steps, and lmt_core_chk that no job leaves a second final choice or record. On the downlink, lmt_search_ctrl_chk asserts that a token carries the ``flips`` of its search and that a hit record reports the attempt of its result. The downlink scoreboard (dv/tb/dl_env.py) still checks every summary against the bound without retries, 4,096 x (n + 2), and must take the stored ``flips`` into it, as the interface specification's summary bound does, before searches with ``flips`` > 0 run through it.
+The bound checkers assert the retry in every simulation that includes the unit. lmt_tree_seq_chk asserts that attempts count up from 0 without a gap and never past the job's ``flips``, that a retry follows only a verdict that asks for it, that a job with ``flips`` > 0 holds its channel and schedule halves from its first start to a verdict without a retry and gives them back only then, and that a retry's first decode step comes at most eight cycles after its verdict. lmt_crc_unit_chk asserts one verdict per attempt after its end, in the end cycle itself for an early termination, a retry only for a failed attempt with retries and candidates left, and one final choice for each attempt that ends its job and none for one that is retried. lmt_flip_list_chk asserts the list's count and its ascending (gap, step) order, and lmt_pm_unit_chk that a later attempt starts only while the job has ``flips`` and candidates left, that the list holds still through it, and that every later attempt has exactly one retry step, with a full list, before its last leaf commits. lmt_survivor_sel_chk checks the exact merge, the set and the candidate gap in ordinary and retry steps, and lmt_core_chk that no job leaves a second final choice or record. On the downlink, lmt_search_ctrl_chk asserts that a token carries the ``flips`` of its search and that a hit record reports the attempt of its result. The downlink scoreboard (dv/tb/dl_env.py) checks every summary against the interface specification's bound with the search's stored ``flips``, 4,096 x (n x (flips + 1) + 2).
 
 The unit testbenches carry the retry as well. dv/unit/survivor_sel and dv/unit/list_sel drive retry steps with complemented children into the sorters and survivor selection, at every list size and with at least L valid children, and check the survivors, their order and ranks and the candidate gap of ordinary steps against a key-order reference. dv/unit/crc_result gives jobs ``flips`` and a candidate count and checks the cycle and the retry flag of every verdict, two cycles after the end of an attempt with a final check and in the end cycle of an early termination, and the attempt in the result header. The front-end testbenches check ``flips`` in the job tokens, the invalid values and the attempt field of the records.
 

@@ -1226,16 +1226,109 @@ Recovery and removal are timed in the builds routed since the reset timing came 
 
 In this round code_ctor and code_ctor_dl ran to the end of their flows at 30 % utilization and a 0.40 placement density, each with two cores beside two other builds, and both pass (``make pnr-code_ctor``, ``make pnr-code_ctor_dl``). After global routing they had +5.87 and +5.25 ns setup, and the detailed router ended at 0 violations. Their recovery / removal slack is +9.096 / +2.026 and +8.682 / +1.765 ns at the slow corner and +12.735 / +0.874 and +12.594 / +0.724 ns at the fast corner. The two-core units passed on their first builds (``make pnr-core_dispatch`` then at a route FIFO of 14, ``make pnr-llr_port``), with +13.961 / +0.876 and +15.036 / +0.242 ns slow recovery / removal and +14.673 / +0.459 and +15.094 / +0.206 ns fast. Hold repair adds most of their cells (3,225 against 1,811 synthesized in core_dispatch, 699 against 210 in llr_port), because the port budget asks hold at inputs that reach outputs or registers through little logic. llr_port's first attempt stopped in the repair after clock tree synthesis at the flow's buffer cap, and the second raises the cap (``PNR_MAX_BUFFER_PERCENT=100``). llr_slice, at the same floorplan, had +2.88 ns setup after global routing at 31 % utilization, but its detailed router was still at 35,947 violations after its second iteration, more than at 40 %, when the session ended after about three and a half hours of detailed routing. It is counted as this round's first attempt, a miss, and its second attempt passes (above).
 
-.. list-table:: Builds without a pass on this revision
+The next builds were routed on the last revision of release 1.1, each on its own copy of the tree, three at a time with two or three cores each, while the bit-flip retry was written beside them. They are the units with a reset whose logic the retry leaves alone, together with psum_slot, the one build without a pass, and the two column table RAMs of the downlink, whose routes had used an intermediate revision's budgets. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and the figures below are newer than their rows in the table of routed builds above. search_order, search_dup, crc_col_ram and crc_pay_ram now pass on the committed budget files. A "none" under recovery and removal means the unit has no reset, and lmt_reset_sync keeps its cut. ``make gl-reset-<build>`` finds every control output known on the routed netlists of search_dup (2 outputs), search_order (4), llr_ingest (10), ch_pack (5), path_mgr (2), child_sort (1), pm_commit (5) and reset_sync (1).
+
+psum_slot passes in a new run of its third attempt's setup, N_MAX = 512 on the 1,200 µm core set by its 4,750 pins, run to the end of its flow this time. Its detailed router came down from 13,149 violations in its first iteration to 0. So every one of the 48 builds has now passed on a revision of its unit. pm_commit passes with the 0.4 ns hold margin of its build, with +0.863 ns slow setup.
+
+.. list-table:: Builds routed again before the bit-flip retry, with recovery and removal timed (``make pnr-<build>``, slack in ns)
    :header-rows: 1
-   :widths: 20 30 50
 
    * - build
-     - state
-     - best figures and reason
+     - cells
+     - utilization
+     - slow setup / hold
+     - slow recovery / removal
+     - fast setup / hold
+     - fast recovery / removal
+     - wall time (min)
    * - psum_slot
-     - third attempt, the first of this round, in detailed routing when this revision was committed
-     - The first attempt, earlier on this revision, was stopped after clock tree synthesis. The second was stopped in detailed routing. After global routing it had −0.007 ns setup and +0.173 ns hold at the slow corner, with 24,814 instances at 5.1 % utilization (a 2,300 µm core set by its 9,364 pins). Both were at N_MAX = 1024. The third is at N_MAX = 512 on a 1,200 µm core, where ``make pnr-synth-psum_slot`` gives 7,687 cells and 4,750 pins. Pin placement fits the 4,750 pins in 5,520 slots, and the utilization is still about 6 %. Its port budget is still the one taken at N_MAX = 1024. The third, at N_MAX = 512 on a 1,200 µm core (11,361 cells at 8 % after placement), had no global routing overflow and +3.099 ns setup after global routing, and its detailed router was at 8,963 violations after its second iteration when the round closed, with its flow still running.
+     - 11,582
+     - 8.3 %
+     - +3.716 / +0.473
+     - none
+     - +7.157 / +0.195
+     - none
+     - 63
+   * - search_dup
+     - 8,772
+     - 43.7 %
+     - +8.285 / +0.305
+     - +14.518 / +0.757
+     - +12.028 / +0.192
+     - +14.903 / +0.395
+     - 50
+   * - search_order
+     - 11,568
+     - 41.3 %
+     - +6.367 / +0.443
+     - +12.481 / +0.594
+     - +10.149 / +0.195
+     - +14.119 / +0.309
+     - 51
+   * - llr_ingest
+     - 1,748
+     - 54.0 %
+     - +1.230 / +0.219
+     - +12.696 / +0.636
+     - +2.369 / +0.160
+     - +14.172 / +0.363
+     - 7
+   * - ch_pack
+     - 5,948
+     - 47.9 %
+     - +5.454 / +0.322
+     - +12.661 / +0.542
+     - +5.792 / +0.171
+     - +14.194 / +0.284
+     - 29
+   * - path_mgr
+     - 3,358
+     - 40.3 %
+     - +2.626 / +0.390
+     - +13.322 / +0.390
+     - +8.197 / +0.164
+     - +14.418 / +0.252
+     - 26
+   * - child_sort
+     - 4,602
+     - 43.3 %
+     - +2.204 / +0.461
+     - +14.742 / +0.537
+     - +10.039 / +0.191
+     - +14.988 / +0.312
+     - 14
+   * - pm_commit
+     - 18,894
+     - 54.3 %
+     - +0.863 / +0.728
+     - +13.003 / +1.775
+     - +6.306 / +0.174
+     - +14.280 / +0.826
+     - 64
+   * - crc_pay_ram
+     - 1,591
+     - 50.3 %
+     - +7.728 / +0.289
+     - none
+     - +8.720 / +0.191
+     - none
+     - 6
+   * - crc_col_ram
+     - 5,665
+     - 47.2 %
+     - +6.862 / +0.336
+     - none
+     - +8.578 / +0.192
+     - none
+     - 15
+   * - reset_sync
+     - 10
+     - 1.7 %
+     - +8.093 / +0.905
+     - cut
+     - +8.836 / +0.237
+     - cut
+     - 1
 
 .. list-table:: Synthesized, with the Yosys cell count of the flow's synthesis (``make pnr-synth-<build>`` or the synthesis step of ``make pnr-<build>``)
    :header-rows: 1

@@ -187,7 +187,7 @@ A blind search pays for the retry in time and in false alarms, because most of i
 | largest units of one core, lmt_dl / lmt_ul (`make synth` of release 1.0, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.48 / +6.08 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +5.47 / +5.47 / +7.14 / +6.82 ns, no failing endpoint, no input-to-output path | no negative slack |
-| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 47 of 48 (psum_slot has no pass), one of them (result_writer) routed on an earlier revision of its RTL | all 48 |
+| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 48 of 48 on release 1.1 (psum_slot passes since this revision's layout round), result_writer on an earlier revision of its RTL. The units that the retry changed have not been routed on this revision | all 48 |
 | synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | 31 of the 31 builds with a reset and a control output | all |
 | the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_dl: 9 control outputs, none unknown, on the two-core netlist of the revision before the request id change (3 minutes, 13.3 GB in Icarus). lmt_ul: 16, none unknown, on this revision's netlist (2 minutes, 7.7 GB) | all known |
 | one N = 1024, L = 8 job (K = 120, E = 1,600, CRC-11) on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly, 710 cycles from the last LLR beat to the result's write response, 4.5 minutes of simulation | passes |
@@ -199,13 +199,13 @@ In `make synth` the worst paths start at the result queue macro in lmt_dl (regis
 
 Layout and timing:
 
-- Layout (`make pnr`): 47 of the 48 builds pass, and psum_slot has no pass (its third attempt, at N_MAX = 512 with 4,750 pins, had +3.099 ns setup and no overflow after global routing and was at 8,963 violations after the second iteration of detailed routing when this revision was committed). Even with every build passing, the routed builds would not cover the block, because the wires between units are routed by no build (below).
+- Layout (`make pnr`): every one of the 48 builds has passed on release 1.1, psum_slot last, in a run of its third attempt's setup (N_MAX = 512 on a 1,200 µm core) that ran to the end of its flow. The units that the bit-flip retry changed have not been routed since (Bit-flip retry, below). Even with every build passing, the routed builds would not cover the block, because the wires between units are routed by no build (below).
 - result_writer passes on an earlier revision of its RTL and has not been routed again since its traceback pair walk got a reset.
-- Recovery and removal of the synchronized reset are timed in every unit build but lmt_reset_sync (Layout, Builds), but only the 12 builds routed since that change (core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery) have been timed with it, all with positive slack. The other passing builds were routed with the reset cut, and their routed databases were not kept, so each needs a new route.
+- Recovery and removal of the synchronized reset are timed in every unit build but lmt_reset_sync (Layout, Builds). 19 builds have been routed with it, all with positive slack: core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery before, and search_dup, search_order, llr_ingest, ch_pack, path_mgr, child_sort and pm_commit in this revision's layout round. llr_ctrl and llr_ctrl_dl, whose logic the retry leaves alone, were routed with the reset cut and need a new route, and so do the units that the retry changed, once routed on this revision.
 - csr_dl passes on its fourth attempt with a 0.4 ns hold margin, but with +0.057 ns slow setup, the least margin of any build, after about an hour of antenna repair in the detailed router (`make pnr-csr_dl`, 174 minutes).
 - llr_slice passes only with a global routing capacity cut on Metal2 and Metal3 (60 % and 50 %) that moves its wiring to Metal4 and Metal5. At 30 % and 40 % utilization with the platform's capacities its detailed routing did not converge.
 - result_writer_dl, csr_dl and pm_commit pass with 0.4 ns of hold margin instead of the flow's 0.2 ns, because the repair after global routing saw their output or macro-pin hold better than the routed builds have it.
-- The lmt_dl builds that passed on an intermediate revision took their port budgets from its netlist and have not been timed again with this revision's, which are at most 0.23 ns tighter, less than each build's slack.
+- search_rec passed on an intermediate revision's port budgets and has not been timed with the committed ones, which are at most 0.23 ns tighter, less than its slack. search_order, search_dup, crc_col_ram and crc_pay_ram pass on the committed budgets in this revision's layout round, and search_issue did before.
 - Port budgets are one sample of the top's timing: a second `make synth` of this revision gave budgets that differ by up to 0.5 ns on most builds and are 4.6 ns tighter on one port of pm_ctrl, so a build that passes on the committed budget can miss on another.
 - The path LLR bank builds need a 100 µm macro halo, because with 70 µm OpenROAD's global router stopped with GRT-0183 (a heap underflow) in its incremental route after hold repair.
 - Both tops are routed only unit by unit, because each is well over 40,000 cells and has no N_MAX parameter for a reduced build, so the wires between units are routed by no build.

@@ -1226,7 +1226,7 @@ Recovery and removal are timed in the builds routed since the reset timing came 
 
 In this round code_ctor and code_ctor_dl ran to the end of their flows at 30 % utilization and a 0.40 placement density, each with two cores beside two other builds, and both pass (``make pnr-code_ctor``, ``make pnr-code_ctor_dl``). After global routing they had +5.87 and +5.25 ns setup, and the detailed router ended at 0 violations. Their recovery / removal slack is +9.096 / +2.026 and +8.682 / +1.765 ns at the slow corner and +12.735 / +0.874 and +12.594 / +0.724 ns at the fast corner. The two-core units passed on their first builds (``make pnr-core_dispatch`` then at a route FIFO of 14, ``make pnr-llr_port``), with +13.961 / +0.876 and +15.036 / +0.242 ns slow recovery / removal and +14.673 / +0.459 and +15.094 / +0.206 ns fast. Hold repair adds most of their cells (3,225 against 1,811 synthesized in core_dispatch, 699 against 210 in llr_port), because the port budget asks hold at inputs that reach outputs or registers through little logic. llr_port's first attempt stopped in the repair after clock tree synthesis at the flow's buffer cap, and the second raises the cap (``PNR_MAX_BUFFER_PERCENT=100``). llr_slice, at the same floorplan, had +2.88 ns setup after global routing at 31 % utilization, but its detailed router was still at 35,947 violations after its second iteration, more than at 40 %, when the session ended after about three and a half hours of detailed routing. It is counted as this round's first attempt, a miss, and its second attempt passes (above).
 
-The next builds were routed on the last revision of release 1.1, each on its own copy of the tree, three at a time with two or three cores each, while the bit-flip retry was written beside them. They are the units with a reset whose logic the retry leaves alone, together with psum_slot, the one build without a pass, and the two column table RAMs of the downlink, whose routes had used an intermediate revision's budgets. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and the figures below are newer than their rows in the table of routed builds above. search_order, search_dup, crc_col_ram and crc_pay_ram now pass on the committed budget files. A "none" under recovery and removal means the unit has no reset, and lmt_reset_sync keeps its cut. ``make gl-reset-<build>`` finds every control output known on the routed netlists of search_dup (2 outputs), search_order (4), llr_ingest (10), ch_pack (5), path_mgr (2), child_sort (1), pm_commit (5) and reset_sync (1).
+The next builds were routed on the last revision of release 1.1, each on its own copy of the tree, three at a time with two or three cores each, while the bit-flip retry was written beside them. They are the units with a reset whose logic the retry leaves alone, together with psum_slot, the one build without a pass, and the two column table RAMs of the downlink, whose routes had used an intermediate revision's budgets. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and the figures below are newer than their rows in the table of routed builds above. search_order, search_dup, crc_col_ram and crc_pay_ram now pass on the committed budget files. A "none" under recovery and removal means the unit has no reset, and lmt_reset_sync keeps its cut. ``make gl-reset-<build>`` finds every control output known on the routed netlists of search_dup (2 outputs), search_order (4), llr_ingest (10), ch_pack (5), path_mgr (2), child_sort (1), pm_commit (5), llr_ctrl_dl (5) and reset_sync (1). llr_ctrl_dl has the job's prep in its ports, whose job token the retry widened by the four bits of ``flips``, which the unit does not read, so its netlist on this revision differs only in four unconnected input pins.
 
 psum_slot passes in a new run of its third attempt's setup, N_MAX = 512 on the 1,200 µm core set by its 4,750 pins, run to the end of its flow this time. Its detailed router came down from 13,149 violations in its first iteration to 0. So every one of the 48 builds has now passed on a revision of its unit. pm_commit passes with the 0.4 ns hold margin of its build, with +0.863 ns slow setup.
 
@@ -1305,6 +1305,14 @@ psum_slot passes in a new run of its third attempt's setup, N_MAX = 512 on the 1
      - +6.306 / +0.174
      - +14.280 / +0.826
      - 64
+   * - llr_ctrl_dl
+     - 14,058
+     - 40.7 %
+     - +4.459 / +0.397
+     - +12.296 / +0.468
+     - +6.773 / +0.142
+     - +14.044 / +0.248
+     - 97
    * - crc_pay_ram
      - 1,591
      - 50.3 %

@@ -172,10 +172,10 @@ A blind search pays for the retry in time and in false alarms, because most of i
 
 | what | measured | target |
 |---|---|---|
-| coverage of rtl/ by the 191 top-level cases, line / branch points counted from the first reset release, 76 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 907 of 907 (100 %) / 1,609 of 1,609 (100 %) | 90 % |
-| the test plan's cover points, two excluded with their reasons (`make coverage`) | 134 of 134 hit | every point |
-| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge and split set at L = 4 (BMC of 4 steps, every input), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at lmt_dl's FIFO of 12 (induction, unbounded) and at 4 (PDR, unbounded), read port at two cores (PDR, unbounded), with two cover runs | 7 of 7 proofs and 2 of 2 cover runs pass. The four older proofs passed in the formal stage of `bash .ci/run`. core_dispatch took 9 s, core_dispatch_pdr 60 s and its cover run 11 s with `make formal-<name>` on one core beside three layout runs, llr_port 3 s and its cover run 1 s | all pass |
-| mutant table, 35 rows (`make mutants`, in CI) | 33 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
+| coverage of rtl/ by the 217 top-level cases, line / branch points counted from the first reset release, 77 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 946 of 946 (100 %) / 1,669 of 1,669 (100 %) | 90 % |
+| the test plan's cover points, three excluded with their reasons (`make coverage`) | 159 of 159 hit | every point |
+| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge, split set and candidate gap at L = 4 in ordinary steps and in retry steps with invalid inputs (BMC of 4 steps each, every input), the retry candidate list's order, count and contents (induction, unbounded), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at lmt_dl's FIFO of 12 (induction, unbounded) and at 4 (PDR, unbounded), read port at two cores (PDR, unbounded), with two cover runs | 9 of 9 proofs and 2 of 2 cover runs pass in the formal stage of `bash .ci/run` (61 s on eight cores) | all pass |
+| mutant table, 41 rows, six of them drawn from the retry's lines (`make mutants`, in CI) | 39 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
 
 ### Synthesis and layout
 
@@ -201,7 +201,7 @@ Layout and timing:
 
 - Layout (`make pnr`): every one of the 48 builds has passed on release 1.1, psum_slot last, in a run of its third attempt's setup (N_MAX = 512 on a 1,200 µm core) that ran to the end of its flow. The units that the bit-flip retry changed have not been routed since (Bit-flip retry, below). Even with every build passing, the routed builds would not cover the block, because the wires between units are routed by no build (below).
 - result_writer passes on an earlier revision of its RTL and has not been routed again since its traceback pair walk got a reset.
-- Recovery and removal of the synchronized reset are timed in every unit build but lmt_reset_sync (Layout, Builds). 19 builds have been routed with it, all with positive slack: core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery before, and search_dup, search_order, llr_ingest, ch_pack, path_mgr, child_sort and pm_commit in this revision's layout round. llr_ctrl and llr_ctrl_dl, whose logic the retry leaves alone, were routed with the reset cut and need a new route, and so do the units that the retry changed, once routed on this revision.
+- Recovery and removal of the synchronized reset are timed in every unit build but lmt_reset_sync (Layout, Builds). 20 builds have been routed with it, all with positive slack: core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery before, and search_dup, search_order, llr_ingest, ch_pack, path_mgr, child_sort, pm_commit and llr_ctrl_dl in this revision's layout round (llr_ctrl_dl on release 1.1, whose job token lacks the four bits of flips that the unit does not read). llr_ctrl, whose logic the retry leaves alone, was routed with the reset cut and needs a new route, and so do the units that the retry changed, once routed on this revision.
 - csr_dl passes on its fourth attempt with a 0.4 ns hold margin, but with +0.057 ns slow setup, the least margin of any build, after about an hour of antenna repair in the detailed router (`make pnr-csr_dl`, 174 minutes).
 - llr_slice passes only with a global routing capacity cut on Metal2 and Metal3 (60 % and 50 %) that moves its wiring to Metal4 and Metal5. At 30 % and 40 % utilization with the platform's capacities its detailed routing did not converge.
 - result_writer_dl, csr_dl and pm_commit pass with 0.4 ns of hold margin instead of the flow's 0.2 ns, because the repair after global routing saw their output or macro-pin hold better than the routed builds have it.

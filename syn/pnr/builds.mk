@@ -343,15 +343,15 @@ psum_PARAMS = N_MAX 1024 IHP_MACRO 1
 psum_LAYOUT = PNR_UTILIZATION=40
 psum_BUDGET_FROM = lmt_ul
 
-# Every slot's row comes in, so at N_MAX = 1024 its 9,363 pins set a 2,300 um
-# core at 5 % utilization, where the second attempt had -0.007 ns of setup
-# after global routing. It is built at lmt_dl's N_MAX = 512 instead, with the
-# same logic and 4,750 pins, and the core side is still set by the pins.
+# Every slot's row comes in, so its 9,363 pins at N_MAX = 1024 set a
+# 2,300 um core at about 5 % utilization, and pins far apart make long
+# nets. Its earlier run without a margin had -0.007 ns of setup after global
+# routing, so the repair aims at 0.3 ns.
 PNR_BUILDS += psum_slot
 psum_slot_TOP = lmt_psum_slot
 psum_slot_FLIST = rtl/lmt_core.f
-psum_slot_PARAMS = N_MAX 512
-psum_slot_LAYOUT = PNR_CORE_SIDE=1200
+psum_slot_PARAMS = N_MAX 1024
+psum_slot_LAYOUT = PNR_CORE_SIDE=2300 PNR_SETUP_SLACK_MARGIN=0.3
 psum_slot_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += psum_ptr

@@ -62,5 +62,12 @@ ifneq ($(PNR_HOLD_SLACK_MARGIN),)
 export HOLD_SLACK_MARGIN = $(PNR_HOLD_SLACK_MARGIN)
 endif
 
+# A build whose setup slack after global routing is within a few picoseconds
+# of zero gives the repair a margin (PNR_SETUP_SLACK_MARGIN), so that the
+# detailed route's parasitics do not take the last of it.
+ifneq ($(PNR_SETUP_SLACK_MARGIN),)
+export SETUP_SLACK_MARGIN = $(PNR_SETUP_SLACK_MARGIN)
+endif
+
 # per-corner slack and unrouted nets, written after the final report
 export POST_FINAL_REPORT_TCL = $(LMT_ROOT)/syn/pnr/final_checks.tcl

@@ -63,12 +63,13 @@ AXI4-Lite rules
 ~~~~~~~~~~~~~~~
 
 The register port accepts the write address and the write data in either order
-and answers with one write response after both have arrived. It handles one
-write and one read at a time, and the read and write channels are independent.
-When a read and a write are accepted in the same cycle, the read returns the
-value before the write. A read accepted after that cycle but before the write
-response can return either value, and after the write response it returns the
-new one. ``awprot`` and ``arprot`` are ignored.
+and answers with one write response after both have arrived. A write is
+accepted in the cycle of the later of its address and data handshakes. It
+handles one write and one read at a time, and the read and write channels are
+independent. When a read and a write are accepted in the same cycle, the read
+returns the value before the write. A read accepted after that cycle but before
+the write response can return either value, and after the write response it
+returns the new one. ``awprot`` and ``arprot`` are ignored.
 
 * Registers are 32 bits wide at 4-byte aligned offsets. The two low address bits
   are ignored.
@@ -80,6 +81,8 @@ new one. ``awprot`` and ``arprot`` are ignored.
   written with bit 1 set.
 * A write to a read-only register is ignored and answered OKAY. A read of a
   command register returns 0.
+* Register bits outside the listed fields read 0, and writes to them are
+  ignored. Bits of records and status words that no field names are 0.
 * An access to an offset that is not in the register map is answered SLVERR.
   A read returns 0, a write has no effect, and ``ERR.UNMAPPED`` is set.
 * Other SLVERR cases are listed with their registers.
@@ -131,6 +134,28 @@ Registers common to both variants
      - RW
      - 0
      - One enable per ``IRQ_STATUS`` bit
+
+Port timing
+-----------
+
+Ports are timed against the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Timing
+     - Drive or load
+   * - Every input but ``clk`` and ``rst_n``
+     - Changes no earlier than 0.3 ns and settles no later than 6.25 ns after
+       the edge
+     - Driven as by an ``sg13g2_buf_4``
+   * - Every output
+     - Valid 6.25 ns before the next edge and held at least 0.3 ns after it
+     - 0.02 pF
+   * - ``rst_n``
+     - Asynchronous, untimed
+     - n/a
 
 The downlink variant, lmt_dl
 ----------------------------
@@ -541,12 +566,12 @@ Summary bound
 ~~~~~~~~~~~~~
 
 With the result queue read whenever it holds a record, the summary of a search
-is queued at most 4,096 x (n x (flips + 1) + 2) cycles after the latest of its
-submit, the last beat of its packet and the summary of the search ahead of it,
-where n is the candidate count and flips the value stored with the search. With
-``flips`` = 0 this is 4,096 x (n + 2). The last of the three matters for a search with an invalid
-header, whose packet is dropped at once while the search ahead can still be
-decoding. A search closed for a missing packet is summarized within 64 cycles of
+that receives its packet is queued at most 4,096 x (n x (flips + 1) + 2) cycles
+after the latest of its submit, the last beat of its packet and the summary of
+the search ahead of it, where n is the candidate count and flips the value
+stored with the search. With ``flips`` = 0 this is 4,096 x (n + 2). The last
+of the three matters for a search with an invalid header, whose packet is
+dropped at once while the search ahead can still be decoding. A search closed for a missing packet is summarized within 64 cycles of
 the later of the closing event and the summary of the search ahead of it.
 
 Interrupts (lmt_dl)
@@ -575,9 +600,9 @@ INCR with 8-byte beats (``axsize`` = 3), at most 16 beats long, and never
 crosses a 4 KB boundary. ``axcache`` is 0b0011 and ``axprot`` is 0. Descriptor
 reads use ID 0 and LLR reads ID 1, and writes use ID 0. The memory may return
 read data of different IDs in any order, also interleaved beat by beat, and in
-order within one ID. At most one descriptor read and four LLR read bursts are
-outstanding. The write data of a burst is presented only after its address has
-been accepted.
+order within one ID. Each descriptor is read as one burst of four beats. At
+most one descriptor read and four LLR read bursts are outstanding. The write
+data of a burst is presented only after its address has been accepted.
 
 .. list-table::
    :header-rows: 1
@@ -618,8 +643,9 @@ Registers
      - ``STATUS``
      - RO
      - 0
-     - [0] enabled, [1] busy (a job is between its descriptor read and the
-       response to its status write, or jobs are draining after a halt),
+     - [0] enabled, [1] busy (a job is between the cycle in which its
+       descriptor read address is presented and the response to its status
+       write, or jobs are draining after a halt),
        [2] halted, [7:4] halt cause (0 none, 1 descriptor read error, 2 result
        write error, 3 status write error), [31:16] ring index of the halt
    * - 0x010
@@ -681,7 +707,7 @@ The engine prefetches the next descriptor and its LLRs while a job decodes. A
 ``PROD_IDX`` write during a fetch takes effect for the next fetch decision and
 has no effect on the fetch in flight. ``PROD_IDX`` must never be moved back over
 pending descriptors, because the engine may have fetched them already. Writing
-``PROD_IDX`` with a value of S or more is answered SLVERR, sets
+``PROD_IDX`` with a [15:0] field of S or more is answered SLVERR, sets
 ``ERR.REG_BUSY`` and is ignored. ``RING_BASE`` and ``RING_SIZE`` can be written
 only while ``CTRL.ENABLE`` is clear and the engine is not busy. Otherwise the
 write is answered SLVERR, sets ``ERR.REG_BUSY`` and is ignored. A write to

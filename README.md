@@ -148,7 +148,7 @@ At N = 1024 with special leaves, L = 2 and L = 4 take 615 and 697 cycles.
 |---|---|---|
 | fixed-point model against floating-point CA-SCL at L = 8, loss at BLER 1e-2, 10,000 frames a point, (K, E) = (64, 432, puncturing), (140, 240, shortening), (120, 1,600, repetition) (`make bler`) | +0.11 / +0.04 / +0.13 dB with special leaves, +0.06 / +0.01 / +0.08 dB with bit leaves | 0.3 dB |
 
-`make bler` runs the fixed-point model and a floating-point CA-SCL decoder, both at L = 8, on the same noise (AWGN, QPSK), and steps Es/N0 by 0.25 dB until both curves cross BLER 1e-2, where the loss is read by log-linear interpolation. The payload check of each frame is the model's own (CRC and payload against the one sent). The points around the crossing, with special leaves:
+`make bler` runs the fixed-point model and a floating-point CA-SCL decoder, both at L = 8, on the same noise (AWGN, QPSK), and steps Es/N0 by 0.25 dB until both curves cross BLER 1e-2, where the loss is read by log-linear interpolation. Channel LLRs enter the fixed-point model as round(4 x LLR) saturated to [-31, 31], where LLR is the natural-log likelihood ratio of the coded bit. The payload check of each frame is the model's own (CRC and payload against the one sent). The points around the crossing, with special leaves:
 
 | (K, E) | Es/N0 (dB) | BLER fixed point | BLER floating point | crossing, fixed / floating (dB) |
 |---|---|---|---|---|

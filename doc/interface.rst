@@ -537,7 +537,10 @@ Summary record
        in which the search is the oldest in the job queue and is done,
        counted as the difference of the two cycles. A search is done when its
        packet has ended and every candidate that it decodes has returned its
-       result, or when it was closed without a packet. A packet has ended from
+       result, or when it was closed without a packet. A candidate that gives a
+       hit has returned its result 8 cycles before its record is queued into a
+       result queue with room, and one that gives none in the cycle in which
+       the decoder hands its result over. A packet has ended from
        the cycle after the acceptance of its last beat, and a closed search is
        done from the cycle in which it is closed (a search that counts 256
        cycles straight after its submit and is closed shows 256). Waits for

@@ -574,8 +574,9 @@ after the latest of its submit, the last beat of its packet and the summary of
 the search ahead of it, where n is the candidate count and flips the value
 stored with the search. With ``flips`` = 0 this is 4,096 x (n + 2). The last
 of the three matters for a search with an invalid header, whose packet is
-dropped at once while the search ahead can still be decoding. A search closed for a missing packet is summarized within 64 cycles of
-the later of the closing event and the summary of the search ahead of it.
+dropped at once while the search ahead can still be decoding. A search closed
+for a missing packet is summarized within 64 cycles of the later of the closing
+event and the summary of the search ahead of it.
 
 Interrupts (lmt_dl)
 ~~~~~~~~~~~~~~~~~~~

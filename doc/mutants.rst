@@ -227,7 +227,7 @@ row then goes back to a waiver with its reason.
      - ``group_q <= '0;``
      - ``group_q <= group_q;``
      - ``dv/unit/dl_frontend/test_dl_frontend.py::test_dl_frontend``
-     - equivalent: ``make mutant-proofs-M17`` proves with eqy (sby strategy, abc pdr, unbounded) that the mutant copy of lmt_search_order gives the same dispatch, buffer release, released flag and both counts as the RTL in every cycle, and the same index in every cycle with a dispatch. Gold and gate are the RTL and mutant builds of a wrapper in which lmt_search_rec drives rec_init_go and rec_run as in lmt_search_ctrl, and every other input is free. Every register starts at any value, and the reset is low in the first cycle and follows rst_n afterwards, so it clears every register but the mutant's group_q. Only the ports are matched and the outputs form one partition, because a matched net inside the wrapper would set the search start free. The index does differ in the second cycle after reset, where lmt_search_issue does not read it. Three checks of the same target must find the builds different, each in the base case of an smtbmc induction: with the index passed in every cycle (at step 2), with the dispatch of one RTL build tied low (at step 4, so a dispatch is reachable), and with rec_init_go and rec_run free, where the mutant dispatches from its uncleared group_q (at step 2). So the equivalence rests on every search starting with rec_init_go, which loads stale_q
+     - equivalent: ``make mutant-proofs-M17`` proves with eqy (sby strategy, abc pdr, unbounded) that the mutant copy of lmt_search_order gives the same dispatch, buffer release, released and drained flags and both counts as the RTL in every cycle, and the same index in every cycle with a dispatch. Gold and gate are the RTL and mutant builds of a wrapper in which lmt_search_rec drives rec_init_go and rec_run as in lmt_search_ctrl, and every other input is free. Every register starts at any value, and the reset is low in the first cycle and follows rst_n afterwards, so it clears every register but the mutant's group_q. Only the ports are matched and the outputs form one partition, because a matched net inside the wrapper would set the search start free. The index does differ in the second cycle after reset, where lmt_search_issue does not read it. Three checks of the same target must find the builds different, each in the base case of an smtbmc induction: with the index passed in every cycle (at step 2), with the dispatch of one RTL build tied low (at step 4, so a dispatch is reachable), and with rec_init_go and rec_run free, where the mutant dispatches from its uncleared group_q (at step 2). So the equivalence rests on every search starting with rec_init_go, which loads stale_q
    * - M18
      - rtl/lmt_search_order.sv:164
      - 1 of 1

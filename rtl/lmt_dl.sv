@@ -73,6 +73,7 @@ module lmt_dl
   logic ing_ctrl_ended;
   logic ing_ctrl_overflow;
   logic ing_ctrl_missing;
+  logic ing_ctrl_close;
   logic [LOADED_W-1:0] ing_ctrl_loaded;
   logic [SEARCH_CYC_W-1:0] ing_ctrl_cycles;
   logic ctrl_ing_buf_release;
@@ -200,6 +201,7 @@ module lmt_dl
     .ing_ctrl_ended(ing_ctrl_ended),
     .ing_ctrl_overflow(ing_ctrl_overflow),
     .ing_ctrl_missing(ing_ctrl_missing),
+    .ing_ctrl_close(ing_ctrl_close),
     .ing_ctrl_loaded(ing_ctrl_loaded),
     .ing_ctrl_cycles(ing_ctrl_cycles),
     .ctrl_ing_buf_release(ctrl_ing_buf_release),
@@ -233,6 +235,7 @@ module lmt_dl
     .ing_ctrl_ended(ing_ctrl_ended),
     .ing_ctrl_overflow(ing_ctrl_overflow),
     .ing_ctrl_missing(ing_ctrl_missing),
+    .ing_ctrl_close(ing_ctrl_close),
     .ing_ctrl_loaded(ing_ctrl_loaded),
     .ing_ctrl_cycles(ing_ctrl_cycles),
     .ctrl_ing_buf_release(ctrl_ing_buf_release),

@@ -38,6 +38,7 @@ module lmt_llr_ingest
   output logic ing_ctrl_ended,
   output logic ing_ctrl_overflow,
   output logic ing_ctrl_missing,
+  output logic ing_ctrl_close,
   output logic [LOADED_W-1:0] ing_ctrl_loaded,
   output logic [SEARCH_CYC_W-1:0] ing_ctrl_cycles,
   input logic ctrl_ing_buf_release,
@@ -246,8 +247,10 @@ module lmt_llr_ingest
       if (timeout_fire) begin
         missing[timeout_target] = 1'b1;
       end
+      // The count is the difference to the submit or the first beat, so it
+      // restarts at 1 in the cycle after either of them.
       if (pkt_bound_q && first_beat) begin
-        cycles[pkt_entry_q] = '0;
+        cycles[pkt_entry_q] = SEARCH_CYC_W'(1);
       end
       if (pkt_bound_q && beat_fire && s_axis_tlast) begin
         ended[pkt_entry_q] = 1'b1;
@@ -274,7 +277,7 @@ module lmt_llr_ingest
         ended[push_slot] = 1'b0;
         overflow[push_slot] = 1'b0;
         missing[push_slot] = 1'b0;
-        cycles[push_slot] = '0;
+        cycles[push_slot] = SEARCH_CYC_W'(1);
       end
 
       bound_q <= bound;
@@ -289,6 +292,7 @@ module lmt_llr_ingest
   assign ing_ctrl_ended = ended_q[0];
   assign ing_ctrl_overflow = overflow_q[0];
   assign ing_ctrl_missing = missing_q[0];
+  assign ing_ctrl_close = close_on_bind[0] || (timeout_fire && !timeout_target);
   assign ing_ctrl_loaded = loaded_q;
   assign ing_ctrl_cycles = cycles_q[0];
 

@@ -24,6 +24,7 @@ module lmt_search_ctrl
   input logic ing_ctrl_ended,
   input logic ing_ctrl_overflow,
   input logic ing_ctrl_missing,
+  input logic ing_ctrl_close,
   input logic [LOADED_W-1:0] ing_ctrl_loaded,
   input logic [SEARCH_CYC_W-1:0] ing_ctrl_cycles,
   output logic ctrl_ing_buf_release,
@@ -63,6 +64,7 @@ module lmt_search_ctrl
   logic ord_iss_dispatch;
   logic [CAND_W-1:0] ord_iss_index;
   logic ord_rec_released;
+  logic ord_rec_drained;
   logic [COUNT_W-1:0] ord_rec_invalid_cnt;
   logic [COUNT_W-1:0] ord_rec_span_cnt;
   logic iss_job_valid;
@@ -112,6 +114,7 @@ module lmt_search_ctrl
     .ord_iss_dispatch(ord_iss_dispatch),
     .ord_iss_index(ord_iss_index),
     .ord_rec_released(ord_rec_released),
+    .ord_rec_drained(ord_rec_drained),
     .ord_rec_invalid_cnt(ord_rec_invalid_cnt),
     .ord_rec_span_cnt(ord_rec_span_cnt)
   );
@@ -146,10 +149,12 @@ module lmt_search_ctrl
     .ing_ctrl_ended(ing_ctrl_ended),
     .ing_ctrl_overflow(ing_ctrl_overflow),
     .ing_ctrl_missing(ing_ctrl_missing),
+    .ing_ctrl_close(ing_ctrl_close),
     .ing_ctrl_cycles(ing_ctrl_cycles),
     .rec_init_go(rec_init_go),
     .rec_run(rec_run),
     .ord_rec_released(ord_rec_released),
+    .ord_rec_drained(ord_rec_drained),
     .ord_rec_invalid_cnt(ord_rec_invalid_cnt),
     .ord_rec_span_cnt(ord_rec_span_cnt),
     .iss_disp_cnt(iss_disp_cnt),

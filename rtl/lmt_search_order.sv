@@ -37,8 +37,9 @@ module lmt_search_order
   output logic ord_iss_dispatch,
   output logic [CAND_W-1:0] ord_iss_index,
 
-  // summary counts
+  // summary counts and state
   output logic ord_rec_released,
+  output logic ord_rec_drained,
   output logic [COUNT_W-1:0] ord_rec_invalid_cnt,
   output logic [COUNT_W-1:0] ord_rec_span_cnt
 );
@@ -69,6 +70,7 @@ module lmt_search_order
   logic head_active;
   logic [CAND_MAX-1:0] cand_ok;
   logic [CAND_MAX-1:0] span_mask;
+  logic [CAND_MAX-1:0] pending;
   lmt_pick_t [CAND_MAX-1:0] leaf;
   lmt_pick_t [GROUPS-1:0] group_min;
   lmt_pick_t root_min;
@@ -187,6 +189,12 @@ module lmt_search_order
       end
     end
   end
+
+  // Nothing within the loaded LLRs is left to dispatch, which once the packet
+  // has ended means that every candidate to be decoded is with a core. At the
+  // search start elig_q still holds the search before, so we read the new one.
+  assign pending = rec_init_go ? (head_ok ? cand_ok : '0) : elig_q;
+  assign ord_rec_drained = !iss_job_valid && ((pending & ~cand_ord_span_late) == '0);
 
   assign ctrl_ing_buf_release = release_go;
   assign ord_iss_dispatch = dispatch_go;

@@ -22,6 +22,7 @@ module lmt_search_rec
   input logic ing_ctrl_ended,
   input logic ing_ctrl_overflow,
   input logic ing_ctrl_missing,
+  input logic ing_ctrl_close,
   input logic [SEARCH_CYC_W-1:0] ing_ctrl_cycles,
 
   // search start and state
@@ -30,6 +31,7 @@ module lmt_search_rec
 
   // dispatch state and counts
   input logic ord_rec_released,
+  input logic ord_rec_drained,
   input logic [COUNT_W-1:0] ord_rec_invalid_cnt,
   input logic [COUNT_W-1:0] ord_rec_span_cnt,
   input logic [COUNT_W-1:0] iss_disp_cnt,
@@ -77,6 +79,8 @@ module lmt_search_rec
   logic res_fire;
   logic res_end;
   logic res_hit;
+  logic [COUNT_W-1:0] res_returned;
+  logic search_done;
   logic sum_ready;
   logic sum_go;
   logic rec_fire;
@@ -90,8 +94,15 @@ module lmt_search_rec
   assign res_hit = (core_fe_res_hdr.status == RES_CRC_OK) &&
       (core_fe_res_hdr.pm_gap >= head.pm_gap_min);
 
-  // The search is done before its summary may have to wait behind the last hit
-  // record, so the search cycles are taken at the first done cycle.
+  // The search cycles are taken in the first cycle in which the head search is
+  // done. That cycle can come before the summary is ready, and it is the search
+  // start for a search that was done before it reached the head. A hit counts as
+  // returned from its duplicate check, a result without one from its last beat.
+  assign res_returned = res_cnt_q + COUNT_W'(res_end && !res_hit);
+  assign search_done = csr_ctrl_head_valid && (ing_ctrl_missing || ing_ctrl_close ||
+      (ing_ctrl_ended && (!head_ok ||
+      (ord_rec_drained && (!run_q || res_returned == iss_disp_cnt)))));
+
   assign sum_ready = run_q && !check_q && (beat_q == '0) && !core_fe_res_valid &&
       (ing_ctrl_missing || (ing_ctrl_bound && ing_ctrl_ended &&
       (!head_ok || (ord_rec_released && res_cnt_q == iss_disp_cnt))));
@@ -116,7 +127,6 @@ module lmt_search_rec
         hit_cnt_q <= '0;
         early_cnt_q <= '0;
         dup_cnt_q <= '0;
-        done_seen_q <= 1'b0;
       end
 
       if (res_fire) begin
@@ -141,7 +151,7 @@ module lmt_search_rec
         end
       end
 
-      if (sum_ready && !done_seen_q) begin
+      if (search_done && !done_seen_q) begin
         done_seen_q <= 1'b1;
       end
 
@@ -151,6 +161,7 @@ module lmt_search_rec
         rec_valid_q <= 1'b0;
         if (rec_head_q[0][REC_SUMMARY_BIT]) begin
           run_q <= 1'b0;
+          done_seen_q <= 1'b0;
         end
       end
     end
@@ -168,7 +179,7 @@ module lmt_search_rec
   assign rec_dup_cand = rec_head_q[0][CAND_W-1:0];
 
   always_ff @(posedge clk) begin
-    if (sum_ready && !done_seen_q) begin
+    if (search_done && !done_seen_q) begin
       done_cycles_q <= ing_ctrl_cycles;
     end
   end

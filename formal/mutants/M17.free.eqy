@@ -21,7 +21,7 @@ gold-nomatch started,order_rst_n,rec_init_go,rec_run,order_dispatch,order_index
 
 [partition lmt_search_order_eqy_fv]
 name outputs ctrl_ing_buf_release
-merge ctrl_ing_buf_release,ord_iss_dispatch,ord_iss_index,ord_rec_released,ord_rec_invalid_cnt,ord_rec_span_cnt
+merge ctrl_ing_buf_release,ord_iss_dispatch,ord_iss_index,ord_rec_released,ord_rec_drained,ord_rec_invalid_cnt,ord_rec_span_cnt
 
 [strategy bmc]
 use sby

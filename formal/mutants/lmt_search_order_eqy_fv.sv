@@ -38,8 +38,10 @@ module lmt_search_order_eqy_fv
   input logic csr_ctrl_head_valid,
   input lmt_search_t head,
   input logic ing_ctrl_overflow,
+  input logic ing_ctrl_close,
   input logic [SEARCH_CYC_W-1:0] ing_ctrl_cycles,
   input logic any_released,
+  input logic any_drained,
   input logic [COUNT_W-1:0] any_invalid_cnt,
   input logic [COUNT_W-1:0] any_span_cnt,
   input logic dup_rec_found,
@@ -60,6 +62,7 @@ module lmt_search_order_eqy_fv
   output logic ord_iss_dispatch,
   output logic [CAND_W-1:0] ord_iss_index,
   output logic ord_rec_released,
+  output logic ord_rec_drained,
   output logic [COUNT_W-1:0] ord_rec_invalid_cnt,
   output logic [COUNT_W-1:0] ord_rec_span_cnt
 );
@@ -95,10 +98,12 @@ module lmt_search_order_eqy_fv
       .ing_ctrl_ended(ing_ctrl_ended),
       .ing_ctrl_overflow(ing_ctrl_overflow),
       .ing_ctrl_missing(ing_ctrl_missing),
+      .ing_ctrl_close(ing_ctrl_close),
       .ing_ctrl_cycles(ing_ctrl_cycles),
       .rec_init_go(rec_init_go),
       .rec_run(rec_run),
       .ord_rec_released(any_released),
+      .ord_rec_drained(any_drained),
       .ord_rec_invalid_cnt(any_invalid_cnt),
       .ord_rec_span_cnt(any_span_cnt),
       .iss_disp_cnt(iss_disp_cnt),
@@ -143,6 +148,7 @@ module lmt_search_order_eqy_fv
       .ord_iss_dispatch(order_dispatch),
       .ord_iss_index(order_index),
       .ord_rec_released(ord_rec_released),
+      .ord_rec_drained(ord_rec_drained),
       .ord_rec_invalid_cnt(ord_rec_invalid_cnt),
       .ord_rec_span_cnt(ord_rec_span_cnt)
     );
@@ -168,6 +174,7 @@ module lmt_search_order_eqy_fv
       .ord_iss_dispatch(order_dispatch),
       .ord_iss_index(order_index),
       .ord_rec_released(ord_rec_released),
+      .ord_rec_drained(ord_rec_drained),
       .ord_rec_invalid_cnt(ord_rec_invalid_cnt),
       .ord_rec_span_cnt(ord_rec_span_cnt)
     );

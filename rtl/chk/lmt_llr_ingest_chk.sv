@@ -21,7 +21,8 @@ module lmt_llr_ingest_chk
   input logic timeout_count,
   input logic [TIMEOUT_CNT_W-1:0] timeout_cnt_q,
   input logic [TIMEOUT_CNT_W-1:0] timeout_limit,
-  input logic ing_csr_missing
+  input logic ing_csr_missing,
+  input logic ing_ctrl_close
 );
 
   // assertions start at the first reset, because state before it is random
@@ -61,6 +62,14 @@ module lmt_llr_ingest_chk
   a_timeout_restarts :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     timeout_count && timeout_cnt_q >= timeout_limit |=> timeout_cnt_q == '0);
+
+  // The head search is closed in the cycle that the controller sees, and it is
+  // never the search that leaves the queue then.
+  a_head_close :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ing_ctrl_close |-> ing_csr_missing && !csr_fe_jobq_pop && !missing_q[0]);
+  a_head_closed :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ing_ctrl_close |=> missing_q[0]);
 
   // entry state belongs to queued searches only
   for (genvar entry = 0; entry < JOBQ_DEPTH; entry++) begin : g_entry

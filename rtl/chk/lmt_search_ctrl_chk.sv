@@ -25,7 +25,11 @@ module lmt_search_ctrl_chk
   input logic [COUNT_W-1:0] res_cnt_q,
   input logic [COUNT_W-1:0] hit_cnt_q,
   input logic [COUNT_W-1:0] dup_cnt_q,
-  input logic [DUP_ENTRIES-1:0] dup_used_q
+  input logic [DUP_ENTRIES-1:0] dup_used_q,
+  input logic sum_ready,
+  input logic search_done,
+  input logic done_seen_q,
+  input logic [SEARCH_CYC_W-1:0] done_cycles_q
 );
 
   // assertions start at the first reset, because state before it is random
@@ -153,6 +157,15 @@ module lmt_search_ctrl_chk
     ctrl_csr_rec_valid && !ctrl_csr_rec[0][REC_SUMMARY_BIT] |->
       ctrl_csr_rec[1][31:28] == res_attempt_q && ctrl_csr_rec[1][27:26] == '0);
 
+  // A summary goes out only once its search is done, and it carries the search
+  // cycles taken in the first done cycle.
+  a_summary_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sum_ready |-> search_done);
+  a_summary_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    ctrl_csr_rec_valid && ctrl_csr_rec[0][REC_SUMMARY_BIT] |->
+      done_seen_q && ctrl_csr_rec[2] == done_cycles_q);
+
   a_disp_count :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) disp_cnt_q <= COUNT_W'(CAND_MAX));
 
@@ -170,5 +183,9 @@ bind lmt_search_ctrl lmt_search_ctrl_chk u_chk (
   .hit_cnt_q(u_rec.hit_cnt_q),
   .dup_cnt_q(u_rec.dup_cnt_q),
   .dup_used_q(u_dup.dup_used_q),
+  .sum_ready(u_rec.sum_ready),
+  .search_done(u_rec.search_done),
+  .done_seen_q(u_rec.done_seen_q),
+  .done_cycles_q(u_rec.done_cycles_q),
   .*
 );

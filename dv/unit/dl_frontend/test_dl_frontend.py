@@ -622,6 +622,113 @@ async def test_summary_waits_for_room(dut):
     assert got[-1][2] < stall // 2, f"search cycles {got[-1][2]} include the wait for room"
 
 
+
+class CycleLog:
+    """Cycles of first and last beats, of summaries entering the result queue (the job queue's pop) and of the
+    last beat of each core result. Cycle n is the one that ends at the n-th rising edge after the log starts."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.first = []
+        self.last = []
+        self.summaries = []
+        self.results = []
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        dut = self.dut
+        starting = True
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            self.cycle += 1
+            if dut.s_axis_tvalid.value and dut.s_axis_tready.value:
+                if starting:
+                    self.first.append(self.cycle)
+                starting = bool(dut.s_axis_tlast.value)
+                if starting:
+                    self.last.append(self.cycle)
+            if dut.csr_fe_jobq_pop.value:
+                self.summaries.append(self.cycle)
+            if dut.core_fe_res_valid.value and dut.fe_core_res_ready.value and dut.core_fe_res_last.value:
+                self.results.append(self.cycle)
+
+
+async def send_beats(dut, tag, beats, value, gap=0):
+    """A packet of beats beats, every LLR value, with gap idle cycles after each beat."""
+    word = sum((value & 0xFF) << (8 * lane) for lane in range(8))
+    for index in range(beats):
+        dut.s_axis_tdata.value = word
+        dut.s_axis_tuser.value = tag if index == 0 else 0
+        dut.s_axis_tlast.value = int(index == beats - 1)
+        dut.s_axis_tvalid.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            if dut.s_axis_tready.value:
+                break
+        dut.s_axis_tvalid.value = 0
+        if gap:
+            await ClockCycles(dut.clk, gap)
+
+
+async def summary_of(bus):
+    while True:
+        words = await pop_record(bus)
+        if words[0] & 0x40000000:
+            return words
+
+
+@cocotb.test()
+async def test_search_cycles(dut):
+    """Search cycles end in the first cycle in which the search is the oldest and done. A packet has ended from
+    the cycle after its last beat, a result that gives a hit has returned in the cycle after its last beat (its
+    duplicate check), and one that gives none in its last beat."""
+    bus = await start(dut)
+    log = CycleLog(dut)
+
+    async def alone(name, tag, k, cands, beats, value=5, gap=0, crc=24):
+        results = len(log.results)
+        assert await submit(bus, tag, 1, k, cands, crc=crc) == OKAY
+        await send_beats(dut, tag, beats, value, gap)
+        words = await summary_of(bus)
+        return name, words[2], log.first[-1], max([log.last[-1] + 1] + log.results[results:])
+
+    # searches that decode nothing, or whose results are in before the packet ends
+    cases = []
+    for beats in (1, 5, 20):
+        cases.append(await alone(f"invalid header, {beats} beats", 0x30, 80, [(80, 0)], beats, crc=16))
+    cases.append(await alone("invalid header with gaps", 0x30, 80, [(80, 0)], 6, gap=2, crc=16))
+    cases.append(await alone("E below K", 0x31, 80, [(60, 0)], 5))
+    cases.append(await alone("span past the packet", 0x32, 64, [(64, 8000)], 5))
+    cases.append(await alone("span past a slow packet", 0x33, 64, [(64, 0), (64, 8000)], 20, gap=10))
+    for name, cycles, first, done in cases:
+        assert cycles == done - first, f"{name}: search cycles {cycles}, expected {done - first}"
+
+    # results after the last beat
+    for value, hit in ((-5, 1), (5, 0)):
+        assert await submit(bus, 0x34, 1, 64, [(64, 0)]) == OKAY
+        await send_beats(dut, 0x34, 8, value)
+        words = await summary_of(bus)
+        returned = log.results[-1] + hit
+        assert log.last[-1] < log.results[-1], "the result came before the last beat"
+        assert words[2] == returned - log.first[-1], \
+            f"hit {hit}: search cycles {words[2]}, expected {returned - log.first[-1]}"
+
+    # searches that decode nothing behind one that decodes past their last beat
+    for name, k, cands, crc in (("invalid header", 80, [(80, 0)], 16), ("E below K", 80, [(60, 0)], 24),
+                                ("span past the packet", 64, [(64, 8000)], 24)):
+        assert await submit(bus, 0x40, 1, 64, [(64, 0), (64, 0), (64, 0)]) == OKAY
+        assert await submit(bus, 0x41, 1, k, cands, crc=crc) == OKAY
+        await send_beats(dut, 0x40, 8, 5)
+        await send_beats(dut, 0x41, 2, 5)
+        await summary_of(bus)
+        words = await summary_of(bus)
+        ahead = log.summaries[-2]
+        assert log.last[-1] + 1 < ahead + 1, f"{name}: the summary ahead came before the last beat"
+        assert words[2] == ahead + 1 - log.first[-1], \
+            f"{name} behind a search: search cycles {words[2]}, expected {ahead + 1 - log.first[-1]}"
+
 def test_dl_frontend():
     from cocotb_tools.runner import get_results
 

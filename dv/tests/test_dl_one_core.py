@@ -5,6 +5,7 @@ import pytest
 import cocotb
 
 import build
+import test_dl_probe
 from core_trace import print_report, top_cores
 from dl_env import DlEnv
 from regs import REGS
@@ -46,12 +47,27 @@ CASES = {
     "timeout_pauses_for_packets": "test_dl_probe",
     "missing_closed_behind_decoding_search": "test_dl_probe",
     "summary_cycles_exact": "test_dl_probe",
+    "invalid_header_search_cycles": "test_dl_probe",
+    "invalid_candidate_search_cycles": "test_dl_probe",
+    "span_error_search_cycles": "test_dl_probe",
+    "slow_packet_search_cycles": "test_dl_probe",
+    "invalid_header_waits_and_closes": "test_dl_probe",
+    "invalid_header_other_ends": "test_dl_probe",
 }
 PERF = {"perf_search_mix_target"}
 
+# failing cases stay in the suite, each with its reason
+XFAIL = {case: reason for case, reason in test_dl_probe.XFAIL.items() if CASES.get(case) == "test_dl_probe"}
 
-@pytest.mark.parametrize("case", [pytest.param(case, marks=pytest.mark.perf) if case in PERF else case
-                                  for case in CASES])
+
+def case_marks(case):
+    marks = [pytest.mark.perf] if case in PERF else []
+    if case in XFAIL:
+        marks.append(pytest.mark.xfail(strict=True, reason=XFAIL[case]))
+    return marks
+
+
+@pytest.mark.parametrize("case", [pytest.param(case, marks=case_marks(case)) for case in CASES])
 def test_dl_one_core(top_runner, case):
     report = build.build_dir(BUILD) / f"{case}.txt"
     report.unlink(missing_ok=True)

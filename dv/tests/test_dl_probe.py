@@ -750,19 +750,22 @@ async def missing_closed_by_packet_behind_missing(dut):
     check_search_cycles(second, search_cycles(second_submit, max(bind, first_summary + 1)))
 
 
-async def held_search(env, log, case, hold):
+async def held_search(env, log, case, hold, gap_percent=0):
     """Runs one search alone with the packet's last beats held back for hold cycles once every span has been
-    sent. Returns the entry and the cycles of its first and last beat."""
+    sent, and with tvalid gaps of gap_percent in the rest of the packet. Returns the entry and the cycles of its
+    first and last beat."""
     marks = len(log.first_beats), len(log.last_beats), len(log.irq_rises)
     tag = case.descriptor.tag
+    env.stream.gap_percent = gap_percent
     entry = await env.search(case)
     spans = max(cand.llr_offset + cand.e_size for cand in case.descriptor.candidates)
     while entry.packet.accepted < -(-spans // 8):
         await RisingEdge(env.dut.clk)
     env.stream.gap_percent = 100
     await env.cycles(hold)
-    env.stream.gap_percent = 0
+    env.stream.gap_percent = gap_percent
     await env.wait_idle()
+    env.stream.gap_percent = 0
 
     # Hits come in dispatch order, so a hit of the last candidate dispatched before the last beat shows that
     # every result was in by then.
@@ -818,6 +821,227 @@ async def summary_cycles_exact(dut):
     log.stop()
 
 
+def invalid_header_search(generator, tag, beats, rnti=0):
+    """K 80 with a CRC length of 16, so the header is invalid, one candidate of E 80 at offset 0 and a packet of
+    beats beats."""
+    case = make_search(generator, tag=tag, rnti=rnti, k_size=80, spans=[(80, 0)], transmissions=[],
+                       length=8 * beats)
+    case.descriptor.crc_length = 16
+    return case
+
+
+async def lone_search(env, log, case, gap_percent=0):
+    """Runs one search with its packet at tvalid gaps of gap_percent. Returns the entry and the cycles of its
+    first and last beat."""
+    marks = len(log.first_beats), len(log.last_beats)
+    env.stream.gap_percent = gap_percent
+    entry = await env.search(case)
+    await env.wait_idle()
+    env.stream.gap_percent = 0
+    return entry, log.first_beats[marks[0]], log.last_beats[marks[1]]
+
+
+def check_summary_words(entry, flags, word1, word3=0):
+    """Summary words 0, 1 and 3 to 7 as the specification gives them, word 2 aside."""
+    tag = entry.case.descriptor.tag
+    words = entry.observed[-1]
+    want = REGS.LMT_DL_REC_VALID | REGS.LMT_DL_REC_SUMMARY | flags | tag << REGS.LMT_DL_REC_TAG_SHIFT
+    assert words[0] == want, f"search {tag}: summary word 0 {words[0]:#010x}, expected {want:#010x}"
+    assert words[1] == word1, f"search {tag}: summary word 1 {words[1]:#010x}, expected {word1:#010x}"
+    assert words[3:] == [word3, 0, 0, 0, 0], f"search {tag}: summary words 3 to 7 {words[3:]}"
+
+
+@cocotb.test()
+async def invalid_header_search_cycles(dut):
+    """A search with an invalid header (K 80, CRC length 16) alone after reset, with packets of 20, 5 and 1 beats
+    at full rate and of 20 and 5 beats with tvalid gaps: HEADER_INVALID, the candidate count, zero counts, and
+    search cycles from the first beat to the cycle after the last beat."""
+    env = DlEnv(dut, seed=77, watchdog_cycles=100_000)
+    generator = np.random.default_rng(77)
+    log = PortLog(env)
+
+    # The search decodes nothing, so with nothing ahead of it it is done and the oldest from the cycle after
+    # its last beat, L + 1. That gives L + 1 - F, or B beats at full rate.
+    for beats, gap_percent in ((20, 0), (5, 0), (1, 0), (20, 50), (5, 70)):
+        await env.start()
+        await env.write_ok(REGS.LMT_DL_CFG, 0)
+        await env.write_ok(REGS.LMT_IRQ_ENABLE, 0x7)
+        entry, first, last = await lone_search(env, log, invalid_header_search(generator, 0x30, beats), gap_percent)
+        assert entry.packet.first_cycle == first and entry.packet.last_cycle == last, \
+            f"stream source and port log disagree on the beats {first}..{last}"
+        if gap_percent:
+            assert last - first + 1 > beats, f"{beats} beats with gaps took {last - first + 1} cycles"
+        else:
+            assert last - first + 1 == beats, f"{beats} beats at full rate took {last - first + 1} cycles"
+        check_summary_words(entry, REGS.LMT_DL_REC_HEADER_INVALID, 1)
+        check_search_cycles(entry, search_cycles(first, last + 1))
+    log.stop()
+    env.check()
+
+
+async def no_decode_searches(env, log, searches):
+    """Runs searches of K 64 that decode nothing, alone in the block, each at full rate and with tvalid gaps.
+    searches: (spans, beats, summary word 1)."""
+    # Nothing is decoded, so the search is done from the cycle after its last beat, L + 1, and nothing is ahead
+    # of it: L + 1 - F.
+    generator = np.random.default_rng(78)
+    tag = 0
+    for spans, beats, word1 in searches:
+        for gap_percent in (0, 60):
+            tag += 1
+            case = make_search(generator, tag=tag, rnti=RNTI, k_size=64, spans=spans, transmissions=[],
+                               length=8 * beats)
+            entry, first, last = await lone_search(env, log, case, gap_percent)
+            check_summary_words(entry, 0, word1)
+            check_search_cycles(entry, search_cycles(first, last + 1))
+
+
+@cocotb.test()
+async def invalid_candidate_search_cycles(dut):
+    """Searches with a valid header whose candidates all have E below K, alone in the block: search cycles run
+    from the first beat to the cycle after the last beat."""
+    env = DlEnv(dut, seed=78, watchdog_cycles=100_000)
+    await env.start()
+    log = PortLog(env)
+    await no_decode_searches(env, log, [([(40, 0)], 20, 1 | 1 << 16), ([(40, 0), (63, 40)], 3, 2 | 2 << 16)])
+    log.stop()
+    await env.finish()
+
+
+@cocotb.test()
+async def span_error_search_cycles(dut):
+    """Searches with a valid header that decode nothing because the span of a candidate ends past the packet,
+    alone or beside a candidate with E below K: search cycles run from the first beat to the cycle after the
+    last beat."""
+    env = DlEnv(dut, seed=81, watchdog_cycles=100_000)
+    await env.start()
+    log = PortLog(env)
+    searches = [([(216, 0)], 10, 1 | 1 << 24), ([(216, 0), (60, 8)], 12, 2 | 1 << 16 | 1 << 24)]
+    await no_decode_searches(env, log, searches)
+    log.stop()
+    await env.finish()
+
+
+@cocotb.test()
+async def slow_packet_search_cycles(dut):
+    """A one-candidate search and a four-candidate one whose packets come with tvalid gaps and are held back long
+    after every span has been sent, so that every result is in well before the last beat: search cycles run
+    from the first beat to the cycle after the last beat."""
+    env = DlEnv(dut, seed=79, watchdog_cycles=200_000)
+    await env.start()
+    generator = np.random.default_rng(79)
+    log = PortLog(env)
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, REGS.LMT_DL_IRQ_HIT)
+    clearer = cocotb.start_soon(clear_irq(env, log, REGS.LMT_DL_IRQ_HIT))
+
+    # The last hit of the last candidate dispatched is queued before the last beat, so every result is in by
+    # then and the search is done from the cycle after its last beat: L + 1 - F.
+    searches = [
+        (small_search(generator, 1, levels=(1,), length=108 + 400), 1500, 50),
+        (small_search(generator, 2, levels=(1, 2, 1, 2), length=6 * 108 + 240), 2500, 70),
+    ]
+    for case, hold, gap_percent in searches:
+        entry, first, last = await held_search(env, log, case, hold, gap_percent)
+        beats = len(case.packet_llrs()) // 8
+        assert last - first + 1 > beats + hold, f"search {case.descriptor.tag}: {beats} beats in {last - first + 1}"
+        check_search_cycles(entry, search_cycles(first, last + 1))
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+
+
+@cocotb.test()
+async def invalid_header_waits_and_closes(dut):
+    """Searches with an invalid header whose search cycles end in a cycle other than the one after the last
+    beat: behind a search that decodes past it, and closed without a packet by the timeout and by the packet
+    of the search behind it."""
+    env = DlEnv(dut, seed=80, watchdog_cycles=300_000)
+    await env.start()
+    generator = np.random.default_rng(80)
+    log, clearer = await watch_summaries(env)
+
+    # behind a search that decodes past the last beat: the search is done from L + 1 but the oldest only from
+    # the cycle after the summary ahead is queued, Q + 1, so Q + 1 - F
+    config = search_model.Config(list_size=8)
+    await env.configure(config)
+    await env.search(small_search(generator, 1, levels=(1, 16), config=config))
+    invalid = invalid_header_search(generator, 2, 5, rnti=RNTI)
+    entry = await env.submit(invalid)
+    env.send_packet(invalid, entry)
+    await env.wait_idle()
+    ahead_summary = summaries_queued(log, 2)[0]
+    first, last = log.first_beats[-1], log.last_beats[-1]
+    assert last + 1 < ahead_summary + 1, f"last beat in {last}, summary ahead in {ahead_summary}"
+    check_summary_words(entry, REGS.LMT_DL_REC_HEADER_INVALID, 1)
+    check_search_cycles(entry, search_cycles(first, ahead_summary + 1))
+    await env.configure(search_model.Config())
+
+    # closed by the timeout with nothing ahead: done in the counted cycle that reaches 256, counted from the
+    # submit
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 0)
+    entry = await env.submit(invalid_header_search(generator, 3, 5, rnti=RNTI), packet=False)
+    await env.wait_idle()
+    submit = log.submits()[-1]
+    check_summary_words(entry, REGS.LMT_DL_REC_HEADER_INVALID | REGS.LMT_DL_REC_MISSING, 1)
+    check_search_cycles(entry, search_cycles(submit, log.close_cycle(submit + 1, TIMEOUT_UNIT)))
+
+    # closed by the packet of the search behind it, in the cycle in which that packet is first presented
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 15)
+    entry = await env.submit(invalid_header_search(generator, 4, 5, rnti=RNTI), packet=False)
+    await env.cycles(100)
+    await env.search(small_search(generator, 5))
+    await env.wait_idle()
+    submit = log.submits()[-2]
+    bind = log.presented[-1]
+    assert bind < log.close_cycle(submit + 1, 16 * TIMEOUT_UNIT), "the packet came after the timeout"
+    check_summary_words(entry, REGS.LMT_DL_REC_HEADER_INVALID | REGS.LMT_DL_REC_MISSING, 1)
+    check_search_cycles(entry, search_cycles(submit, bind))
+    summaries_queued(log, 5)
+
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+    await env.expect_error_bits(REGS.LMT_DL_ERR_MISSING)
+
+
+@cocotb.test()
+async def invalid_header_other_ends(dut):
+    """Searches with an invalid header that end with their packet: behind a search whose summary comes during
+    the packet, and with CFG.flips 9 and a packet of 1,030 beats. Search cycles run from the first beat to the
+    cycle after the last beat."""
+    env = DlEnv(dut, seed=82, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(82)
+    log, clearer = await watch_summaries(env)
+
+    # behind a search whose summary is queued during the packet: done and the oldest from L + 1
+    await env.search(small_search(generator, 1, levels=(1,)))
+    invalid = small_search(generator, 2, levels=(1,), length=8 * 600)
+    invalid.descriptor.k_size = 35
+    entry = await env.submit(invalid)
+    env.send_packet(invalid, entry)
+    await env.wait_idle()
+    ahead_summary = summaries_queued(log, 2)[0]
+    first, last = log.first_beats[-1], log.last_beats[-1]
+    assert ahead_summary + 1 < last + 1, f"summary ahead in {ahead_summary}, last beat in {last}"
+    check_summary_words(entry, REGS.LMT_DL_REC_HEADER_INVALID, 1)
+    check_search_cycles(entry, search_cycles(first, last + 1))
+
+    # flips above 8 and a packet of 1,030 beats, alone: L + 1 - F
+    flipped = search_model.Config(flips=9)
+    await env.configure(flipped)
+    entry, first, last = await lone_search(env, log, small_search(generator, 3, levels=(1, 2), config=flipped,
+                                                                  length=8 * 1030))
+    summaries_queued(log, 3)
+    check_summary_words(entry, REGS.LMT_DL_REC_HEADER_INVALID | REGS.LMT_DL_REC_OVERFLOW, 2)
+    check_search_cycles(entry, search_cycles(first, last + 1))
+    await env.configure(search_model.Config())
+
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+    await env.expect_error_bits(REGS.LMT_DL_ERR_OVERFLOW)
+
 CASES = [
     "first_register_transfer_after_reset",
     "low_address_bits_and_prot",
@@ -836,10 +1060,22 @@ CASES = [
     "two_missing_packets_in_a_row",
     "missing_closed_by_packet_behind_missing",
     "summary_cycles_exact",
+    "invalid_header_search_cycles",
+    "invalid_candidate_search_cycles",
+    "span_error_search_cycles",
+    "slow_packet_search_cycles",
+    "invalid_header_waits_and_closes",
+    "invalid_header_other_ends",
 ]
 
 # failing cases stay in the suite, each with its reason
-XFAIL = {}
+INVALID_HEADER_SHORT = "a search with an invalid header that ends with its packet counts one search cycle too few"
+SPAN_ERROR_LONG = "a search whose candidates all end past its packet counts one search cycle too many"
+XFAIL = {
+    "invalid_header_search_cycles": INVALID_HEADER_SHORT,
+    "invalid_header_other_ends": INVALID_HEADER_SHORT,
+    "span_error_search_cycles": SPAN_ERROR_LONG,
+}
 
 
 @pytest.mark.parametrize("case", marked(CASES, XFAIL))

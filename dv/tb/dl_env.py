@@ -97,7 +97,8 @@ class DlEnv(TopEnv):
         # cycles in which summaries entered the result queue, taken from the job queue's pop
         self.summaries_queued = deque()
         self.last_summary_queued = None
-        if not gate_level:
+        self.summary_watch = not gate_level
+        if self.summary_watch:
             cocotb.start_soon(self._watch_summaries(dut.csr_fe_jobq_pop))
 
     # reset
@@ -310,19 +311,43 @@ class DlEnv(TopEnv):
                         f"decode cycles {words[2]} outside 1..65535")
 
     def _check_summary_cycles(self, entry, words):
+        """Search cycles against the end of a search that the specification names: the first cycle in which the
+        search is the oldest and done.
+
+        A search is done no earlier than the cycle after its last beat, L + 1, and is the oldest from the cycle
+        after the summary ahead was queued, Q + 1, so L + 1 and Q + 1 bound the end from below. A search that
+        decodes nothing is done from L + 1, which makes the bound exact. Otherwise the end of the last result is
+        not seen at the ports, and the end lies between that bound and the cycle in which the summary itself
+        was queued. Without the job queue's pop in view (gate level) Q is not known, and the summary is timed
+        where the reader sees it.
+        """
         tag = entry.case.descriptor.tag
-        count = entry.case.descriptor.count
         packet = entry.packet
+        queued = entry.summary_queued if entry.summary_queued is not None else self.cycle
         if entry.packet_llrs is None or packet is None or packet.first_cycle is None:
             if words[2] > self.cycle - entry.submit_cycle:
                 self._error(f"search {tag}: summary cycles {words[2]} exceed the {self.cycle - entry.submit_cycle} "
                             "cycles since submit")
+            if words[2] > queued - entry.submit_issued:
+                self._error(f"search {tag}: summary cycles {words[2]} exceed the {queued - entry.submit_issued} "
+                            "cycles from the submit to the summary")
             return
-        # the count may start when the first beat is presented or when it is taken
-        since_first = self.cycle - packet.presented_cycle
-        if not 0 < words[2] <= since_first:
-            self._error(f"search {tag}: summary cycles {words[2]} outside 1..{since_first} (cycles since first beat)")
-        if entry.bound_check and packet.last_cycle is not None:
+        first = packet.first_cycle
+        if packet.last_cycle is None:
+            self._error(f"search {tag}: summary before the last beat of its packet")
+            return
+        ended = packet.last_cycle + 1
+        if self.summary_watch and self.last_summary_queued is not None:
+            ended = max(ended, self.last_summary_queued + 1)
+        decoded = get_field(entry.expected[-1][3], REGS.LMT_DL_SUM_DECODED_MASK)
+        if decoded == 0 and self.summary_watch:
+            if words[2] != ended - first:
+                self._error(f"search {tag}: summary cycles {words[2]}, expected {ended - first} (first beat in cycle "
+                            f"{first}, oldest and done from {ended}, nothing decoded)")
+        elif not ended - first <= words[2] <= queued - first:
+            self._error(f"search {tag}: summary cycles {words[2]} outside {ended - first}..{queued - first} (first "
+                        f"beat in cycle {first}, oldest and packet ended from {ended}, summary in {queued})")
+        if entry.bound_check:
             self._check_summary_bound(entry)
 
     def _check_summary_bound(self, entry):

@@ -50,6 +50,7 @@ CASES = {
     "invalid_header_search_cycles": "test_dl_probe",
     "invalid_candidate_search_cycles": "test_dl_probe",
     "span_error_search_cycles": "test_dl_probe",
+    "no_decode_behind_search_cycles": "test_dl_probe",
     "slow_packet_search_cycles": "test_dl_probe",
     "invalid_header_waits_and_closes": "test_dl_probe",
     "invalid_header_other_ends": "test_dl_probe",

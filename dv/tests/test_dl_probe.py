@@ -879,8 +879,23 @@ async def invalid_header_search_cycles(dut):
     env.check()
 
 
+async def behind_decoding_search(env, log, generator, case):
+    """Runs case behind a search at L = 8 that decodes past case's last beat. Returns the entry, the cycle of its
+    first beat and that of the summary ahead."""
+    config = search_model.Config(list_size=8)
+    await env.configure(config)
+    await env.search(small_search(generator, 0x40, levels=(1, 16), config=config))
+    await env.configure(case.descriptor.config)
+    entry = await env.search(case)
+    await env.wait_idle()
+    ahead_summary = summaries_queued(log, len(env.done))[-2]
+    first, last = log.first_beats[-1], log.last_beats[-1]
+    assert last + 1 < ahead_summary + 1, f"last beat in {last}, summary ahead in {ahead_summary}"
+    return entry, first, ahead_summary
+
+
 async def no_decode_searches(env, log, searches):
-    """Runs searches of K 64 that decode nothing, alone in the block, each at full rate and with tvalid gaps.
+    """Runs searches of K 64 that decode nothing, each alone in the block at full rate and with tvalid gaps.
     searches: (spans, beats, summary word 1)."""
     # Nothing is decoded, so the search is done from the cycle after its last beat, L + 1, and nothing is ahead
     # of it: L + 1 - F.
@@ -911,8 +926,8 @@ async def invalid_candidate_search_cycles(dut):
 @cocotb.test()
 async def span_error_search_cycles(dut):
     """Searches with a valid header that decode nothing because the span of a candidate ends past the packet,
-    alone or beside a candidate with E below K: search cycles run from the first beat to the cycle after the
-    last beat."""
+    alone or beside a candidate with E below K, alone in the block: search cycles run from the first beat to the
+    cycle after the last beat."""
     env = DlEnv(dut, seed=81, watchdog_cycles=100_000)
     await env.start()
     log = PortLog(env)
@@ -920,6 +935,30 @@ async def span_error_search_cycles(dut):
     await no_decode_searches(env, log, searches)
     log.stop()
     await env.finish()
+
+
+@cocotb.test()
+async def no_decode_behind_search_cycles(dut):
+    """Searches with a valid header that decode nothing (E below K, a span past the packet, one of each) behind
+    a search that decodes past their last beat: search cycles run from the first beat to the cycle after the
+    summary ahead."""
+    env = DlEnv(dut, seed=83, watchdog_cycles=200_000)
+    await env.start()
+    generator = np.random.default_rng(83)
+    log, clearer = await watch_summaries(env)
+
+    # done from L + 1 but the oldest only from the cycle after the summary ahead, Q + 1: Q + 1 - F
+    searches = [([(40, 0)], 20, 1 | 1 << 16), ([(216, 0)], 10, 1 | 1 << 24), ([(216, 0), (60, 8)], 12,
+                                                                              2 | 1 << 16 | 1 << 24)]
+    for tag, (spans, beats, word1) in enumerate(searches, start=1):
+        case = make_search(generator, tag=tag, rnti=RNTI, k_size=64, spans=spans, transmissions=[],
+                           length=8 * beats)
+        entry, first, ahead_summary = await behind_decoding_search(env, log, generator, case)
+        check_summary_words(entry, 0, word1)
+        check_search_cycles(entry, search_cycles(first, ahead_summary + 1))
+    await env.finish()
+    clearer.cancel()
+    log.stop()
 
 
 @cocotb.test()
@@ -1063,18 +1102,20 @@ CASES = [
     "invalid_header_search_cycles",
     "invalid_candidate_search_cycles",
     "span_error_search_cycles",
+    "no_decode_behind_search_cycles",
     "slow_packet_search_cycles",
     "invalid_header_waits_and_closes",
     "invalid_header_other_ends",
 ]
 
 # failing cases stay in the suite, each with its reason
-INVALID_HEADER_SHORT = "a search with an invalid header that ends with its packet counts one search cycle too few"
-SPAN_ERROR_LONG = "a search whose candidates all end past its packet counts one search cycle too many"
+SEARCH_CYCLES_OFF = "a search that decodes nothing counts its search cycles one or two off"
 XFAIL = {
-    "invalid_header_search_cycles": INVALID_HEADER_SHORT,
-    "invalid_header_other_ends": INVALID_HEADER_SHORT,
-    "span_error_search_cycles": SPAN_ERROR_LONG,
+    "missing_closed_behind_invalid_header": SEARCH_CYCLES_OFF,
+    "invalid_header_search_cycles": SEARCH_CYCLES_OFF,
+    "span_error_search_cycles": SEARCH_CYCLES_OFF,
+    "no_decode_behind_search_cycles": SEARCH_CYCLES_OFF,
+    "invalid_header_other_ends": SEARCH_CYCLES_OFF,
 }
 
 

@@ -948,8 +948,11 @@ async def no_decode_behind_search_cycles(dut):
     log, clearer = await watch_summaries(env)
 
     # done from L + 1 but the oldest only from the cycle after the summary ahead, Q + 1: Q + 1 - F
-    searches = [([(40, 0)], 20, 1 | 1 << 16), ([(216, 0)], 10, 1 | 1 << 24), ([(216, 0), (60, 8)], 12,
-                                                                              2 | 1 << 16 | 1 << 24)]
+    searches = [
+        ([(40, 0)], 20, 1 | 1 << 16),
+        ([(216, 0)], 10, 1 | 1 << 24),
+        ([(216, 0), (60, 8)], 12, 2 | 1 << 16 | 1 << 24),
+    ]
     for tag, (spans, beats, word1) in enumerate(searches, start=1):
         case = make_search(generator, tag=tag, rnti=RNTI, k_size=64, spans=spans, transmissions=[],
                            length=8 * beats)
@@ -1080,6 +1083,7 @@ async def invalid_header_other_ends(dut):
     clearer.cancel()
     log.stop()
     await env.expect_error_bits(REGS.LMT_DL_ERR_OVERFLOW)
+
 
 CASES = [
     "first_register_transfer_after_reset",

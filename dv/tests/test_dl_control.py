@@ -783,10 +783,7 @@ CASES = [
 ]
 
 # failing cases stay in the suite, each with its reason
-XFAIL = {
-    "invalid_header_and_candidates": "a search that decodes nothing counts its search cycles one or two off",
-    "span_error": "a search that decodes nothing counts its search cycles one or two off",
-}
+XFAIL = {}
 
 
 @pytest.mark.parametrize("case", marked(CASES, XFAIL))

@@ -1113,14 +1113,7 @@ CASES = [
 ]
 
 # failing cases stay in the suite, each with its reason
-SEARCH_CYCLES_OFF = "a search that decodes nothing counts its search cycles one or two off"
-XFAIL = {
-    "missing_closed_behind_invalid_header": SEARCH_CYCLES_OFF,
-    "invalid_header_search_cycles": SEARCH_CYCLES_OFF,
-    "span_error_search_cycles": SEARCH_CYCLES_OFF,
-    "no_decode_behind_search_cycles": SEARCH_CYCLES_OFF,
-    "invalid_header_other_ends": SEARCH_CYCLES_OFF,
-}
+XFAIL = {}
 
 
 @pytest.mark.parametrize("case", marked(CASES, XFAIL))

@@ -722,9 +722,7 @@ CASES = [
 ]
 
 # failing cases stay in the suite, each with its reason
-XFAIL = {
-    "flips_above_8": "a search that decodes nothing counts its search cycles one or two off",
-}
+XFAIL = {}
 
 
 @pytest.mark.parametrize("case", marked(CASES, XFAIL))

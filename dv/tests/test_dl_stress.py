@@ -778,10 +778,7 @@ CASES = [
 SOAK_CASES = ["soak_seed_1001", "soak_seed_1002", "soak_seed_1003", "drop_count_saturates"]
 
 # failing cases stay in the suite, each with its reason
-XFAIL = {
-    "largest_spans_and_full_counts": "a search that decodes nothing counts its search cycles one or two off",
-    "registers_during_decoding": "a search that decodes nothing counts its search cycles one or two off",
-}
+XFAIL = {}
 
 
 @pytest.mark.parametrize("case", marked(CASES, XFAIL))

@@ -237,7 +237,6 @@ Verification:
 - Blocks that end in a function return are excluded from coverage rather than measured, because Verilator 5.052 never counts them.
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
 - The drain after a halt on a write error fetches and decodes up to nine jobs before it drops them, so the specification bounds it in jobs but not in cycles. Its bound in jobs and its other rules are asserted in every lmt_ul simulation and checked at the ports by test_ul_probe, but the nine-job bound is argued from the queue sizes, not proved, and only one case reaches it.
-- lmt_dl counts the search cycles of a search that decodes nothing one or two off, at both core counts: one too few when its header is invalid and it ends with its packet (B - 1 for a packet of B beats at full rate), one too many when a candidate's span ends past the packet, and one too many (E below K) or two (span past the packet) behind a search that decodes past its last beat. The scoreboard checks these counts exactly, so the cases of test_dl_probe, test_dl_one_core, test_dl_control, test_dl_retry and test_dl_stress that meet such a search are expected failures.
 - The 64-cycle summary bound of a search closed for a missing packet is not checked where the timeout ends after the summary of a search ahead that held the LLR buffer, because the cycle in which that search freed the buffer is not seen at the ports.
 - The scoreboard checks search cycles exactly only for searches that decode nothing. For a search that decodes, the end of its last result is not seen at the ports, so the scoreboard checks that the count lies between the later of the last beat and the summary ahead and the cycle in which its own summary was queued. test_dl_probe checks it exactly where every result is in before the last beat and for searches closed without a packet.
 

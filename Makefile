@@ -353,7 +353,7 @@ test-top:
 perf:
 	@mkdir -p $(BUILD)/pytest
 	@status=0; \
-	$(PYTEST) $(PYTEST_ARGS) --junitxml=$(BUILD)/pytest/perf.xml -rP -m perf dv/tests dv/unit/core || status=$$?; \
+	$(PYTEST) $(PYTEST_ARGS) --junitxml=$(BUILD)/pytest/perf.xml -rP --xfail-tb -m perf dv/tests dv/unit/core || status=$$?; \
 	if [ $$status -eq 5 ]; then \
 	  echo "make perf: FAILED, measured nothing, no test under dv/tests or dv/unit/core is marked perf"; \
 	  exit 1; \

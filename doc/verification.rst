@@ -459,11 +459,14 @@ Targets
    * - lmt_ul, N = 1024, L = 8, idle core, last LLR beat to result write response, for (K, E) = (120, 1,600, ilv = 1), (370, 1,600) and (512, 1,060) (test_ul_perf[perf_target], which also reports the three jobs back to back)
      - 1,600 cycles each
      - make perf
+   * - lmt_ul, the same at the largest E with the interleaver: E = 8,192, CRC-11, ilv = 1, L = 8, LLRs of magnitude 10 with Gaussian noise of standard deviation 3, one job at a time in a ring of 4 on a memory that answers 2 cycles after each request, at K = 370 (test_ul_perf[perf_ilv_largest_e_k370]) and at K = 361, the slowest decode of K = 65 to 370 at that E (test_ul_perf[perf_ilv_largest_e_slowest_k]). Both are strict expected failures, which a record that differs from the model or a missing figure still fails
+     - 1,600 cycles each
+     - make perf
    * - Fixed-point model against floating-point CA-SCL at L = 8, BLER 1e-2
      - 0.3 dB loss
      - make bler (outside CI)
 
-``make perf`` also reports the search mix at L = 1 (test_dl_search[perf_search_mix]), the downlink decode cycles of six codes (test_dl_search[perf_cycles]), the three uplink jobs at L = 1, at L = 8 and at L = 8 with ilv = 1 (test_ul_perf[perf_target_l1], [perf_target_l8] and [perf_target_ilv]), the uplink decode cycles per N at L = 1 (test_ul_perf[perf_decode_by_length]) and the core's decode cycles per codeword (test_core_perf).
+``make perf`` also reports the search mix at L = 1 (test_dl_search[perf_search_mix]), the downlink decode cycles of six codes (test_dl_search[perf_cycles]), the three uplink jobs at L = 1, at L = 8 and at L = 8 with ilv = 1 (test_ul_perf[perf_target_l1], [perf_target_l8] and [perf_target_ilv]), the uplink decode cycles per N at L = 1 (test_ul_perf[perf_decode_by_length]) and the core's decode cycles per codeword (test_core_perf). dv/tests/ul_decode_by_k.py, run by hand, measures the uplink decode cycles for any list of K at E = 8,192, ilv = 1 and L = 8, one job at a time with every record checked against the model. Every tenth K from 65 and then every K from 346 to 370 found the slowest decode at K = 361.
 
 The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is asserted in lmt_tree_seq_chk, so every simulation of the core checks it. The checker takes the three conditions at the drop from the sequencer's inputs for the next job: rate recovery's token (``rr_seq_prep_valid``), the other schedule half claimed with its first leaf written, and the free message half that the next job takes. The result writer frees that half at the end of its traceback, a little before the record's last beat leaves the core, so the checker bounds a few more drops than the specification does. Two cover points of the core (``c_early_drop_next_ready`` and ``c_early_drop_at_bound``) must be hit by ``make coverage``. The bound is tight: the shortest path from a drop to the next first step is eight cycles (drain, end, start grant, start, two cycles of schedule read, leaf load, issue), and every prepared drop takes exactly eight (in the coverage data of ``bash .ci/run``, 583 drops, 480 of them prepared, all 480 at eight cycles). With ``+define+LMT_DROP_LOG`` the checker prints one line per drop with its latency and conditions.
 

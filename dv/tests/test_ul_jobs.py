@@ -472,6 +472,50 @@ async def perf_retry(dut):
     assert not late, f"a job passing first time over the {LATENCY_TARGET}-cycle target: {late}"
 
 
+# ilv = 1 at the largest E, one job at a time on an idle engine
+LARGEST_E = 8192
+# the slowest decode over K = 65 to 370 at E = 8,192, ilv = 1, L = 8 (dv/tests/ul_decode_by_k.py, every tenth K
+# and then every K around the peaks)
+SLOWEST_K = 361
+
+
+def magnitude_job(generator, k_size, e_size, magnitude=10, deviation=3.0, **options):
+    """A codeword at the given LLR magnitude with Gaussian noise."""
+    work = job(generator, k_size, e_size, kind="ideal", **options)
+    bits, _ = encode.uci_encode(work.payload, e_size, work.descriptor.crc_length, work.descriptor.ilv)
+    values = channel.ideal_llr(bits[0], magnitude) + generator.normal(0.0, deviation, e_size)
+    work.llrs = [int(value) for value in np.rint(values)]
+    return work
+
+
+async def measure_largest_e(dut, seed, k_size, label):
+    """E = 8,192, CRC-11, ilv = 1, L = 8 in a ring of 4 with a fast memory and no backpressure."""
+    (REPORT / f"{label}.json").unlink(missing_ok=True)
+    env, generator = await start_env(dut, seed, ring_size=4, timing=MemoryTiming(), watchdog_cycles=600_000)
+    work = magnitude_job(generator, k_size, LARGEST_E, crc_length=11, ilv=True, list_size=8)
+    await run_jobs(env, [work])
+    row = {"k": k_size, "e": LARGEST_E, "n": mother_length(k_size, LARGEST_E), "list": 8, "ilv": 1,
+           "latency": env.latency(work), "decode_cycles": env.decode_cycles(work)}
+    REPORT.mkdir(parents=True, exist_ok=True)
+    (REPORT / f"{label}.json").write_text(json.dumps([row], indent=1))
+    cocotb.log.info(f"K {k_size} E {LARGEST_E} ilv 1 L 8: last LLR beat to result response {row['latency']} cycles "
+                    f"(target {LATENCY_TARGET}), decode {row['decode_cycles']} cycles")
+    assert row["latency"] is not None and row["latency"] <= LATENCY_TARGET, \
+        f"over the {LATENCY_TARGET}-cycle target: {row}"
+
+
+@cocotb.test()
+async def perf_ilv_largest_e_k370(dut):
+    """K = 370, the largest K that is not segmented at E = 8,192."""
+    await measure_largest_e(dut, 26, 370, "ilv_largest_e_k370")
+
+
+@cocotb.test()
+async def perf_ilv_largest_e_slowest_k(dut):
+    """The K whose decode is slowest at E = 8,192, ilv = 1, L = 8."""
+    await measure_largest_e(dut, 27, SLOWEST_K, "ilv_largest_e_slowest_k")
+
+
 @cocotb.test()
 async def perf_decode_by_length(dut):
     specs = [(25, 32, 6), (40, 64, 11), (60, 128, 11), (100, 256, 11), (200, 512, 11), (400, 1024, 11),
@@ -504,7 +548,18 @@ PERF_CASES = [
     "perf_target",
     "perf_decode_by_length",
     "perf_retry",
+    "perf_ilv_largest_e_k370",
+    "perf_ilv_largest_e_slowest_k",
 ]
+
+PERF_REPORTS = {"perf_target_l1": "target_l1", "perf_target_l8": "target_l8", "perf_target_ilv": "target_l8_ilv",
+                "perf_target": "target", "perf_decode_by_length": "decode_by_length", "perf_retry": "retry",
+                "perf_ilv_largest_e_k370": "ilv_largest_e_k370",
+                "perf_ilv_largest_e_slowest_k": "ilv_largest_e_slowest_k"}
+
+ILV_TAIL = ("with ilv = 1, rate recovery gathers a triangle row only once it is complete, which ends it about "
+            "550 cycles after the last beat at E = 8,192, before a decode of over 1,000 cycles")
+PERF_XFAIL = {"perf_ilv_largest_e_k370": ILV_TAIL, "perf_ilv_largest_e_slowest_k": ILV_TAIL}
 
 
 CASES += ["column_handover_l1", "column_handover_l8"]
@@ -518,6 +573,10 @@ def test_ul_jobs(top_runner, case):
         print_report(BUILD, case)
 
 
+class TargetMissed(AssertionError):
+    """A run whose records all checked but whose latency is over the target."""
+
+
 def _print_report(label):
     path = REPORT / f"{label}.json"
     if path.is_file():
@@ -528,12 +587,31 @@ def _print_report(label):
                   + (f", back to back {row['back_to_back']}" if "back_to_back" in row else ""))
 
 
+def _late_rows(label):
+    """The rows of a report over the target, or nothing when the run left no report."""
+    path = REPORT / f"{label}.json"
+    rows = json.loads(path.read_text()) if path.is_file() else []
+    return [row for row in rows if row["latency"] is not None and row["latency"] > LATENCY_TARGET]
+
+
+# A case that misses the target is an expected failure only when the target is all it missed: a record that
+# differs from the model, a hang or a missing figure fails it.
 @pytest.mark.perf
-@pytest.mark.parametrize("case", PERF_CASES)
+@pytest.mark.parametrize("case", [pytest.param(case, marks=pytest.mark.xfail(strict=True, raises=TargetMissed,
+                                                                              reason=PERF_XFAIL[case]))
+                                  if case in PERF_XFAIL else case for case in PERF_CASES])
 def test_ul_perf(top_runner, case):
+    label = PERF_REPORTS[case]
+    # a report left by an earlier run must not stand for this one
+    (REPORT / f"{label}.json").unlink(missing_ok=True)
     try:
         build.run(top_runner, TOP, BUILD, MODULE, case)
+    except AssertionError as failure:
+        late = _late_rows(label)
+        if late:
+            raise TargetMissed(f"over the {LATENCY_TARGET}-cycle target: " + ", ".join(
+                f"K {row['k']} E {row['e']} ilv {row['ilv']} L {row['list']} latency {row['latency']}, decode "
+                f"{row['decode_cycles']}" for row in late)) from failure
+        raise
     finally:
-        _print_report({"perf_target_l1": "target_l1", "perf_target_l8": "target_l8",
-                       "perf_target_ilv": "target_l8_ilv", "perf_target": "target", "perf_decode_by_length": "decode_by_length",
-                       "perf_retry": "retry"}[case])
+        _print_report(label)

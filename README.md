@@ -221,6 +221,7 @@ Area and cycles:
 - The downlink column table is in registers, 0.75 mm² with its walk (`make synth`), because the CRC unit reads eight columns a cycle.
 - The path LLR banks leave 62 % of the even banks' macro bits and 75 % of lmt_dl's odd banks' empty, because 64 words is the shallowest SG13G2 macro.
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192, `make test-unit`), because a triangle row is gathered only once it is complete.
+- lmt_ul misses the 1,600-cycle target at N = 1,024 and L = 8 with ilv = 1 and large E, because of that tail. At E = 8,192 the job takes 1,770 cycles at K = 370 and 1,780 at K = 361, the slowest decode below the segmentation limit (test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k], `make perf`, both strict expected failures).
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles, because the fill positions are written first.
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode.
 - The schedule builder starts only after the information scan, about K/8 cycles later than it could.

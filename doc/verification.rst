@@ -216,6 +216,8 @@ The monitor reads these signals below each core instance. All but the PM unit's 
      - Jobs of different K back to back at L = 1 and 8 (K = 370 then 120, CRC-6 after CRC-11, K rising and falling, ilv = 0 and 1), each at an SNR where the model passes the CRC. Every job's LLR fetch must start before the record write of the job ahead of it, so each job is validated while the one ahead decodes.
    * - test_ul_jobs[ilv_decode]
      - ilv = 1 at E = 8,192, 7,801, small E and E = 3,000 with six copies a position, against the model.
+   * - test_ul_jobs[ilv_combining_order]
+     - The combining order of ilv = 1 at E = 8,192 and N = 1,024, eight copies a position, with (K = 361, CRC-11, L = 8). At ten positions six copies of 31 against the codeword and two copies of 31 with it sum to 65 or to 124 against it, depending on which come first. With the six last in t the job decodes in the specified order, and with the six first it fails its CRC. The test requires the model to give the opposite status for each job in ascending order, so the order decides both records.
    * - test_ul_jobs[interleaver_reference]
      - LLRs interleaved by the testbench's own coded-bit interleaver, written from the text of 38.212 section 5.4.1.3, at E on and beside triangle numbers up to 8,192 must decode to the sent payload.
    * - test_ul_jobs[list_sizes], [ilv_mixed_list_sizes]

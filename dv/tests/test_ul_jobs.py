@@ -8,12 +8,12 @@ import pytest
 import cocotb
 from py3gpp import nrPolarDecode, nrRateRecoverPolar
 
-from lmt_model import channel, construct, encode
+from lmt_model import channel, construct, decoder, encode, ratemat
 
 import build
 from core_trace import print_report
 from regs import REGS
-from ul_env import MemoryTiming, make_job, mode, mother_length, start_env
+from ul_env import LEAVES, MemoryTiming, make_job, mode, mother_length, start_env
 
 TOP = "lmt_ul"
 BUILD = "tb_ul_jobs"
@@ -284,6 +284,50 @@ async def ilv_mixed_list_sizes(dut):
     await run_jobs(env, jobs)
 
 
+def combining_order_job(generator, k_size, e_size, positions, wrong_late, name):
+    """E a multiple of N, so every position has E / N copies. Each copy is the codeword's sign at 10, except at the
+    given number of positions, which hold 31 of the wrong sign in all but two copies (the last copies in t when
+    wrong_late, the first ones otherwise) and 31 of the right sign in those two."""
+    work = job(generator, k_size, e_size, crc_length=11, ilv=True, list_size=8, kind="ideal", name=name)
+    n_size = mother_length(k_size, e_size)
+    plain, _ = encode.uci_encode(work.payload, e_size, 11, False)
+    sign = 1 - 2 * plain[0].astype(np.int64)
+    values = 10 * sign
+    copies = e_size // n_size
+    for position in generator.choice(n_size, positions, replace=False):
+        for copy in range(copies):
+            t = copy * n_size + position
+            wrong = copy >= 2 if wrong_late else copy < copies - 2
+            values[t] = -31 * sign[t] if wrong else 31 * sign[t]
+    work.llrs = [int(values[index]) for index in encode.coded_bit_interleaver(e_size)]
+    return work, values
+
+
+@cocotb.test()
+async def ilv_combining_order(dut):
+    """ilv = 1 at E = 8,192 and N = 1,024, where the combining order decides the record.
+
+    At ten positions, six copies of 31 with the wrong sign and two with the right sign sum to 65 against the codeword
+    when the six come first in the combining order and to 124 when the two do. Combined from the last copy to the
+    first, as specified, the first job decodes and the second fails its CRC, and in ascending order it is the other
+    way round.
+    """
+    env, generator = await start_env(dut, 28, ring_size=4, watchdog_cycles=400_000)
+    code = construct.build("ul", 361, 8192, 11)
+    jobs = []
+    for wrong_late, status, name in ((True, 0x00, "wrong copies last"), (False, 0x01, "wrong copies first")):
+        work, deinterleaved = combining_order_job(generator, 361, 8192, 10, wrong_late, name)
+        ascending = decoder.decode(code, ratemat.recover(code, deinterleaved[None, :], ilv=False), 8, LEAVES)
+        passes_ascending = int(ascending.status[0]) == decoder.CRC_OK
+        # with the trace, which the trace monitor takes from the same model run when the job is placed
+        specified = work.expectation(trace=True).status
+        assert specified == status and passes_ascending == (status != 0x00), \
+            f"{work.label()}: status {specified:#04x} in the specified order, and the CRC " \
+            f"{'passes' if passes_ascending else 'fails'} in ascending order, so the order does not decide the record"
+        jobs.append(work)
+    await run_jobs(env, jobs)
+
+
 def coded_bit_interleave(bits):
     """38.212 section 5.4.1.3: row-wise into the upper-left triangle of T x T, column-wise out, NULLs skipped."""
     e_size = len(bits)
@@ -539,6 +583,7 @@ CASES = [
     "interleaver_reference",
     "ilv_mixed_list_sizes",
     "py3gpp_sc_reference",
+    "ilv_combining_order",
 ]
 
 PERF_CASES = [

@@ -138,6 +138,9 @@ SYNTH_LEFS = $(FLOW_HOME)/platforms/ihp-sg13g2/lef/sg13g2_tech.lef \
   $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lef/RM_IHPSG13_*.lef)
 SLOW_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_slow_1p08V_125C.lib \
   $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_slow_1p08V_125C.lib)
+# the flow's fast corner, whose SRAM macro files are characterized at -55 C
+FAST_LIBS = $(FLOW_HOME)/platforms/ihp-sg13g2/lib/sg13g2_stdcell_fast_1p32V_m40C.lib \
+  $(wildcard $(PDK_ROOT)/ihp-sg13g2/libs.ref/sg13g2_sram/lib/RM_IHPSG13_*_fast_1p32V_m55C.lib)
 
 # The flow's make runs with -j1 of its own. Its rule for 1_2_yosys.v and
 # 1_2_yosys.sdc names two targets without grouping them, so under a parallel
@@ -236,8 +239,9 @@ $(addprefix pnr-recheck-,$(PNR_BUILDS)): pnr-recheck-%:
 
 # Port budgets of the builds that name a source in <build>_BUDGET_FROM. A top
 # as the source gives its make synth netlist and constraints, a build gives
-# its make pnr-synth netlist and its own budget, if it has one. One run writes the budget
-# of every build of that source into $(PNR_BUDGETS), where they are committed,
+# its make pnr-synth netlist and its own budget, if it has one. One run times
+# that netlist at the slow and the fast corner and writes the budget of every
+# build of that source into $(PNR_BUDGETS), where they are committed,
 # so that make pnr needs no make synth first. They must be written again after
 # a change to the RTL of a unit that has a budget or of a unit beside it.
 # <build>_BUDGET_PATH, a glob on the instance path, picks the instances of a
@@ -256,7 +260,7 @@ $(addprefix pnr-budgets-,$(BUDGET_SOURCES)): pnr-budgets-%:
 	@echo "openroad: port budgets from $* (log in $(BUILD)/pnr/budgets/$*.log)"
 	@LMT_TOP=$(call budget_top,$*) STA_NETLIST=$(call budget_netlist,$*) STA_SDC=syn/constraints.sdc \
 	  LMT_PORT_BUDGET=$(call budget_own,$*) BUDGETS="$(call budget_builds,$*)" BUDGET_DIR=$(PNR_BUDGETS) BUDGET_TARGET=$@ \
-	  STA_LIBS="$(SLOW_LIBS)" STA_LEFS="$(SYNTH_LEFS)" \
+	  STA_SLOW_LIBS="$(SLOW_LIBS)" STA_FAST_LIBS="$(FAST_LIBS)" STA_LEFS="$(SYNTH_LEFS)" \
 	  $(OPENROAD) -no_init -exit syn/pnr/budget.tcl > $(BUILD)/pnr/budgets/$*.log 2>&1 || { \
 	  tail -n 20 $(BUILD)/pnr/budgets/$*.log; echo "make $@: FAILED, OpenROAD stopped"; exit 1; }
 	@grep "^budget:" $(BUILD)/pnr/budgets/$*.log
@@ -353,7 +357,7 @@ test-top:
 perf:
 	@mkdir -p $(BUILD)/pytest
 	@status=0; \
-	$(PYTEST) $(PYTEST_ARGS) --junitxml=$(BUILD)/pytest/perf.xml -rP --xfail-tb -m perf dv/tests dv/unit/core || status=$$?; \
+	$(PYTEST) $(PYTEST_ARGS) --junitxml=$(BUILD)/pytest/perf.xml -rP -m perf dv/tests dv/unit/core || status=$$?; \
 	if [ $$status -eq 5 ]; then \
 	  echo "make perf: FAILED, measured nothing, no test under dv/tests or dv/unit/core is marked perf"; \
 	  exit 1; \

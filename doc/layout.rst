@@ -8,7 +8,7 @@ Builds
 
 syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. The partial sums of one slot are built at 512 as well, because lmt_psum is past the 40,000-cell build size, which allows its parts a reduced size, and at 1024 every slot's row in its ports gives psum_slot 9,363 pins against 4,750 at 512. A module that is instantiated several times with the same parameters has one build, which stands for every instance, so each core unit's build also stands for both cores of lmt_dl. The two-core revision adds two lmt_dl units between the search controller and the cores, the core router (lmt_core_dispatch) and the shared read port of the LLR buffer (lmt_llr_port), each built at CORES = 2 as lmt_dl instantiates them.
 
-A unit's ports become the build's pins. A unit that faces the block's ports or a register next to them (the register blocks, the ingest, the AXI manager, the LLR buffers and the reset synchronizer) treats every port as the top's ports are treated: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. Every other unit, that is every unit of the core and the parts of the search controller, gets a port budget from its top instead (next section). In a unit build rst_n is the synchronized reset, launched in the top by the last flip-flop of lmt_reset_sync, so it arrives with that flip-flop's clock-to-output from the Liberty tables (0.50 ns at the slow corner and 0.19 ns at the fast one, at 0.17 ns clock slew and 0.04 pF). The flow buffers it inside the unit after placement and times recovery and removal at every asynchronous reset pin at both corners. The wiring of the top between the synchronizer and the unit is not in that arrival. Only the lmt_reset_sync build keeps the cut from rst_n, because there rst_n is the block's asynchronous reset input, which its first flip-flops take without a timing relation to clk. The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout. Builds routed before this change were routed with every path from rst_n cut, and their figures below have no recovery or removal figure.
+A unit's ports become the build's pins. A port that faces the block's peers is treated as the top's ports are: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A port that faces another unit takes its delays from the top's timing instead, in the build's port budget (next section). Every build except reset_sync has a budget. That includes the register blocks, the ingest, the AXI manager and the LLR buffers, which face the block's ports on one side, because on the other side the top's figures are beyond those defaults. The uplink LLR buffer's read enable, for example, comes combinationally from rate recovery at 6.30 ns, the ingest's job queue push arrives at 8.34 ns, and at the fast corner many of their inputs from other units change 0.10 to 0.30 ns after the edge, earlier than the default allows (``make pnr-budgets-lmt_ul``, ``make pnr-budgets-lmt_dl``). reset_sync faces only the block's reset input, and its output reaches only the units' reset pins, which each unit's build times. In a unit build rst_n is the synchronized reset, launched in the top by the last flip-flop of lmt_reset_sync (sg13g2_dfrbpq_1), so it arrives with that flip-flop's clock-to-output from the Liberty tables, at most 0.49 ns at the slow corner and at least 0.21 ns at the fast one at 0.17 ns clock slew and 0.04 pF. The constraints take 0.50 ns as the maximum and 0.19 ns as the minimum at both corners, which is more demanding than each corner's own figure. The flow buffers the reset inside the unit after placement and times recovery and removal at every asynchronous reset pin at both corners. The wiring of the top between the synchronizer and the unit is not in that arrival. Only the lmt_reset_sync build keeps the cut from rst_n, because there rst_n is the block's asynchronous reset input, which its first flip-flops take without a timing relation to clk. The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout. Builds routed before this change were routed with every path from rst_n cut, and their figures below have no recovery or removal figure.
 
 .. list-table::
    :header-rows: 1
@@ -504,16 +504,20 @@ The next table names, for every module of both tops, the build whose hierarchy c
      - result_writer
 
 
-The PE array, the leaf evaluation and the search candidate checks have no clock port. The constraints then create clk as a virtual clock, which times their port-to-port paths against their budgets. The PE array, for example, gets its operands from the path LLR macros at 6.7 to 6.9 ns and must deliver its outputs 2.8 ns before the edge, so it has about 6 ns, where treating its ports as the top's would give it 3.125 ns.
+The PE array, the leaf evaluation and the search candidate checks have no clock port. The constraints then create clk as a virtual clock, which times their port-to-port paths against their budgets. The PE array, for example, gets its operands from the path LLR memory at about 6.1 ns and must deliver its outputs 1.4 ns before the edge, so it has about 8 ns, where treating its ports as the top's would give it 3.125 ns.
 
 Port budgets
 ------------
 
-The ports of a core unit face other units, and a path between two of them is one register-to-register path of the top, which make synth times whole. Treated as the top's ports, they got only 3.125 ns for a path from an input port to an output port, which crc_unit, path_mgr and the clockless PE array cannot meet although their paths pass in the top. So such a build takes its port delays from the top's own timing. ``make pnr-budgets-lmt_ul`` (and ``-lmt_dl``) reads the netlist that ``make synth-<top>`` wrote, with the same constraints and the same fanout buffering as make synth's timing step, and syn/pnr/budget.tcl writes one file per build into syn/pnr/budgets. The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. The committed files come from the ``make synth`` netlists of this revision before its last two fixes, which changed only lmt_llr_ingest and lmt_ul_fetch, units without a budget. A second ``make synth`` of this revision, with those fixes and with two Yosys threads where the first run had three, gave budgets that differ from the committed ones by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl (list_log2_q, 3.519 ns against 8.165 ns of output delay), because the two netlists of the top differ. A budget is therefore one sample of the top's timing, not a bound. For every input of the unit, the input delay is the arrival time at the pin that drives it in the top (latest for the maximum, earliest for the minimum). For every output, the output delay is the cycle less the required time of its loads outside the unit, and the minimum output delay is the hold requirement of those loads. A bus gets its worst bit, so a build at a reduced size takes the same file, and a unit with several instances gets the worst of them. ``<build>_BUDGET_PATH`` limits the instances to those whose path matches a pattern, for a module such as lmt_ram_1p that the top also uses elsewhere. The builds name their top in ``<build>_BUDGET_FROM``, and syn/constraints.sdc sources the file after its own port delays. A path through a unit from an input to an output then has the time that the top leaves it, the unit's own delay in the top plus the top's slack on that path, and the wires between units, which no build routes, are not in it.
+The ports of a core unit face other units, and a path between two of them is one register-to-register path of the top, which make synth times whole. Treated as the top's ports, they got only 3.125 ns for a path from an input port to an output port, which crc_unit, path_mgr and the clockless PE array cannot meet although their paths pass in the top. So such a build takes its port delays from the top's own timing. ``make pnr-budgets-lmt_ul`` (and ``-lmt_dl``) reads the netlist that ``make synth-<top>`` wrote, with the same constraints and the same fanout buffering as make synth's timing step, and times it at the slow and the fast corner in one run, so that both corners see the same buffered netlist. syn/pnr/budget.tcl then writes one file per build into syn/pnr/budgets.
+
+The maximum delays are slow-corner figures. For every input of the unit, the maximum input delay is the latest arrival at the pin that drives it in the top. For every output, the maximum output delay is the cycle less the required time of its loads outside the unit. The minimum delays are the earliest arrival at the driving pin and the hold requirement of the loads outside. A build reads its one SDC at both corners, and SDC has no port delay per corner, so each minimum delay is the more demanding figure of the two corners, the earlier arrival and the later hold requirement. The file is then safe at both corners, at the cost of judging slow-corner hold with arrivals that are nearly always the fast corner's. A port that meets a top port keeps the figures of the constraints. A bus gets its worst bit, so a build at a reduced size takes the same file, and a unit with several instances gets the worst of them. ``<build>_BUDGET_PATH`` limits the instances to those whose path matches a pattern, for a module such as lmt_ram_1p that the top also uses elsewhere. The builds name their top in ``<build>_BUDGET_FROM``, and syn/constraints.sdc sources the file after its own port delays. A path through a unit from an input to an output then has the time that the top leaves it, the unit's own delay in the top plus the top's slack on that path, and the wires between units, which no build routes, are not in it.
+
+OpenSTA's pin properties give the worst arrival and slack over all corners, which would pair one corner's arrival with the other corner's slack, so the script walks each pin's timing paths and takes every figure from the paths of one corner. It stops without writing a file if a cell of the netlist has a Liberty cell at one corner only, or if a pin is timed at one corner and not at the other.
+
+The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. Two ``make synth`` runs of the same RTL, with two and three Yosys threads, gave budgets that differed by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl, because the two netlists of the top differ, so a budget is one sample of the top's timing, not a bound. Every committed file comes from the ``make synth`` netlists of this revision. The routed figures under Results were timed with the earlier files, whose minimum delays were slow-corner figures, and ``make pnr-recheck-<build>`` times a routed build again with its current file.
 
 Because make synth keeps every module as a level of hierarchy, a submodule of a split unit takes its budget from the top directly, like any other unit. Budgets taken from the parent's own build are not an option, because OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need. A build whose module the netlist does not contain, because the netlist is older than the RTL, gets no file, and the target fails after writing the others.
-
-The four new builds take their files from this revision's netlists: leaf_group and leaf_fold from ``make pnr-budgets-lmt_ul`` on the lmt_ul netlist with the split leaf reduction, and core_dispatch and llr_port from ``make pnr-budgets-lmt_dl`` on the two-core netlist. Only those four files were taken from these runs. The other committed files were kept, so the builds that pass keep the budgets they passed on, and the committed lmt_dl files were written before the two-core revision. leaf_reduce's file is gone, because no build reads it now that leaf_reduce is only wiring. psum_slot still has the file taken at N_MAX = 1024, which fits its build at 512 because a bus gets its worst bit.
 
 Floorplan and power
 -------------------

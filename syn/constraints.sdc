@@ -29,13 +29,16 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # syn/sta_synth.tcl switches the recovery and removal checks off there.
 #
 # Every other unit takes the synchronized reset (rst_sync_n) on its rst_n
-# port, launched by the synchronizer's last flip-flop (sg13g2_dfrbp_1) on
+# port, launched by the synchronizer's last flip-flop (sg13g2_dfrbpq_1) on
 # clk. Its arrival is that flip-flop's clock-to-output from the Liberty
-# tables at 0.17 ns clock slew and 0.04 pF load: 0.50 ns at the slow corner
-# and 0.19 ns at the fast one. The wiring of the top between the
-# synchronizer and the unit is not in this figure. The layout buffers the
-# net inside the unit, and the flow times recovery and removal at the
-# flip-flops' asynchronous pins at both corners.
+# tables at 0.17 ns clock slew and 0.04 pF load, at most 0.49 ns at the slow
+# corner and at least 0.21 ns at the fast one, which we round out to 0.50
+# and 0.19 ns. One SDC serves both corners, so the 0.50 ns maximum also
+# applies at the fast corner and the 0.19 ns minimum at the slow one, each
+# more demanding there than that corner's own figure. The wiring of the top
+# between the synchronizer and the unit is not in this figure. The layout
+# buffers the net inside the unit, and the flow times recovery and removal
+# at the flip-flops' asynchronous pins at both corners.
 set reset_sync_clk_q_max 0.50
 set reset_sync_clk_q_min 0.19
 set unit_build [expr {[info exists ::env(LMT_PNR_UNIT)] && $::env(LMT_PNR_UNIT) ne ""}]
@@ -52,10 +55,10 @@ if {$unit_build && $::env(DESIGN_NAME) ne "lmt_reset_sync"} {
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
 
-# A unit build inside the core replaces the port delays above with its port
-# budget, the arrival and required times that the design around the unit
-# leaves it (syn/pnr/budget.tcl). Its ports face other units, not the
-# block's peers.
+# A unit build with a port budget replaces the port delays above with the
+# arrival and required times that the design around the unit leaves it
+# (syn/pnr/budget.tcl). A port that faces the block's peers keeps the
+# figures above.
 if {[info exists ::env(LMT_PORT_BUDGET)] && $::env(LMT_PORT_BUDGET) ne ""} {
   source $::env(LMT_PORT_BUDGET)
 }

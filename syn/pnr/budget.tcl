@@ -5,9 +5,32 @@ set out_dir $::env(BUDGET_DIR)
 foreach lef $::env(STA_LEFS) {
   read_lef $lef
 }
-foreach lib $::env(STA_LIBS) {
-  read_liberty $lib
+
+# Both corners in one run, so that they time the same buffered netlist. The
+# maximum figures are the slow corner's, the minimum figures the more
+# demanding of the two.
+set corners {slow fast}
+define_corners {*}$corners
+foreach corner $corners {
+  set known {}
+  foreach lib [get_libs *] {
+    lappend known [get_name $lib]
+  }
+  set corner_libs($corner) {}
+  foreach file $::env(STA_[string toupper $corner]_LIBS) {
+    read_liberty -corner $corner $file
+  }
+  foreach lib [get_libs *] {
+    if {[get_name $lib] ni $known} {
+      lappend corner_libs($corner) [get_name $lib]
+    }
+  }
+  if {[llength $corner_libs($corner)] == 0} {
+    puts "budget: FAILED, no Liberty file for the $corner corner"
+    exit 1
+  }
 }
+
 read_verilog $::env(STA_NETLIST)
 link_design -hier $::env(LMT_TOP)
 read_sdc $::env(STA_SDC)
@@ -46,6 +69,81 @@ proc min_of {values} {
   return $best
 }
 
+# A path's arrival and slack are in seconds, and an unconstrained one has a
+# slack of 1e30.
+proc finite {seconds} {
+  return [expr {abs($seconds) < 1e20}]
+}
+
+proc in_ns {seconds} {
+  return [sta::time_sta_ui $seconds]
+}
+
+# get_property gives a pin's arrival and slack over all corners at once, so
+# that an arrival of one corner could meet a slack of the other. We walk the
+# pin's paths instead, and the corner of each path is the second field of
+# its tag. Keys are corner, max or min, rise or fall, and arrival or slack:
+# the latest (max) or earliest (min) arrival and the worst slack.
+proc pin_times {pin} {
+  set times [dict create]
+  foreach vertex [$pin vertices] {
+    if {$vertex eq "" || $vertex eq "NULL"} {
+      continue
+    }
+    foreach min_max {max min} {
+      foreach rf {rise fall} {
+        set iter [$vertex path_iterator $rf $min_max]
+        while {[$iter has_next]} {
+          set path [$iter next]
+          set corner [lindex [$path tag] 1]
+          if {$corner ni $::corners} {
+            puts "budget: FAILED, path tag {[$path tag]} at [get_full_name $pin] names no corner"
+            exit 1
+          }
+          set arrival [$path arrival]
+          set slack [$path slack]
+          set key [list $corner $min_max $rf]
+          if {[finite $arrival]} {
+            if {![dict exists $times {*}$key arrival]} {
+              dict set times {*}$key arrival $arrival
+            } elseif {($min_max eq "max") == ($arrival > [dict get $times {*}$key arrival])} {
+              dict set times {*}$key arrival $arrival
+            }
+          }
+          if {[finite $slack]} {
+            if {![dict exists $times {*}$key slack] || $slack < [dict get $times {*}$key slack]} {
+              dict set times {*}$key slack $slack
+            }
+          }
+        }
+        $iter finish
+      }
+    }
+  }
+  return $times
+}
+
+# A pin that the slow corner times and the fast corner does not, or the
+# reverse, means that one corner's cells or constraints are missing.
+set corner_gaps 0
+
+proc check_corners {pin times} {
+  foreach min_max {max min} {
+    set timed {}
+    foreach corner $::corners {
+      if {[dict exists $times $corner $min_max]} {
+        lappend timed $corner
+      }
+    }
+    if {[llength $timed] != 0 && [llength $timed] != [llength $::corners]} {
+      incr ::corner_gaps
+      if {$::corner_gaps <= 10} {
+        puts "budget: [get_full_name $pin] has $min_max paths at $timed only"
+      }
+    }
+  }
+}
+
 # Arrival at a unit input is the arrival at the leaf pin that drives its net.
 # The required time at a unit output is taken over the loads outside the
 # unit only, because its own loads are timed inside the build.
@@ -74,20 +172,29 @@ proc pin_budget {pin inst_name} {
       }
       continue
     }
-    if {$dir eq "output" && !$inside} {
-      lappend arr_max [get_property $other arrival_max_rise] [get_property $other arrival_max_fall]
-      lappend arr_min [get_property $other arrival_min_rise] [get_property $other arrival_min_fall]
-    } elseif {$dir eq "input" && !$inside} {
-      foreach rf {rise fall} {
-        set a [get_property $other arrival_max_$rf]
-        set s [get_property $other slack_max_$rf]
-        if {![string match *INF $a] && ![string match *INF $s]} {
-          lappend req_max [expr {$a + $s}]
+    if {$inside || ($dir ne "output" && $dir ne "input")} {
+      continue
+    }
+    set times [pin_times $other]
+    check_corners $other $times
+    foreach rf {rise fall} {
+      if {$dir eq "output"} {
+        if {[dict exists $times slow max $rf arrival]} {
+          lappend arr_max [in_ns [dict get $times slow max $rf arrival]]
         }
-        set a [get_property $other arrival_min_$rf]
-        set s [get_property $other slack_min_$rf]
-        if {![string match *INF $a] && ![string match *INF $s]} {
-          lappend req_min [expr {$a - $s}]
+        foreach corner $::corners {
+          if {[dict exists $times $corner min $rf arrival]} {
+            lappend arr_min [in_ns [dict get $times $corner min $rf arrival]]
+          }
+        }
+        continue
+      }
+      if {[dict exists $times slow max $rf arrival] && [dict exists $times slow max $rf slack]} {
+        lappend req_max [in_ns [expr {[dict get $times slow max $rf arrival] + [dict get $times slow max $rf slack]}]]
+      }
+      foreach corner $::corners {
+        if {[dict exists $times $corner min $rf arrival] && [dict exists $times $corner min $rf slack]} {
+          lappend req_min [in_ns [expr {[dict get $times $corner min $rf arrival] - [dict get $times $corner min $rf slack]}]]
         }
       }
     }
@@ -100,13 +207,43 @@ proc pin_budget {pin inst_name} {
 # instance path must match. The instances and their pins are taken before
 # buffering, because repair_design adds ports to the modules that a buffered
 # net crosses. The filter of get_cells does not see the module name of a
-# hierarchical instance, so every instance is looked at.
+# hierarchical instance, so every instance is looked at once, and one whose
+# reference is in no Liberty library is a module. A leaf cell must have a
+# Liberty cell at both corners.
 set all_cells [get_cells -hierarchical *]
+set module_cells {}
+set unmatched {}
+array unset ref_corners
+foreach inst $all_cells {
+  set ref [get_property $inst ref_name]
+  if {![info exists ref_corners($ref)]} {
+    set found {}
+    foreach corner $corners {
+      foreach lib $corner_libs($corner) {
+        if {[llength [get_lib_cells -quiet $lib/$ref]] > 0} {
+          lappend found $corner
+          break
+        }
+      }
+    }
+    if {[llength $found] != 0 && [llength $found] != [llength $corners]} {
+      lappend unmatched "$ref ($found only)"
+    }
+    set ref_corners($ref) $found
+  }
+  if {[llength $ref_corners($ref)] == 0} {
+    lappend module_cells $inst $ref
+  }
+}
+if {[llength $unmatched] > 0} {
+  puts "budget: FAILED, cells without a Liberty cell at every corner: [join $unmatched {, }]"
+  exit 1
+}
+
 set missing {}
 foreach {build module path} $::env(BUDGETS) {
   set names {}
-  foreach inst $all_cells {
-    set ref [get_property $inst ref_name]
+  foreach {inst ref} $module_cells {
     if {$ref eq $module || [string match "${module}\$*" $ref]} {
       set inst_name [get_full_name $inst]
       if {![string match $path $inst_name]} {
@@ -131,9 +268,15 @@ set sta_recovery_removal_checks_enabled 0
 set_max_fanout 16 [current_design]
 repair_design -pre_placement
 report_worst_slack -max -digits 3
+foreach corner $corners {
+  set scene [sta::find_scene $corner]
+  puts [format "budget: %s corner, worst setup slack %.3f ns, worst hold slack %.3f ns" $corner \
+    [sta::time_sta_ui [sta::worst_slack_scene $scene max]] [sta::time_sta_ui [sta::worst_slack_scene $scene min]]]
+}
+sta::find_requireds
 
 # A module with several instances gets the tightest figure of each port over
-# all of them.
+# all of them. Every file is written only once every build has its figures.
 foreach {build module path} $::env(BUDGETS) {
   if {$build in $missing} {
     continue
@@ -154,6 +297,9 @@ foreach {build module path} $::env(BUDGETS) {
         set bus($port) 1
       }
       set seen($port) [get_property $pin direction]
+      if {$port eq "clk" || $port eq "rst_n"} {
+        continue
+      }
       lassign [pin_budget $pin $inst_name] a_max a_min r_max r_min
       if {$seen($port) eq "input"} {
         if {$a_max ne ""} {
@@ -173,9 +319,7 @@ foreach {build module path} $::env(BUDGETS) {
     }
   }
 
-  set file [open "$out_dir/$build.sdc" w]
-  puts $file "# Port budget of $module ([llength $names] instances) from $::env(LMT_TOP)"
-  puts $file "# Generated by make $::env(BUDGET_TARGET) (syn/pnr/budget.tcl) from the make synth netlist, not edited by hand"
+  set lines {}
   set untimed {}
   foreach port [lsort -dictionary [array names seen]] {
     if {$port eq "clk" || $port eq "rst_n"} {
@@ -188,27 +332,50 @@ foreach {build module path} $::env(BUDGETS) {
     }
     if {$seen($port) eq "input"} {
       if {[info exists in_max($port)]} {
-        puts $file "set_input_delay -max [format %.3f [max_of $in_max($port)]] -clock clk $object"
+        lappend lines "set_input_delay -max [format %.3f [max_of $in_max($port)]] -clock clk $object"
       } else {
         lappend untimed $port
       }
       if {[info exists in_min($port)]} {
-        puts $file "set_input_delay -min [format %.3f [min_of $in_min($port)]] -clock clk $object"
+        lappend lines "set_input_delay -min [format %.3f [min_of $in_min($port)]] -clock clk $object"
       }
     } else {
       if {[info exists out_max($port)]} {
-        puts $file "set_output_delay -max [format %.3f [max_of $out_max($port)]] -clock clk $object"
+        lappend lines "set_output_delay -max [format %.3f [max_of $out_max($port)]] -clock clk $object"
       } else {
         lappend untimed $port
       }
       if {[info exists out_min($port)]} {
-        puts $file "set_output_delay -min [format %.3f [min_of $out_min($port)]] -clock clk $object"
+        lappend lines "set_output_delay -min [format %.3f [min_of $out_min($port)]] -clock clk $object"
       }
     }
   }
-  puts $file "# ports without a timed path in $::env(LMT_TOP), left at the constraints' default: [llength $untimed]"
+  set budget_lines($build) $lines
+  set budget_untimed($build) $untimed
+  set budget_ports($build) [llength [array names seen]]
+}
+
+if {$corner_gaps > 0} {
+  puts "budget: FAILED, $corner_gaps pins timed at one corner only, no file written"
+  exit 1
+}
+
+foreach {build module path} $::env(BUDGETS) {
+  if {$build in $missing} {
+    continue
+  }
+  set file [open "$out_dir/$build.sdc" w]
+  puts $file "# Port budget of $module ([llength $instances($build)] instances) from $::env(LMT_TOP)"
+  puts $file "# Generated by make $::env(BUDGET_TARGET) (syn/pnr/budget.tcl) from the make synth netlist, not edited by hand"
+  puts $file "# Maximum delays are slow-corner figures. The build reads this one file at both corners, so each"
+  puts $file "# minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and"
+  puts $file "# the later hold requirement at the outputs."
+  foreach line $budget_lines($build) {
+    puts $file $line
+  }
+  puts $file "# ports without a timed path in $::env(LMT_TOP), left at the constraints' default: [llength $budget_untimed($build)]"
   close $file
-  puts "budget: $build from [llength $names] instances of $module, [llength [array names seen]] ports, [llength $untimed] without a timed path"
+  puts "budget: $build from [llength $instances($build)] instances of $module, $budget_ports($build) ports, [llength $budget_untimed($build)] without a timed path"
 }
 
 if {[llength $missing] > 0} {

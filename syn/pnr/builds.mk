@@ -13,9 +13,9 @@
 # either PNR_UTILIZATION (percent) or PNR_CORE_SIDE (a square core in
 # microns, for builds that are mostly SRAM macros), and PNR_MAX_BUFFER_PERCENT
 # where timing repair needs more buffers than the flow allows. A unit whose
-# ports face other units (those of the core and the search controller's
-# parts) names in <name>_BUDGET_FROM the top whose timing gives its port
-# budget (make pnr-budgets-<top>).
+# ports face other units names in <name>_BUDGET_FROM the top whose timing
+# gives its port budget (make pnr-budgets-<top>), and its ports that face the
+# block's ports keep the constraints' figures there.
 
 PNR_BUILDS :=
 
@@ -33,6 +33,7 @@ llr_ingest_TOP = lmt_llr_ingest
 llr_ingest_FLIST = rtl/lmt_dl.f
 llr_ingest_PARAMS =
 llr_ingest_LAYOUT = PNR_CORE_SIDE=200
+llr_ingest_BUDGET_FROM = lmt_dl
 
 # The result queue is one two-port 256 x 32 macro. At 40 % utilization global
 # routing overflowed on Metal4 and Metal2 around it while the layers as a whole
@@ -46,6 +47,7 @@ csr_dl_PARAMS = IHP_MACRO 1 CORES 2
 # 1.19 ns late. Hold repair aims at its margin on estimated parasitics, so
 # the margin is 0.4 ns instead of 0.2 ns, as in pm_commit.
 csr_dl_LAYOUT = PNR_UTILIZATION=30 PNR_MACRO_HALO="70 70" PNR_HOLD_SLACK_MARGIN=0.4
+csr_dl_BUDGET_FROM = lmt_dl
 
 # The search controller is above the build size, so each of its five
 # submodules has a build, and lmt_search_ctrl itself is only wiring.
@@ -121,6 +123,7 @@ llr_buffer_dl_TOP = lmt_llr_buffer
 llr_buffer_dl_FLIST = rtl/lmt_dl.f
 llr_buffer_dl_PARAMS = DEPTH 1024 IHP_MACRO 1
 llr_buffer_dl_LAYOUT = PNR_CORE_SIDE=1400 PNR_MAX_BUFFER_PERCENT=100
+llr_buffer_dl_BUDGET_FROM = lmt_dl
 
 # lmt_ul units
 PNR_BUILDS += csr_ul
@@ -128,6 +131,7 @@ csr_ul_TOP = lmt_csr_ul
 csr_ul_FLIST = rtl/lmt_ul.f
 csr_ul_PARAMS =
 csr_ul_LAYOUT = PNR_UTILIZATION=40
+csr_ul_BUDGET_FROM = lmt_ul
 
 # with lmt_ul_fetch, lmt_ul_writeback and the write-back queue
 PNR_BUILDS += axi_mgr
@@ -135,6 +139,7 @@ axi_mgr_TOP = lmt_axi_mgr
 axi_mgr_FLIST = rtl/lmt_ul.f
 axi_mgr_PARAMS = AXI_ADDR_W 32 AXI_ID_W 4
 axi_mgr_LAYOUT = PNR_UTILIZATION=40
+axi_mgr_BUDGET_FROM = lmt_ul
 
 # 24 two-port 512 x 8 macros, 8 banks of 1,152 LLRs. With their halos the
 # macros took 76 % of a 1,800 um core, and the macro placer found no tiling.
@@ -143,8 +148,11 @@ llr_buffer_ul_TOP = lmt_llr_buffer
 llr_buffer_ul_FLIST = rtl/lmt_ul.f
 llr_buffer_ul_PARAMS = DEPTH 1152 IHP_MACRO 1
 llr_buffer_ul_LAYOUT = PNR_CORE_SIDE=2300 PNR_MAX_BUFFER_PERCENT=100
+llr_buffer_ul_BUDGET_FROM = lmt_ul
 
-# both tops
+# both tops. It has no port budget, because rst_n is the block's reset input
+# and rst_sync_n reaches only the units' reset pins, which their own builds
+# time against the clock-to-output in syn/constraints.sdc.
 PNR_BUILDS += reset_sync
 reset_sync_TOP = lmt_reset_sync
 reset_sync_FLIST = rtl/lmt_ul.f

@@ -6,7 +6,7 @@ Both tops are too large to route whole on a shared machine (each is well over 40
 Builds
 ------
 
-syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. The partial sums of one slot are built at 512 as well, because lmt_psum is past the 40,000-cell build size, which allows its parts a reduced size, and at 1024 every slot's row in its ports gives psum_slot 9,363 pins against 4,750 at 512. A module that is instantiated several times with the same parameters has one build, which stands for every instance, so each core unit's build also stands for both cores of lmt_dl. The two-core revision adds two lmt_dl units between the search controller and the cores, the core router (lmt_core_dispatch) and the shared read port of the LLR buffer (lmt_llr_port), each built at CORES = 2 as lmt_dl instantiates them.
+syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. The partial sums of one slot are built at lmt_ul's 1024, although every slot's row in its ports gives psum_slot 9,363 pins and a 2,300 µm core at about 5 % utilization, because the partial-sum chain has one stage per level and the slot at 512 lacks the longest path of lmt_ul's slot. A module that is instantiated several times with the same parameters has one build, which stands for every instance, so each core unit's build also stands for both cores of lmt_dl. The two-core revision adds two lmt_dl units between the search controller and the cores, the core router (lmt_core_dispatch) and the shared read port of the LLR buffer (lmt_llr_port), each built at CORES = 2 as lmt_dl instantiates them.
 
 A unit's ports become the build's pins. A port that faces the block's peers is treated as the top's ports are: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A port that faces another unit takes its delays from the top's timing instead, in the build's port budget (next section). Every build except reset_sync has a budget. That includes the register blocks, the ingest, the AXI manager and the LLR buffers, which face the block's ports on one side, because on the other side the top's figures are beyond those defaults. The uplink LLR buffer's read enable, for example, comes combinationally from rate recovery at 6.30 ns, the ingest's job queue push arrives at 8.34 ns, and at the fast corner many of their inputs from other units change 0.10 to 0.30 ns after the edge, earlier than the default allows (``make pnr-budgets-lmt_ul``, ``make pnr-budgets-lmt_dl``). reset_sync faces only the block's reset input, and its output reaches only the units' reset pins, which each unit's build times. In a unit build rst_n is the synchronized reset, launched in the top by the last flip-flop of lmt_reset_sync (sg13g2_dfrbpq_1), so it arrives with that flip-flop's clock-to-output from the Liberty tables, at most 0.49 ns at the slow corner and at least 0.21 ns at the fast one at 0.17 ns clock slew and 0.04 pF. The constraints take 0.50 ns as the maximum and 0.19 ns as the minimum at both corners, which is more demanding than each corner's own figure. The flow buffers the reset inside the unit after placement and times recovery and removal at every asynchronous reset pin at both corners. The wiring of the top between the synchronizer and the unit is not in that arrival. Only the lmt_reset_sync build keeps the cut from rst_n, because there rst_n is the block's asynchronous reset input, which its first flip-flops take without a timing relation to clk. The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout. Builds routed before this change were routed with every path from rst_n cut, and their figures below have no recovery or removal figure.
 
@@ -126,7 +126,7 @@ A unit's ports become the build's pins. A port that faces the block's peers is t
      - lmt_psum, N_MAX = 1024, IHP_MACRO = 1
      - partial sums, only wiring between its parts (not routed)
    * - psum_slot
-     - lmt_psum_slot, N_MAX = 512
+     - lmt_psum_slot, N_MAX = 1024
      - partial sums of one list slot with its commit enable (eight instances)
    * - psum_ptr
      - lmt_psum_ptr, N_MAX = 1024
@@ -408,8 +408,8 @@ The next table names, for every module of both tops, the build whose hierarchy c
      - wiring only, not routed
    * - lmt_psum_slot
      - lmt_psum (8)
+     - psum_slot (N_MAX = 1024)
      - psum_slot
-     - psum_slot (N_MAX = 512)
    * - lmt_psum_ptr
      - lmt_psum
      - psum_ptr (N_MAX = 1024)
@@ -1419,7 +1419,7 @@ psum_slot passes in a new run of its third attempt's setup, N_MAX = 512 on the 1
      - earlier revision, from the pm_unit run
    * - psum_slot
      - 7,687
-     - this revision at N_MAX = 512, 4,750 pins (14,654 cells and 9,363 pins at 1024)
+     - release 1.1 at N_MAX = 512, 4,750 pins (14,654 cells and 9,363 pins at 1024)
    * - psum_ptr
      - 17,904
      - this revision

@@ -407,7 +407,9 @@ PNR_BUILDS += pm_ctrl
 pm_ctrl_TOP = lmt_pm_ctrl
 pm_ctrl_FLIST = rtl/lmt_core.f
 pm_ctrl_PARAMS =
-pm_ctrl_LAYOUT = PNR_CORE_SIDE=200
+# Timing-driven global placement stopped in its rebuffering with RSZ-2008
+# (no wire step options for a pin), so placement here is by wirelength.
+pm_ctrl_LAYOUT = PNR_CORE_SIDE=200 GPL_TIMING_DRIVEN=0
 pm_ctrl_BUDGET_FROM = lmt_ul
 
 # Its 3,057 pins need a die edge of about 734 um, more than 40 % utilization

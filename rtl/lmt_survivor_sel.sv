@@ -256,7 +256,9 @@ module lmt_survivor_sel
     end
   end
 
-  assign set_cand = discard_valid && (discard_pm != PM_MAX) && !retry_q;
+  // qualified by set_valid, so that the flag is known after reset while the
+  // data registers behind it are not
+  assign set_cand = set_valid && discard_valid && (discard_pm != PM_MAX) && !retry_q;
   assign set_gap  = discard_pm - last_pm;
 
   // stage two: renormalize by the first output, or in a retry step reverse the

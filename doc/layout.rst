@@ -8,7 +8,7 @@ Builds
 
 syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. The partial sums of one slot are built at lmt_ul's 1024, although every slot's row in its ports gives psum_slot 9,363 pins and a 2,300 µm core at about 5 % utilization, because the partial-sum chain has one stage per level and the slot at 512 lacks the longest path of lmt_ul's slot. A module that is instantiated several times with the same parameters has one build, which stands for every instance, so each core unit's build also stands for both cores of lmt_dl. The two-core revision adds two lmt_dl units between the search controller and the cores, the core router (lmt_core_dispatch) and the shared read port of the LLR buffer (lmt_llr_port), each built at CORES = 2 as lmt_dl instantiates them.
 
-A unit's ports become the build's pins. A port that faces the block's peers is treated as the top's ports are: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A port that faces another unit takes its delays from the top's timing instead, in the build's port budget (next section). Every build except reset_sync has a budget. That includes the register blocks, the ingest, the AXI manager and the LLR buffers, which face the block's ports on one side, because on the other side the top's figures are beyond those defaults. The uplink LLR buffer's read enable, for example, comes combinationally from rate recovery at 6.30 ns, the ingest's job queue push arrives at 8.34 ns, and at the fast corner many of their inputs from other units change 0.10 to 0.30 ns after the edge, earlier than the default allows (``make pnr-budgets-lmt_ul``, ``make pnr-budgets-lmt_dl``). reset_sync faces only the block's reset input, and its output reaches only the units' reset pins, which each unit's build times. In a unit build rst_n is the synchronized reset, launched in the top by the last flip-flop of lmt_reset_sync (sg13g2_dfrbpq_1), so it arrives with that flip-flop's clock-to-output from the Liberty tables, at most 0.49 ns at the slow corner and at least 0.21 ns at the fast one at 0.17 ns clock slew and 0.04 pF. The constraints take 0.50 ns as the maximum and 0.19 ns as the minimum at both corners, which is more demanding than each corner's own figure. The flow buffers the reset inside the unit after placement and times recovery and removal at every asynchronous reset pin at both corners. The wiring of the top between the synchronizer and the unit is not in that arrival. Only the lmt_reset_sync build keeps the cut from rst_n, because there rst_n is the block's asynchronous reset input, which its first flip-flops take without a timing relation to clk. The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout. Builds routed before this change were routed with every path from rst_n cut, and their figures below have no recovery or removal figure.
+A unit's ports become the build's pins. A port that faces the block's peers is treated as the top's ports are: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A port that faces another unit takes its delays from the top's timing instead, in the build's port budget (next section). Every build except reset_sync has a budget. That includes the register blocks, the ingest, the AXI manager and the LLR buffers, which face the block's ports on one side, because on the other side the top's figures are beyond those defaults. The uplink LLR buffer's read enable, for example, comes combinationally from rate recovery at 6.30 ns, the ingest's job queue push arrives at 8.32 ns, and at the fast corner many of their inputs from other units change 0.10 to 0.30 ns after the edge, earlier than the default allows (``make pnr-budgets-lmt_ul``, ``make pnr-budgets-lmt_dl``). reset_sync faces only the block's reset input, and its output reaches only the units' reset pins, which each unit's build times. In a unit build rst_n is the synchronized reset, launched in the top by the last flip-flop of lmt_reset_sync (sg13g2_dfrbpq_1), so it arrives with that flip-flop's clock-to-output from the Liberty tables, at most 0.49 ns at the slow corner and at least 0.21 ns at the fast one at 0.17 ns clock slew and 0.04 pF. The constraints take 0.50 ns as the maximum and 0.19 ns as the minimum at both corners, which is more demanding than each corner's own figure. The flow buffers the reset inside the unit after placement and times recovery and removal at every asynchronous reset pin at both corners. The wiring of the top between the synchronizer and the unit is not in that arrival. Only the lmt_reset_sync build keeps the cut from rst_n, because there rst_n is the block's asynchronous reset input, which its first flip-flops take without a timing relation to clk. The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout. Builds routed before this change were routed with every path from rst_n cut, and their figures below have no recovery or removal figure.
 
 .. list-table::
    :header-rows: 1
@@ -515,7 +515,7 @@ The maximum delays are slow-corner figures. For every input of the unit, the max
 
 OpenSTA's pin properties give the worst arrival and slack over all corners, which would pair one corner's arrival with the other corner's slack, so the script walks each pin's timing paths and takes every figure from the paths of one corner. It stops without writing a file if a cell of the netlist has a Liberty cell at one corner only, or if a pin is timed at one corner and not at the other.
 
-The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. Two ``make synth`` runs of the same RTL, with two and three Yosys threads, gave budgets that differed by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl, because the two netlists of the top differ, so a budget is one sample of the top's timing, not a bound. Every committed file comes from the ``make synth`` netlists of this revision. The routed figures under Results were timed with the earlier files, whose minimum delays were slow-corner figures, and ``make pnr-recheck-<build>`` times a routed build again with its current file.
+The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. Two ``make synth`` runs whose RTL differed only in lmt_llr_ingest and lmt_ul_fetch, with two and three Yosys threads, gave core budgets that differed by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl, because the two netlists of the top differ, so a budget is one sample of the top's timing, not a bound. Every committed file comes from the ``make synth`` netlists of this revision. The routed figures under Results were timed with the earlier files, whose minimum delays were slow-corner figures, and ``make pnr-recheck-<build>`` times a routed build again with its current file.
 
 Because make synth keeps every module as a level of hierarchy, a submodule of a split unit takes its budget from the top directly, like any other unit. Budgets taken from the parent's own build are not an option, because OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need. A build whose module the netlist does not contain, because the netlist is older than the RTL, gets no file, and the target fails after writing the others.
 
@@ -531,7 +531,7 @@ syn/pnr/pdn.tcl first builds the platform's own grid (Metal1 rails, TopMetal1 an
 Reports
 -------
 
-``make pnr-<build>`` runs one build in build/pnr/<build> with two cores (``PNR_CORES``), records its wall time and prints its summary. ``make pnr`` runs every build and then the summary of all of them, and ``make -j2 pnr`` runs two at a time. ``make pnr-report`` prints the summary of the builds already run. syn/pnr/final_checks.tcl runs at the end of the flow's final report, on the routed design with its extracted parasitics. It writes the worst and total negative slack of setup and hold per corner, the worst recovery and removal slack at the asynchronous reset pins per corner (or that the build has no such pin, or that its reset is cut), whether every shape and supply pin of VDD and VSS reaches the grid (OpenROAD's ``check_power_grid``, which the flow itself leaves switched off), and the number of signal nets that have two or more pins but no wire. syn/pnr/pnr_report.py reads the flow's final metrics (cells, area, utilization), that file and the detailed router's violation report, and prints one row per build. It fails on a missing file or metric, on a line it cannot parse, and on any build that misses a pass condition. ``make pnr-recheck-<build>`` runs syn/pnr/final_checks.tcl again on a routed build's final database and parasitics (syn/pnr/recheck.tcl) with this revision's constraints and port budget, and prints the summary again, which is how a build is timed again after its budget or its constraints changed.
+``make pnr-<build>`` runs one build in build/pnr/<build> with two cores (``PNR_CORES``), records its wall time and prints its summary. ``make pnr`` runs every build and then the summary of all of them, and ``make -j2 pnr`` runs two at a time. ``make pnr-report`` prints the summary of the builds already run. syn/pnr/final_checks.tcl runs at the end of the flow's final report, on the routed design with its extracted parasitics. It writes the worst and total negative slack of setup and hold per corner, the worst recovery and removal slack at the asynchronous reset pins per corner (or that the build has no such pin, or that its reset is cut), whether every shape and supply pin of VDD and VSS reaches the grid (OpenROAD's ``check_power_grid``, which the flow itself leaves switched off), and the number of signal nets that have two or more pins but no wire. syn/pnr/pnr_report.py reads the flow's final metrics (cells, area, utilization), that file and the detailed router's violation report, and prints one row per build. It fails on a missing file or metric, on a line it cannot parse, and on any build that misses a pass condition. ``make pnr-recheck-<build>`` runs syn/pnr/final_checks.tcl again on a routed build's final database and parasitics (syn/pnr/recheck.tcl) with this revision's constraints and port budget, and prints the summary again, which is how a build is timed again after its budget or its constraints changed. The flow writes the port delays of the build's own run into its 6_final.sdc as numbers, so the recheck reads syn/constraints.sdc and the current budget again on top of that file.
 
 Gate-level checks
 -----------------

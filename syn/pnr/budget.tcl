@@ -13,7 +13,7 @@ set corners {slow fast}
 define_corners {*}$corners
 foreach corner $corners {
   set known {}
-  foreach lib [get_libs *] {
+  foreach lib [get_libs -quiet *] {
     lappend known [get_name $lib]
   }
   set corner_libs($corner) {}
@@ -208,36 +208,26 @@ proc pin_budget {pin inst_name} {
 # buffering, because repair_design adds ports to the modules that a buffered
 # net crosses. The filter of get_cells does not see the module name of a
 # hierarchical instance, so every instance is looked at once, and one whose
-# reference is in no Liberty library is a module. A leaf cell must have a
-# Liberty cell at both corners.
+# reference is in no Liberty library is a module. A leaf cell without a
+# Liberty cell at one of the corners has already stopped the run at the link
+# (STA-1112).
 set all_cells [get_cells -hierarchical *]
 set module_cells {}
-set unmatched {}
-array unset ref_corners
+array unset is_module
 foreach inst $all_cells {
   set ref [get_property $inst ref_name]
-  if {![info exists ref_corners($ref)]} {
-    set found {}
-    foreach corner $corners {
-      foreach lib $corner_libs($corner) {
-        if {[llength [get_lib_cells -quiet $lib/$ref]] > 0} {
-          lappend found $corner
-          break
-        }
+  if {![info exists is_module($ref)]} {
+    set is_module($ref) 1
+    foreach lib $corner_libs(slow) {
+      if {[llength [get_lib_cells -quiet $lib/$ref]] > 0} {
+        set is_module($ref) 0
+        break
       }
     }
-    if {[llength $found] != 0 && [llength $found] != [llength $corners]} {
-      lappend unmatched "$ref ($found only)"
-    }
-    set ref_corners($ref) $found
   }
-  if {[llength $ref_corners($ref)] == 0} {
+  if {$is_module($ref)} {
     lappend module_cells $inst $ref
   }
-}
-if {[llength $unmatched] > 0} {
-  puts "budget: FAILED, cells without a Liberty cell at every corner: [join $unmatched {, }]"
-  exit 1
 }
 
 set missing {}

@@ -747,9 +747,9 @@ test_ul_perf[perf_target] (``make perf``) and the unit testbenches
        ``tail_after_last_beat``)
    * - Rate recovery after the last beat, ilv = 1
      - 10
-     - 82 (121 at E = 1,600) in the unit testbench. At the top, ilv = 1
-       adds 101, 101 and 66 cycles to the three target jobs at L = 8
-       (test_ul_perf[perf_target_l8] against [perf_target_ilv])
+     - 82 (121 at E = 1,600, 550 at E = 8,192) in the unit testbench. At
+       the top, ilv = 1 adds 101, 101 and 66 cycles to the three target jobs
+       at L = 8 (test_ul_perf[perf_target_l8] against [perf_target_ilv])
    * - Decode, including the wait for the schedule
      - 1,150
      - 1,328, the cycle count of the job's record
@@ -777,6 +777,19 @@ The review of the list and special-leaf work counted the pipeline cycles that
 this estimate leaves out and found about 1,690 cycles at (512, 1,060). With the
 interleaver the row gather adds about 70 cycles more. The measured 1,400 cycles
 stay below that count.
+
+The budget does not hold at the largest E with the interleaver. At E = 8,192
+(T = 128) the row gather ends about 550 cycles after the last beat, and a job
+whose decode takes 1,200 cycles then needs 1,770 cycles at K = 370 and 1,780 at
+K = 361, the slowest decode of K = 65 to 370 at that E
+(test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k]).
+A walk that keeps the combining order must take the copies of each position in
+descending t, and the copies are N apart in t while arriving in no useful
+order, so any walk that does not follow each position's copies keeps about
+400 cycles of tail. Gathering 16 columns a cycle, from two macros behind
+each bank that split the columns by the parity of c / 8, would bring the tail
+to about 200 cycles, at 32 buffer macros instead of 24 and a 16-lane channel
+memory write at N >= 512.
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -545,9 +545,133 @@ Both checks run outside CI, in Icarus, on the PDK's cell models without timing (
 Results
 -------
 
+This revision's port budgets take their minimum delays at both corners (Port budgets), so a build counts as signed off only when it was routed, or timed again with ``make pnr-recheck-<build>``, on the committed files. The builds below were routed on them, each on its own copy of the tree, up to five at a time with two cores each beside the test runs, so their wall times are long. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and a "none" means the unit has no reset.
+
+.. list-table:: Builds routed on the current port budgets (``make pnr-<build>``, slack in ns)
+   :header-rows: 1
+
+   * - build
+     - cells
+     - utilization
+     - slow setup / hold
+     - slow recovery / removal
+     - fast setup / hold
+     - fast recovery / removal
+     - wall time (min)
+   * - tree_seq
+     - 9,460 and 2 macros
+     - 37.0 %
+     - +2.565 / +0.462
+     - +11.058 / +0.733
+     - +2.900 / +0.061
+     - +13.558 / +0.363
+     - 18
+   * - crc_unit
+     - 24,066
+     - 46.6 %
+     - +4.913 / +0.462
+     - +13.618 / +0.953
+     - +10.590 / +0.191
+     - +14.576 / +0.428
+     - 79
+   * - pm_ctrl
+     - 2,020
+     - 53.9 %
+     - +1.383 / +0.297
+     - +13.919 / +0.343
+     - +2.429 / +0.194
+     - +14.668 / +0.236
+     - 13
+   * - llr_ingest
+     - 1,788
+     - 56.7 %
+     - +5.803 / +0.260
+     - +13.134 / +0.672
+     - +6.753 / +0.185
+     - +14.350 / +0.383
+     - 6
+   * - csr_ul
+     - 1,499
+     - 56.1 %
+     - +6.763 / +0.273
+     - +13.228 / +0.760
+     - +7.745 / +0.192
+     - +14.391 / +0.412
+     - 8
+   * - llr_buffer_dl
+     - 3,038 and 16 macros
+     - 48.6 %
+     - +5.615 / +0.446
+     - none / none
+     - +7.334 / +0.284
+     - none / none
+     - 8
+   * - llr_port
+     - 878
+     - 93.2 %
+     - +5.315 / +0.248
+     - +15.031 / +0.248
+     - +7.454 / +0.205
+     - +15.095 / +0.205
+     - 12
+   * - llr_bank_odd_dl
+     - 1,264 and 2 macros
+     - 5.9 %
+     - +2.691 / +0.284
+     - none / none
+     - +4.671 / +0.437
+     - none / none
+     - 18
+   * - search_issue
+     - 6,730
+     - 24.7 %
+     - +9.310 / +0.326
+     - +13.339 / +0.776
+     - +11.639 / +0.194
+     - +14.418 / +0.394
+     - 39
+   * - core_idle
+     - 51
+     - 5.5 %
+     - +7.306 / +0.321
+     - +14.957 / +0.321
+     - +8.025 / +0.207
+     - +15.067 / +0.233
+     - 1
+   * - llr_bank_odd_ul
+     - 1,258 and 2 macros
+     - 5.8 %
+     - +2.683 / +0.229
+     - none / none
+     - +4.976 / +0.398
+     - none / none
+     - 10
+   * - core_dispatch
+     - 3,112
+     - 58.3 %
+     - +8.087 / +0.342
+     - +14.006 / +0.867
+     - +10.914 / +0.191
+     - +14.688 / +0.453
+     - 16
+
+
+``make gl-reset-<build>`` finds every control output known on the routed netlists of tree_seq (18 outputs), pm_ctrl (18), llr_ingest (11), csr_ul (11), crc_unit (6), search_issue (2), core_dispatch (5), llr_port (1) and core_idle (1). The LLR buffer and the path LLR banks have no reset.
+
+Three builds of this revision do not pass on the committed files:
+
+- psum_slot at N_MAX = 1,024 was routed with a 0.3 ns setup margin for the repair (``PNR_SETUP_SLACK_MARGIN``) on the budget file before this one and passed with +0.088 / +0.480 ns slow and +6.747 / +0.198 ns fast setup / hold (25,213 cells at 5.2 % of a 2,300 µm core, 118 minutes). ``make pnr-recheck-psum_slot`` with the committed file, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). The run before it at 1,024, without the margin, had −0.007 ns after global routing.
+- axi_mgr was routed before it had a budget and passed with the constraints' defaults (+0.776 / +0.419 ns slow, +2.176 / +0.191 ns fast). ``make pnr-recheck-axi_mgr`` with its budget gives −0.066 ns of fast hold (−0.481 ns in all) at the LLR buffer's write address (fe_buf_wr_addr), which must now hold 0.657 ns.
+- csr_dl, also run before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers.
+
+survivor_sel passed in its first route of this revision (+4.210 / +0.460 ns slow, +7.408 / +0.099 ns fast), but ``make gl-reset-survivor_sel`` on that netlist found its candidate flag (set_cand) unknown in all 16 cycles, because the flag came from data registers without reset. The RTL now qualifies it with set_valid, which its reader in the PM unit already does, so no decision changes. It needs a new route. pm_ctrl's first run stopped in timing-driven global placement with RSZ-2008 (no wire step options for a pin), so the build places by wirelength.
+
+The tables that follow give the figures of earlier revisions, routed on budget files whose minimum delays were slow-corner figures. Those routed databases were not kept, so each of those builds needs a new route on the committed files.
+
+
 The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr_report.py), ``make pnr-synth-<build>`` and ``make gl-reset-<build>``, run on a shared machine whose load average stayed between 15 and 45 on eight cores, so the wall times are several times what an idle machine takes. A build whose unit has not changed since it was routed counts as routed on this revision. A run that had been stopped was continued from its last finished flow step, and its wall time covers only the part after it.
 
-.. list-table:: Routed builds that pass (``make pnr-<build>``)
+.. list-table:: Routed builds that passed on earlier revisions and budgets (``make pnr-<build>``)
    :header-rows: 1
 
    * - build

@@ -2,7 +2,7 @@
 
 Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar codes, written in SystemVerilog for IHP SG13G2 at 64 MHz. The code is a run-time property of each job: list size 1, 2, 4 or 8, mother code length 32 to 1024 and any 3GPP TS 38.212 rate-matching mode (puncturing, shortening, repetition). Two variants share one decoder core. lmt_dl serves a UE modem and decodes a whole downlink control search space from one descriptor. lmt_ul serves a base-station receiver and walks a ring of uplink control jobs in memory. A fixed-point Python model is the bit-exact reference for every decision, metric and result.
 
-This is release 1.2, which the VERSION register reports as 0x00010002. Its new feature is SCL bit-flip retry in the decoder core, so both tops and both core counts of lmt_dl have it. A job that fails its CRC is decoded again from the start, up to `flips` times (0 to 8, set per search in lmt_dl and per descriptor in lmt_ul), and each retry keeps the other survivors at one of the fork steps where the first decode was least sure. With `flips = 0` the block is release 1.1 bit for bit and cycle for cycle. The second decoder core of release 1.1 is the default in lmt_dl (`CORES = 2`), and the one-core lmt_dl of release 1.0 stays a tested configuration. Every feature is built and tested at the top level, and no data corruption or hang is known. The retry revision has not been synthesized or routed yet, and the layout is not complete. Known issues lists both.
+This is release 1.2, which the VERSION register reports as 0x00010002. Its new feature is SCL bit-flip retry in the decoder core, so both tops and both core counts of lmt_dl have it. A job that fails its CRC is decoded again from the start, up to `flips` times (0 to 8, set per search in lmt_dl and per descriptor in lmt_ul), and each retry keeps the other survivors at one of the fork steps where the first decode was least sure. With `flips = 0` the block is release 1.1 bit for bit and cycle for cycle, apart from the repaired search-cycle count of a downlink search that decodes nothing. The second decoder core of release 1.1 is the default in lmt_dl (`CORES = 2`), and the one-core lmt_dl of release 1.0 stays a tested configuration. Every feature is built and tested at the top level, and no data corruption or hang is known. lmt_ul misses its 1,600-cycle target for N = 1024 jobs with the coded-bit interleaver at large E, and the layout on the current port budgets is not complete. Known issues lists both.
 
 ```
   lmt_dl                                       lmt_ul
@@ -125,6 +125,7 @@ Both tops decode bit-exactly against the model in every record, at list sizes 1,
 | two-core figure against the one-core figure of the same run, early_stop = 1 / 0 (`make perf`) | 52.3 % / 51.4 % | at most 60 % |
 | lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) (`make perf`) | 811 / 1,270 / 1,400 | 1,600 |
 | lmt_ul, the same jobs back to back (`make perf`) | 811 / 1,735 / 2,935 | reported only |
+| lmt_ul, idle core, L = 8, last LLR beat to result write response at the largest E with the interleaver, E = 8,192, ilv = 1, CRC-11, at K = 370 and at K = 361, the slowest decode below the segmentation limit (test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k], `make perf`) | 1,770 / 1,780 (decode 1,206 / 1,215), missed (Known issues) | 1,600 |
 | lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` (480 of 583 drops with the next candidate prepared, all 480 at 8 cycles, in the coverage data of `bash .ci/run`). test_dl_drop (`make test`) also reaches it with a decision queued in the PM unit (39 prepared drops, all at 8 cycles) and with the result queue full (57, all at 8 cycles) | 8 cycles (specification) |
 | lmt_ul, the target job (K, E) = (512, 1,060) at L = 8 with flips = 8, passing at its first decode on an idle core, last LLR beat to result write response (test_ul_perf[perf_retry], `make perf`) | 1,400, as with flips = 0 | 1,600 |
 | lmt_ul, the same job failing every attempt with flips = 8 (N = 1,024, L = 8, nine decodes) (`make perf`) | 12,088, of which 11,952 decode cycles (1,328 an attempt) | reported only |
@@ -172,40 +173,40 @@ A blind search pays for the retry in time and in false alarms, because most of i
 
 | what | measured | target |
 |---|---|---|
-| coverage of rtl/ by the 217 top-level cases, line / branch points counted from the first reset release, 77 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 946 of 946 (100 %) / 1,669 of 1,669 (100 %) | 90 % |
+| coverage of rtl/ by the 234 top-level cases, line / branch points counted from the first reset release, 77 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 946 of 946 (100 %) / 1,673 of 1,673 (100 %) | 90 % |
 | the test plan's cover points, three excluded with their reasons (`make coverage`) | 159 of 159 hit | every point |
-| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge, split set and candidate gap at L = 4 in ordinary steps and in retry steps with invalid inputs (BMC of 4 steps each, every input), the retry candidate list's order, count and contents (induction, unbounded), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at lmt_dl's FIFO of 12 (induction, unbounded) and at 4 (PDR, unbounded), read port at two cores (PDR, unbounded), with two cover runs | 9 of 9 proofs and 2 of 2 cover runs pass in the formal stage of `bash .ci/run` (61 s on eight cores) | all pass |
+| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge, split set and candidate gap at L = 4 in ordinary steps and in retry steps with invalid inputs (BMC of 4 steps each, every input), the retry candidate list's order, count and contents (induction, unbounded), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at lmt_dl's FIFO of 12 (induction, unbounded) and at 4 (PDR, unbounded), read port at two cores (PDR, unbounded), with two cover runs | 9 of 9 proofs and 2 of 2 cover runs pass in the formal stage of `bash .ci/run` (64 s on eight cores) | all pass |
 | mutant table, 41 rows, six of them drawn from the retry's lines (`make mutants`, in CI) | 39 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
 
 ### Synthesis and layout
 
 | what | measured | target |
 |---|---|---|
-| full-size synthesis of the two-core lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,376,162 cells, 79,404 flip-flops, 123 macros of 7.10 mm², 22.62 mm², against about 23 to 24 mm² that the architecture expects. Each core is 10.23 mm², the router 0.03 mm² | none |
+| full-size synthesis of the two-core lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,383,152 cells, 80,159 flip-flops, 123 macros of 7.10 mm², 22.71 mm², against about 23 to 24 mm² that the architecture expects. Each core is about 10.28 mm² | none |
 | the one-core lmt_dl of release 1.0, the same (`make synth` before the two-core revision) | 732,445 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm² | none |
-| the same for lmt_ul | 790,823 cells, 47,074 flip-flops, 78 macros of 4.68 mm², 13.67 mm², against about 16 to 18 mm² that the architecture expects | none |
+| the same for lmt_ul | 790,857 cells, 47,447 flip-flops, 78 macros of 4.68 mm², 13.68 mm², against about 16 to 18 mm² that the architecture expects | none |
 | largest units of one core, lmt_dl / lmt_ul (`make synth` of release 1.0, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
-| the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.48 / +6.08 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
-| lmt_ul, the same (`make synth`) | +5.47 / +5.47 / +7.14 / +6.82 ns, no failing endpoint, no input-to-output path | no negative slack |
-| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 48 of 48 on release 1.1 (psum_slot passes since this revision's layout round), result_writer on an earlier revision of its RTL. The units that the retry changed have not been routed on this revision | all 48 |
-| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | 31 of the 31 builds with a reset and a control output | all |
-| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_dl: 9 control outputs, none unknown, on the two-core netlist of the revision before the request id change (3 minutes, 13.3 GB in Icarus). lmt_ul: 16, none unknown, on this revision's netlist (2 minutes, 7.7 GB) | all known |
-| one N = 1024, L = 8 job (K = 120, E = 1,600, CRC-11) on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly, 710 cycles from the last LLR beat to the result's write response, 4.5 minutes of simulation | passes |
-| one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the two-core netlist of the revision before the request id change, 1,673 cycles as in the RTL run (2,031 at one core), 1.8 minutes to compile and 6.4 to run, 13.3 GB peak | passes |
+| the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.46 / +5.97 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
+| lmt_ul, the same (`make synth`) | +5.44 / +5.44 / +7.43 / +7.13 ns, no failing endpoint, no input-to-output path | no negative slack |
+| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 12 of 48 on the current port budgets. The others passed on release 1.1 or earlier, on budgets whose minimum delays were slow-corner figures, and need a new route | all 48 |
+| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | on the netlists routed on this revision: tree_seq (18 outputs), pm_ctrl (18), llr_ingest (11), csr_ul (11), crc_unit (6), core_dispatch (5), search_issue (2), llr_port (1) and core_idle (1), none unknown. survivor_sel's first route left its candidate flag unknown, which is repaired (Known issues). The other builds were checked on earlier revisions' netlists, 31 of 31 then | all |
+| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs, none unknown, on the netlist of this revision before the candidate flag of survivor selection was qualified. lmt_dl: 9, none unknown, on the two-core netlist of release 1.1 (3 minutes, 13.3 GB in Icarus), not run on this revision's netlist | all known |
+| one N = 1024, L = 8 job (K = 120, E = 1,600, CRC-11) on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly, 710 cycles from the last LLR beat to the result's write response, as in RTL, on the same netlist as the reset check (3.1 minutes of simulation) | passes |
+| one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the two-core netlist of release 1.1, 1,673 cycles as in the RTL run (2,031 at one core), 1.8 minutes to compile and 6.4 to run, 13.3 GB peak. Not run on this revision's netlist | passes |
 
-In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). The lmt_ul figures are of this revision, and the lmt_dl figures of the revision before the last change to rate recovery, which gates its read-port request id with the request. The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
+In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). Both are of this revision before the candidate flag of survivor selection was qualified by its valid, a one-gate change. The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
 
 ## Known issues
 
 Layout and timing:
 
-- Layout (`make pnr`): every one of the 48 builds has passed on release 1.1, psum_slot last, in a run of its third attempt's setup (N_MAX = 512 on a 1,200 µm core) that ran to the end of its flow. The units that the bit-flip retry changed have not been routed since (Bit-flip retry, below). Even with every build passing, the routed builds would not cover the block, because the wires between units are routed by no build (below).
-- result_writer passes on an earlier revision of its RTL and has not been routed again since its traceback pair walk got a reset.
-- Recovery and removal of the synchronized reset are timed in every unit build but lmt_reset_sync (Layout, Builds). 20 builds have been routed with it, all with positive slack: core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery before, and search_dup, search_order, llr_ingest, ch_pack, path_mgr, child_sort, pm_commit and llr_ctrl_dl in this revision's layout round (llr_ctrl_dl on release 1.1, whose job token lacks the four bits of flips that the unit does not read). llr_ctrl, whose logic the retry leaves alone, was routed with the reset cut and needs a new route, and so do the units that the retry changed, once routed on this revision.
-- csr_dl passes on its fourth attempt with a 0.4 ns hold margin, but with +0.057 ns slow setup, the least margin of any build, after about an hour of antenna repair in the detailed router (`make pnr-csr_dl`, 174 minutes).
+- Layout (`make pnr`): the port budgets now take the minimum delays at both corners, and 47 of the 48 builds have one (Layout, Port budgets). On these budgets 12 builds have been routed and pass with recovery and removal timed: tree_seq, crc_unit, pm_ctrl, llr_ingest, csr_ul, llr_buffer_dl, llr_port, llr_bank_odd_dl, llr_bank_odd_ul, search_issue, core_idle and core_dispatch. Every other build passed on release 1.1 or earlier on the older budgets, whose minimum delays were slow-corner figures, and its routed database was not kept, so it needs a new route. axi_mgr passed when routed before it had a budget, but `make pnr-recheck-axi_mgr` with its budget finds −0.066 ns of fast hold (−0.481 ns in all) at the LLR buffer's write address, so it needs a new route too.
+- lmt_ul's partial-sum slot has no passing layout on the current budget. psum_slot is built at lmt_ul's N_MAX = 1,024 (9,363 pins on a 2,300 µm core). Its run with a 0.3 ns setup margin for the repair passed on the earlier budget with +0.088 ns slow setup (`make pnr-psum_slot`, 25,213 cells, 118 minutes), and `make pnr-recheck-psum_slot` on the current budget, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). An earlier run at 1,024 without the margin had −0.007 ns after global routing. The slot at lmt_dl's 512 passed on release 1.1.
+- csr_dl's first run on this revision, started before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers. Its passing route is of release 1.1, with +0.057 ns slow setup, the least margin of any build then.
+- The gate-level reset check of the routed survivor_sel found its candidate flag (set_cand) unknown after reset, because it came from data registers without reset. The flag is now qualified by its valid, which changes no decision, and the unit needs a new route.
 - llr_slice passes only with a global routing capacity cut on Metal2 and Metal3 (60 % and 50 %) that moves its wiring to Metal4 and Metal5. At 30 % and 40 % utilization with the platform's capacities its detailed routing did not converge.
-- result_writer_dl, csr_dl and pm_commit pass with 0.4 ns of hold margin instead of the flow's 0.2 ns, because the repair after global routing saw their output or macro-pin hold better than the routed builds have it.
-- search_rec passed on an intermediate revision's port budgets and has not been timed with the committed ones, which are at most 0.23 ns tighter, less than its slack. search_order, search_dup, crc_col_ram and crc_pay_ram pass on the committed budgets in this revision's layout round, and search_issue did before.
+- result_writer_dl, csr_dl and pm_commit passed with 0.4 ns of hold margin instead of the flow's 0.2 ns, because the repair after global routing saw their output or macro-pin hold better than the routed builds have it.
+- pm_ctrl places by wirelength (`GPL_TIMING_DRIVEN=0`), because timing-driven global placement stopped with RSZ-2008 in its rebuffering.
 - Port budgets are one sample of the top's timing: a second `make synth` of this revision gave budgets that differ by up to 0.5 ns on most builds and are 4.6 ns tighter on one port of pm_ctrl, so a build that passes on the committed budget can miss on another.
 - The path LLR bank builds need a 100 µm macro halo, because with 70 µm OpenROAD's global router stopped with GRT-0183 (a heap underflow) in its incremental route after hold repair.
 - Both tops are routed only unit by unit, because each is well over 40,000 cells and has no N_MAX parameter for a reduced build, so the wires between units are routed by no build.
@@ -221,7 +222,7 @@ Area and cycles:
 - The downlink column table is in registers, 0.75 mm² with its walk (`make synth`), because the CRC unit reads eight columns a cycle.
 - The path LLR banks leave 62 % of the even banks' macro bits and 75 % of lmt_dl's odd banks' empty, because 64 words is the shallowest SG13G2 macro.
 - With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192, `make test-unit`), because a triangle row is gathered only once it is complete.
-- lmt_ul misses the 1,600-cycle target at N = 1,024 and L = 8 with ilv = 1 and large E, because of that tail. At E = 8,192 the job takes 1,770 cycles at K = 370 and 1,780 at K = 361, the slowest decode below the segmentation limit (test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k], `make perf`, both strict expected failures).
+- lmt_ul misses the 1,600-cycle target at N = 1,024 and L = 8 with ilv = 1 and large E, because of that tail. At E = 8,192 the job takes 1,770 cycles at K = 370 and 1,780 at K = 361, the slowest decode below the segmentation limit (test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k], `make perf`, both strict expected failures). Shortening the tail while keeping the specified combining order (copies of a position in descending t) was modelled and not built: walks that do not follow each position's copies keep a tail of about 400 cycles or more at E = 8,192 and N = 1,024, where about 370 would meet the target, and one that meets it gathers 16 columns a cycle from two macros behind each bank, at about 0.5 mm² more of LLR buffer and a wider channel memory write, an architecture change that needs its own review.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles, because the fill positions are written first.
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode.
 - The schedule builder starts only after the information scan, about K/8 cycles later than it could.
@@ -252,7 +253,7 @@ Proofs and mutants:
 
 Bit-flip retry:
 
-- The retry revision has not been synthesized (`make synth`) or routed. The units whose logic it changed (the search controller's issue and record stages, csr_dl, csr_ul, the uplink fetch and write-back, the tree sequencer, the PM unit's control and lanes, survivor selection, the CRC unit, the result writer and the slot log) keep the layout results of release 1.1, and the timing of the retry's added logic (about two mux levels before renormalization in merge stage two, the complement beside the front's saturation check, the candidate list) is not measured.
+- Of the units whose logic the retry changed, tree_seq, the PM unit's control (pm_ctrl), the CRC unit, csr_ul and search_issue have been routed on this revision, and the search controller's record stage, csr_dl, the uplink fetch and write-back, the PM unit's lanes, survivor selection (routed once, then changed, above), the downlink CRC unit, both result writers, the slot log and the column table control keep the layout results of release 1.1. `make synth` times the retry's added logic with the rest of each top, with no failing endpoint.
 - A retry step with fewer than L valid parents, the case of the design review's first retry finding, cannot occur at the top level, because a path that fails an early check stays in the list, so every fork step that discards children has L valid parents. The complemented selection at p < L is covered only by dv/unit/survivor_sel and the L = 4 retry proof (formal/survivor_sel_l4_retry.sby), and its cover point u_pm_unit_cov.c_retry_partial is excluded for that reason.
 - An lmt_dl job with no candidate step cannot come from an R1 root, because K is at least 36 there, so N is at least 64. test_dl_retry[fewer_candidates_than_flips] reaches a job without candidates through early termination before its only candidate step, and lmt_ul reaches an R1 root (K = E = 32).
 - test_dl_retry[saturated_discarded_children] shows at L = 1, 2 and 4 that recording a saturated step would change a retry. At L = 8 a short search of the model found no such input, so that job has the saturated step without the effect.

@@ -454,6 +454,14 @@ survivor_sel_PARAMS =
 survivor_sel_LAYOUT = PNR_UTILIZATION=40
 survivor_sel_BUDGET_FROM = lmt_ul
 
+# the retry's candidate list, eight entries of gap and step
+PNR_BUILDS += flip_list
+flip_list_TOP = lmt_flip_list
+flip_list_FLIST = rtl/lmt_core.f
+flip_list_PARAMS =
+flip_list_LAYOUT = PNR_UTILIZATION=40
+flip_list_BUDGET_FROM = lmt_ul
+
 PNR_BUILDS += path_mgr
 path_mgr_TOP = lmt_path_mgr
 path_mgr_FLIST = rtl/lmt_core.f

@@ -1004,8 +1004,8 @@ Errors and contention
      - Ignored
    * - ``PROD_IDX`` write during a fetch (ul)
      - Takes effect for the next fetch decision
-   * - ``PROD_IDX`` of S or more, ring registers written while enabled or
-       busy (ul)
+   * - ``PROD_IDX[15:0]`` of S or more, ring registers written while
+       enabled or busy (ul)
      - SLVERR, ignored, ``ERR.REG_BUSY``
    * - Unmapped register offset (both)
      - SLVERR, ``ERR.UNMAPPED``

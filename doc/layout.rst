@@ -1,7 +1,7 @@
 Layout
 ======
 
-Both tops are too large to route whole on a shared machine (each is well over 40,000 cells), so we route them unit by unit. A smaller top is not an option without an RTL change, because neither top has an N_MAX parameter (lmt_dl builds its two cores at 512 and lmt_ul its one core at 1024). Every build runs the stock OpenROAD flow on IHP SG13G2 from synthesis to the final report, from the same configuration (syn/config.mk) and constraints (syn/constraints.sdc) as ``make synth``. The layout adds only what a floorplan needs, in syn/pnr/config.mk: the core size, the placement density, the power grid script and a report step after the flow's own final report. A build passes when every net is routed, the detailed router leaves no DRC violation, and neither setup nor hold slack is negative at the slow (1.08 V, 125 °C) or fast (1.32 V, −40 °C) corner, at the 15.625 ns clock. The flow keeps 0.2 ns of hold margin (``HOLD_SLACK_MARGIN``) when it repairs hold. pm_commit raises it to 0.4 ns (``PNR_HOLD_SLACK_MARGIN``), because the repair after global routing sees the clock tree through estimated parasitics, which put it about 0.2 ns later than the extracted ones, and the hold checks at its output ports see that difference in full. On its first attempt that repair saw +0.235 ns at the pm_dp_commit ports, and the routed build −0.060 ns. The next attempts of csr_dl and result_writer_dl, which missed hold by less than 0.1 ns, take the same 0.4 ns.
+Both tops are too large to route whole on a shared machine (each is well over 40,000 cells), so we route them unit by unit. A smaller top is not an option without an RTL change, because neither top has an N_MAX parameter (lmt_dl builds its two cores at 512 and lmt_ul its one core at 1024). Every build runs the stock OpenROAD flow on IHP SG13G2 from synthesis to the final report, from the same configuration (syn/config.mk) and constraints (syn/constraints.sdc) as ``make synth``. The layout adds what a floorplan needs, in syn/pnr/config.mk: the core size, the placement density, the macro halo or placement, the power grid script and a report step after the flow's own final report. It also marks the run as a unit build, so that the constraints time the synchronized reset, and passes on the repair settings that single builds take (a raised hold buffer cap, hold and setup margins and a routing layer adjustment). A build passes when every net is routed, the detailed router leaves no DRC violation, and neither setup nor hold slack is negative at the slow (1.08 V, 125 °C) or fast (1.32 V, −40 °C) corner, at the 15.625 ns clock. The flow keeps 0.2 ns of hold margin (``HOLD_SLACK_MARGIN``) when it repairs hold. pm_commit raises it to 0.4 ns (``PNR_HOLD_SLACK_MARGIN``), because the repair after global routing sees the clock tree through estimated parasitics, which put it about 0.2 ns later than the extracted ones, and the hold checks at its output ports see that difference in full. On its first attempt that repair saw +0.235 ns at the pm_dp_commit ports, and the routed build −0.060 ns. The next attempts of csr_dl and result_writer_dl, which missed hold by less than 0.1 ns, take the same 0.4 ns.
 
 Builds
 ------
@@ -54,7 +54,7 @@ A unit's ports become the build's pins. A port that faces the block's peers is t
      - lmt_csr_ul
      - lmt_ul registers and queues
    * - axi_mgr
-     - lmt_axi_mgr
+     - lmt_axi_mgr, AXI_ADDR_W = 32, AXI_ID_W = 4
      - AXI4 manager of lmt_ul with lmt_ul_fetch, lmt_ul_writeback and the write-back queue
    * - llr_buffer_ul
      - lmt_llr_buffer, DEPTH = 1152, IHP_MACRO = 1
@@ -81,7 +81,7 @@ A unit's ports become the build's pins. A port that faces the block's peers is t
      - lmt_ram_1p, DEPTH = 21, WIDTH = 8
      - one payload index bank of the column table in flip-flops (eight instances)
    * - tree_seq
-     - lmt_tree_seq, N_MAX = 1024, IHP_MACRO = 1
+     - lmt_tree_seq, N_MAX = 1024, IHP_MACRO = 1, SPECIAL_LEAVES = 1
      - tree sequencer and schedule builder, leaf schedule in two two-port 1024 x 32 macros
    * - rate_recovery
      - lmt_rate_recovery, N_MAX = 1024
@@ -114,14 +114,14 @@ A unit's ports become the build's pins. A port that faces the block's peers is t
      - lmt_llr_slice, BITS = 2
      - two bits of every path LLR: register stages, operand select and bank write data (four instances)
    * - llr_bank_even
-     - lmt_ram_1p, DEPTH = 24, WIDTH = 128, two 64 x 64 macros
-     - an even path LLR bank of either top (eight instances in each)
+     - lmt_ram_1p, DEPTH = 24, WIDTH = 128, IHP_MACRO = 1, MACRO_ALWAYS = 1
+     - an even path LLR bank of either top on two 64 x 64 macros (eight instances in each)
    * - llr_bank_odd_ul
-     - lmt_ram_1p, DEPTH = 48, WIDTH = 128, two 64 x 64 macros
-     - an odd path LLR bank of lmt_ul
+     - lmt_ram_1p, DEPTH = 48, WIDTH = 128, IHP_MACRO = 1, MACRO_ALWAYS = 1
+     - an odd path LLR bank of lmt_ul on two 64 x 64 macros
    * - llr_bank_odd_dl
-     - lmt_ram_1p, DEPTH = 16, WIDTH = 128, two 64 x 64 macros
-     - an odd path LLR bank of lmt_dl
+     - lmt_ram_1p, DEPTH = 16, WIDTH = 128, IHP_MACRO = 1, MACRO_ALWAYS = 1
+     - an odd path LLR bank of lmt_dl on two 64 x 64 macros
    * - psum
      - lmt_psum, N_MAX = 1024, IHP_MACRO = 1
      - partial sums, only wiring between its parts (not routed)
@@ -174,7 +174,7 @@ A unit's ports become the build's pins. A port that faces the block's peers is t
      - lmt_result_writer, N_MAX = 512, CRC_ILV = 1
      - result writer of lmt_dl
 
-The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, the leaf reduction, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. A parent that is only wiring has no logic of its own to route, and its own build would be its whole hierarchy, several times the build size. So the search controller, the partial sums, the PM unit and the leaf reduction are listed in ``PNR_WIRING``, where ``make pnr-synth-<build>`` gives their cell count and ``make pnr`` does not route them, and lmt_core, the column table, the channel memory and the path LLR memory have no build at all. The wires between units are routed by no build. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed about what the single module had, at 218,574 cells in ``make synth-unit UNIT=lmt_ch_mem UNIT_PARAMS='N_MAX 1024'``. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 101,259 cells less buffers in ``make synth-unit UNIT=lmt_llr_mem UNIT_PARAMS='N_MAX 1024 IHP_MACRO 1'``, against 101,986 as one module in the same target before the split. The leaf reduction was only a little over the build size, at 43,320 cells (542,372 µm²) in ``make pnr-synth-leaf_reduce``. It is now cut into eight lmt_leaf_group instances, one per PE group, which register the group's PE outputs and reduce its eight lanes, and lmt_leaf_fold, which decides which blocks the groups capture, joins their reductions and keeps the running total of every list position. Their shared types are in lmt_leaf_pkg. Here the split saved cells, and the whole leaf_reduce now comes to 37,820 cells (406,396 µm²) in the same target, with 2,583 cells (27,495 µm²) in ``make pnr-synth-leaf_group`` and 17,590 cells (185,145 µm²) in ``make pnr-synth-leaf_fold``. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. Lumut-SCL microarchitecture describes each split with its unit.
+The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, the leaf reduction, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. A parent that is only wiring has no logic of its own to route, and its own build would be its whole hierarchy, several times the build size. So the search controller, the partial sums, the PM unit and the leaf reduction are listed in ``PNR_WIRING``, where ``make pnr-synth-<build>`` gives their cell count and ``make pnr`` does not route them, and lmt_core, the column table, the channel memory and the path LLR memory have no build at all. The retry's candidate list (lmt_flip_list) sits in the PM unit without a build of its own, so no layout covers it. The wires between units are routed by no build. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed about what the single module had, at 218,574 cells in ``make synth-unit UNIT=lmt_ch_mem UNIT_PARAMS='N_MAX 1024'``. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 101,259 cells less buffers in ``make synth-unit UNIT=lmt_llr_mem UNIT_PARAMS='N_MAX 1024 IHP_MACRO 1'``, against 101,986 as one module in the same target before the split. The leaf reduction was only a little over the build size, at 43,320 cells (542,372 µm²) in ``make pnr-synth-leaf_reduce``. It is now cut into eight lmt_leaf_group instances, one per PE group, which register the group's PE outputs and reduce its eight lanes, and lmt_leaf_fold, which decides which blocks the groups capture, joins their reductions and keeps the running total of every list position. Their shared types are in lmt_leaf_pkg. Here the split saved cells, and the whole leaf_reduce now comes to 37,820 cells (406,396 µm²) in the same target, with 2,583 cells (27,495 µm²) in ``make pnr-synth-leaf_group`` and 17,590 cells (185,145 µm²) in ``make pnr-synth-leaf_fold``. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. Lumut-SCL microarchitecture describes each split with its unit.
 
 The next table names, for every module of both tops, the build whose hierarchy contains it. It is kept by hand from the file lists (rtl/lmt_dl.f, rtl/lmt_ul.f and rtl/lmt_core.f), the module instances and syn/pnr/builds.mk, so a new module or build needs its row here. Where a build has another N_MAX than the top gives the module, the build has the same logic and submodules at another size, and the entry names that size. A module that sits in several places has a row for each place. The packages are not modules and are left out. Of the builds that contain a module, only those that pass (Results, below) count as its layout.
 
@@ -454,6 +454,10 @@ The next table names, for every module of both tops, the build whose hierarchy c
      - lmt_pm_unit
      - survivor_sel
      - survivor_sel
+   * - lmt_flip_list
+     - lmt_pm_unit
+     - no build
+     - no build
    * - lmt_path_mgr
      - lmt_pm_unit
      - path_mgr
@@ -515,14 +519,14 @@ The maximum delays are slow-corner figures. For every input of the unit, the max
 
 OpenSTA's pin properties give the worst arrival and slack over all corners, which would pair one corner's arrival with the other corner's slack, so the script walks each pin's timing paths and takes every figure from the paths of one corner. It stops without writing a file if a cell of the netlist has a Liberty cell at one corner only, or if a pin is timed at one corner and not at the other.
 
-The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. Two ``make synth`` runs whose RTL differed only in lmt_llr_ingest and lmt_ul_fetch, with two and three Yosys threads, gave core budgets that differed by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl, because the two netlists of the top differ, so a budget is one sample of the top's timing, not a bound. Every committed file comes from the ``make synth`` netlists of this revision. The routed figures under Results were timed with the earlier files, whose minimum delays were slow-corner figures, and ``make pnr-recheck-<build>`` times a routed build again with its current file.
+The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. Two ``make synth`` runs whose RTL differed only in lmt_llr_ingest and lmt_ul_fetch, with two and three Yosys threads, gave core budgets that differed by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl, because the two netlists of the top differ, so a budget is one sample of the top's timing, not a bound. Every committed file comes from the ``make synth`` netlists of this revision before the candidate flag of survivor selection was qualified by its valid, a one-gate change. The routed figures under Results, apart from the first table, were timed with the earlier files, whose minimum delays were slow-corner figures, and ``make pnr-recheck-<build>`` times a routed build again with its current file.
 
 Because make synth keeps every module as a level of hierarchy, a submodule of a split unit takes its budget from the top directly, like any other unit. Budgets taken from the parent's own build are not an option, because OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need. A build whose module the netlist does not contain, because the netlist is older than the RTL, gets no file, and the target fails after writing the others.
 
 Floorplan and power
 -------------------
 
-A build gives either a core utilization or a square core side. The core starts 20 µm inside the die, which leaves room for the platform's TopMetal1 and TopMetal2 core ring, and the flow places the macros with its default 40 µm halo (msg_rows is the exception, below). Units of a few hundred cells and the builds that are nearly all macros get a fixed side, the others a utilization of 35 to 40 %. The flow's placement density of 0.60 packs the cells of a 40 % build into part of the core. Six builds (search_cand, result_writer_dl, psum_ptr, code_ctor, code_ctor_dl and llr_slice) stopped in detailed routing that way with 20,000 to 40,000 violations after two hours, while they had several nanoseconds of setup slack. They now take 30 % utilization and a placement density of 0.40 (``PNR_PLACE_DENSITY``), so that the cells spread over the core. The ring needs a core of at least 100 µm, and the flow trims the core to whole rows and sites, so the smallest build asks for 110 µm and gets 107 µm (a request of 100 µm gave 97 µm).
+A build gives either a core utilization or a square core side. The core starts 20 µm inside the die, which leaves room for the platform's TopMetal1 and TopMetal2 core ring, and the flow places the macros with its default 40 µm halo. csr_dl takes 70 µm and the three path LLR bank builds 100 µm (``PNR_MACRO_HALO``), and msg_rows places its macros itself (below). Units of a few hundred cells, the builds that are nearly all macros and the builds whose pins need a longer die edge than 40 % utilization gives (search_issue, pm_ctrl, pm_lane and psum_slot) get a fixed side, the others a utilization of 30 to 40 %. The default placement density of syn/pnr/config.mk, 0.60, packs the cells of a 40 % build into part of the core. Six builds (search_cand, result_writer_dl, psum_ptr, code_ctor, code_ctor_dl and llr_slice) stopped in detailed routing that way with 20,000 to 40,000 violations after two hours, while they had several nanoseconds of setup slack. They now take 30 % utilization and a placement density of 0.40 (``PNR_PLACE_DENSITY``), so that the cells spread over the core. The ring needs a core of at least 100 µm, and the flow trims the core to whole rows and sites, so the smallest build asks for 110 µm and gets 107 µm (a request of 100 µm gave 97 µm).
 
 msg_rows places its 16 macros itself. The flow's macro placer stacked them, and global routing overflowed in the channels between them with a 40 µm and with a 70 µm halo. The build now names syn/pnr/msg_rows_macros.tcl in ``PNR_MACRO_PLACEMENT``, and syn/pnr/config.mk passes it to the flow as ``MACRO_PLACEMENT_TCL``, which places every macro before the flow's placer runs. Every signal pin of the 64 x 64 macro is on one edge, and the four macros of one 64-bit column of the row word (two halves, two copies) share that column's write data and mask. So each column gets a band of its own on the 2,000 µm core. Half 0 sits above a 280 µm channel, half 1 below it mirrored, and the two copies side by side, so every pin edge faces the channel. A shared write bit then crosses the channel to the macro opposite and runs along it to the other copy, and each copy's read data stays on its own side. A channel carries about 420 nets along its length, and 280 µm gives each horizontal layer about 580 tracks. Where two bands meet back to back the gap is blocked for cells, because a cell there would have no way out but along the gap. The script stops with an error if it does not find exactly 16 macros or if the four bands do not fit the core.
 

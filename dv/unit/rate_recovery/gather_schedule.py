@@ -1,25 +1,26 @@
 #!/usr/bin/env python3
 """Cycle model of the ilv = 1 row gather of rate recovery, outside every make target.
 
-We load eight LLRs a cycle in column order and count the cycles from the last
-beat to the last gather issue, for the row walk of lmt_rate_recovery and for
-other walks and schedules. --check runs every walk against the descending-t
-combining order of the decoding rules, for every legal E and every N that code
-construction gives.
+A tail runs from the cycle in which the loaded count covers the last beat to the cycle after the last
+read. The uplink fetch raises that count 2 + m cycles after the beat, where m is the beat's largest
+number of LLRs in one bank (four for the last beat at E = 8,192).
 """
 
 import argparse
 import heapq
+import itertools
 import sys
 from pathlib import Path
 
 import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "dv" / "model"))
-from lmt_model import construct  # noqa: E402
+from lmt_model import construct, tables  # noqa: E402
 
 LANES = 8
+BANKS = 8
 E_MAX = 8192
+CH_ROW = 64
 
 
 def triangle(e_size):
@@ -39,16 +40,34 @@ def triangle(e_size):
     return side, row_len, row_start, row, col, load
 
 
+def bank_of(tri):
+    return (tri[3] + tri[4]) % BANKS
+
+
 def ready_cycle(need):
     """First cycle in which `need` LLRs are loaded, at eight a cycle from cycle 0."""
     return (need + LANES - 1) // LANES - 1
 
 
-def static_tail(groups, load, e_size):
-    cycle = 0
-    for group in groups:
-        cycle = max(cycle, ready_cycle(load[group].max() + 1)) + 1
-    return cycle - ready_cycle(e_size)
+def arrivals(e_size, tri, load_kind):
+    """Cycle from which each t can be read, and the cycle in which the last beat can be read."""
+    load = tri[5]
+    if load_kind == "unit":
+        return ready_cycle(load + 1), ready_cycle(e_size)
+
+    # the fetch writes one LLR per bank a cycle and holds the next beat meanwhile
+    by_load = np.empty(e_size, dtype=np.int64)
+    by_load[load] = np.arange(e_size)
+    bank_by_load = bank_of(tri)[by_load]
+    beats = (e_size + LANES - 1) // LANES
+    cycles = [np.bincount(bank_by_load[LANES * j:LANES * j + LANES], minlength=BANKS).max() for j in range(beats)]
+    beat_ready = np.cumsum(cycles) - 1
+    return beat_ready[load // LANES], int(beat_ready[-1])
+
+
+def channel_rows(e_size, n_size):
+    """Channel memory row of the position that each t goes to."""
+    return tables.subblock_map(n_size)[np.arange(e_size) % n_size] // CH_ROW
 
 
 def split_first_copies(ts, e_size, n_size):
@@ -83,6 +102,16 @@ def walk_strips(e_size, n_size, tri):
     return groups
 
 
+def in_order(groups, arrive):
+    """Issue cycles of a fixed walk: one group a cycle, each once all of its LLRs are loaded."""
+    issues, cycle = [], 0
+    for group in groups:
+        cycle = max(cycle, int(arrive[group].max()))
+        issues.append((cycle, group))
+        cycle += 1
+    return issues
+
+
 def order_violations(groups, e_size, n_size):
     """Copies combined before their copy at t + N."""
     rank = np.empty(e_size, dtype=np.int64)
@@ -92,72 +121,159 @@ def order_violations(groups, e_size, n_size):
     return int((rank[t + n_size] >= rank[t]).sum()) if e_size > n_size else 0
 
 
-def element_ideal(e_size, n_size, tri):
-    """List schedule of any eight ready LLRs a cycle, oldest load first."""
-    load = tri[5]
-    arrive = ready_cycle(load + 1)
+def bank_parts(ts, bank):
+    """The fewest reads with distinct banks: the k-th LLR of each bank goes into read k."""
+    parts, seen = [], {}
+    for t in ts:
+        k = seen.get(bank[t], 0)
+        seen[bank[t]] = k + 1
+        if k == len(parts):
+            parts.append([])
+        parts[k].append(t)
+    return parts
+
+
+def block_chain(e_size, n_size, tri, arrive, cost):
+    """Eight-aligned t blocks (the same eight positions in every round), each issued once loaded and once
+    its block at t + N is issued, oldest load first. A block takes one cycle per read that it needs:
+    cost "rows" gives a cycle to each triangle row and each side of the first-copy boundary, "banks" a
+    cycle to each read with distinct banks on each side of the boundary, and "banks_lane" the same
+    without the boundary, for a write port with a write-or-add choice per lane."""
+    row, bank = tri[3], bank_of(tri)
+    blocks = (e_size + LANES - 1) // LANES
+    step = n_size // LANES
+    parts, ready_at = [], np.zeros(blocks, dtype=np.int64)
+    for b in range(blocks):
+        ts = list(range(LANES * b, min(e_size, LANES * b + LANES)))
+        ready_at[b] = arrive[ts].max()
+        sides = [ts] if cost == "banks_lane" else split_first_copies(ts, e_size, n_size)
+        if cost == "rows":
+            parts.append([[t for t in side if row[t] == r] for side in sides for r in sorted(set(row[side]))])
+        else:
+            parts.append([part for side in sides for part in bank_parts(side, bank)])
+    order = np.argsort(ready_at, kind="stable")
+    issued = np.zeros(blocks, dtype=bool)
+    ready, blocked, issues = [], set(), []
+    index, cycle, count = 0, 0, 0
+    while count < blocks:
+        while index < blocks and ready_at[order[index]] <= cycle:
+            b = int(order[index])
+            index += 1
+            if b + step >= blocks or issued[b + step]:
+                heapq.heappush(ready, (ready_at[b], b))
+            else:
+                blocked.add(b)
+        if not ready:
+            cycle += 1
+            continue
+        _, b = heapq.heappop(ready)
+        for part in parts[b]:
+            issues.append((cycle, part))
+            cycle += 1
+        issued[b] = True
+        count += 1
+        if b - step in blocked:
+            blocked.discard(b - step)
+            heapq.heappush(ready, (ready_at[b - step], b - step))
+    return issues
+
+
+def element_schedule(e_size, n_size, tri, arrive, lane_flag):
+    """Any loaded LLRs whose copy at t + N is already read, one per bank, in at most two channel memory
+    rows and, without lane_flag, all of one kind (first copies written, or others added). Each cycle
+    takes the row pair and kind whose best LLR per bank covers the most banks, preferring LLRs with
+    more copies still below them."""
+    bank, ch_row = bank_of(tri), channel_rows(e_size, n_size)
+    kind_of = (np.arange(e_size) >= e_size - n_size).astype(int)
+    kinds = [0] if lane_flag else [0, 1]
+    rows = int(ch_row.max()) + 1
+    heaps = {(k, r, b): [] for k in (0, 1) for r in range(rows) for b in range(BANKS)}
     order = np.argsort(arrive, kind="stable")
     done = np.zeros(e_size, dtype=bool)
-    ready, blocked = [], set()
+    blocked, issues = set(), []
     index, cycle, count = 0, 0, 0
+
+    def push(t):
+        kind = 0 if lane_flag else int(kind_of[t])
+        heapq.heappush(heaps[(kind, int(ch_row[t]), int(bank[t]))], (-(t // n_size), int(arrive[t]), t))
+
     while count < e_size:
         while index < e_size and arrive[order[index]] <= cycle:
             t = int(order[index])
             index += 1
             if t + n_size >= e_size or done[t + n_size]:
-                heapq.heappush(ready, (arrive[t], t))
+                push(t)
             else:
                 blocked.add(t)
-        issued = [heapq.heappop(ready)[1] for _ in range(min(LANES, len(ready)))]
-        done[issued] = True
-        count += len(issued)
+        best, pick = None, []
+        for kind in kinds:
+            live = [r for r in range(rows) if any(heaps[(kind, r, b)] for b in range(BANKS))]
+            for pair in itertools.combinations(live, min(2, len(live))):
+                chosen = []
+                for b in range(BANKS):
+                    tops = [heaps[(kind, r, b)][0] + (r,) for r in pair if heaps[(kind, r, b)]]
+                    if tops:
+                        chosen.append((kind, min(tops)[3], b, min(tops)))
+                score = (len(chosen), -sum(entry[3][0] for entry in chosen))
+                if best is None or score > best:
+                    best, pick = score, chosen
+        group = [heapq.heappop(heaps[(kind, r, b)])[2] for kind, r, b, _ in pick]
+        if group:
+            issues.append((cycle, group))
         cycle += 1
-        for t in issued:
+        done[group] = True
+        count += len(group)
+        for t in group:
             if t - n_size in blocked:
                 blocked.discard(t - n_size)
-                heapq.heappush(ready, (arrive[t - n_size], t - n_size))
-    return cycle - ready_cycle(e_size)
+                push(t - n_size)
+    return issues
 
 
-def block_chain(e_size, n_size, tri, straddle_cost=True):
-    """Eight-aligned t blocks (the same eight positions in every round), each issued once loaded and once
-    its block at t + N is issued, oldest load first; a block over two triangle rows or over the first-copy
-    boundary takes a cycle a part."""
-    row, load = tri[3], tri[5]
-    blocks = (e_size + LANES - 1) // LANES
-    step = n_size // LANES
-    arrive = np.zeros(blocks, dtype=np.int64)
-    cost = np.ones(blocks, dtype=np.int64)
-    for b in range(blocks):
-        ts = np.arange(LANES * b, min(e_size, LANES * b + LANES))
-        arrive[b] = ready_cycle(load[ts].max() + 1)
-        if straddle_cost:
-            cost[b] = len(np.unique(row[ts])) + int((ts.min() < e_size - n_size) and (ts.max() >= e_size - n_size))
-    order = np.argsort(arrive, kind="stable")
-    issued_at = np.full(blocks, -1)
-    ready, blocked = [], set()
-    index, cycle, count, busy, finish = 0, 0, 0, 0, 0
-    while count < blocks:
-        while index < blocks and arrive[order[index]] <= cycle:
-            b = int(order[index])
-            index += 1
-            if b + step >= blocks or issued_at[b + step] >= 0:
-                heapq.heappush(ready, (arrive[b], b))
-            else:
-                blocked.add(b)
-        if busy:
-            busy -= 1
-        elif ready:
-            _, b = heapq.heappop(ready)
-            issued_at[b] = cycle
-            count += 1
-            busy = cost[b] - 1
-            finish = cycle + cost[b]
-            if b - step in blocked:
-                blocked.discard(b - step)
-                heapq.heappush(ready, (arrive[b - step], b - step))
-        cycle += 1
-    return finish - ready_cycle(e_size)
+def check(issues, e_size, n_size, tri, arrive, lanes=LANES, banks=None, ch_rows=2, one_kind=True, order=True):
+    """Holds a schedule to the buffer, the channel memory write and the combining order, and returns the
+    shortest gap in cycles between two copies of one position."""
+    banks = bank_of(tri) if banks is None else banks
+    ch_row = channel_rows(e_size, n_size)
+    when = np.full(e_size, -1)
+    last_cycle = -1
+    for cycle, group in issues:
+        assert cycle > last_cycle, f"two reads in cycle {cycle}"
+        last_cycle = cycle
+        assert len(group) <= lanes, f"cycle {cycle}: {len(group)} lanes"
+        assert len(set(banks[group])) == len(group), f"cycle {cycle}: two reads of one bank"
+        if ch_rows is not None:
+            assert len(set(ch_row[group])) <= ch_rows, f"cycle {cycle}: more than {ch_rows} channel rows"
+        if one_kind:
+            assert len(set(np.array(group) >= e_size - n_size)) == 1, f"cycle {cycle}: writes and adds"
+        assert (arrive[group] <= cycle).all(), f"cycle {cycle}: read before loaded"
+        assert (when[group] < 0).all(), f"cycle {cycle}: read twice"
+        when[group] = cycle
+    assert (when >= 0).all(), "LLRs never read"
+    if e_size <= n_size:
+        return None
+    gap = when[:-n_size] - when[n_size:]
+    if order:
+        assert (gap > 0).all(), "copies out of descending t"
+    return int(gap.min())
+
+
+def tail(issues, last):
+    return issues[-1][0] + 1 - last
+
+
+def bank_bound(e_size, n_size, tri, arrive, last):
+    """No schedule ends earlier: a t is read after it is loaded and one cycle after its copy at t + N, and
+    each bank gives one LLR a cycle."""
+    bank = bank_of(tri)
+    earliest = arrive.copy()
+    for t in range(e_size - 1 - n_size, -1, -1):
+        earliest[t] = max(earliest[t], earliest[t + n_size] + 1)
+    bound = 0
+    for b in range(BANKS):
+        starts = np.sort(earliest[bank == b])
+        bound = max(bound, int((starts + len(starts) - np.arange(len(starts))).max()))
+    return bound - last
 
 
 def sub_bank_words(e_size):
@@ -183,10 +299,47 @@ def legal_lengths():
     return lengths
 
 
+def tails(e_size, n_size, load_kind):
+    """Every column of the --tails table for one (E, N), each schedule checked."""
+    tri = triangle(e_size)
+    arrive, last = arrivals(e_size, tri, load_kind)
+    col = tri[4]
+    columns = {}
+
+    groups = walk_today(e_size, n_size, tri)
+    check(in_order(groups, arrive), e_size, n_size, tri, arrive)
+    columns["today"] = tail(in_order(groups, arrive), last)
+
+    # sixteen lanes from two macros per bank, picked by the parity of c div 8
+    groups = walk_today(e_size, n_size, tri, 2 * LANES)
+    check(in_order(groups, arrive), e_size, n_size, tri, arrive, lanes=2 * LANES,
+          banks=bank_of(tri) + BANKS * ((col // LANES) % 2), ch_rows=2 if n_size >= 512 else None)
+    columns["today_16"] = tail(in_order(groups, arrive), last)
+
+    groups = walk_strips(e_size, n_size, tri)
+    check(in_order(groups, arrive), e_size, n_size, tri, arrive, order=False)
+    columns["strips"] = tail(in_order(groups, arrive), last)
+
+    for cost in ("rows", "banks", "banks_lane"):
+        issues = block_chain(e_size, n_size, tri, arrive, cost)
+        check(issues, e_size, n_size, tri, arrive, one_kind=cost != "banks_lane")
+        columns[f"chain_{cost}"] = tail(issues, last)
+
+    for lane_flag in (False, True):
+        issues = element_schedule(e_size, n_size, tri, arrive, lane_flag)
+        check(issues, e_size, n_size, tri, arrive, one_kind=not lane_flag)
+        columns["any" + ("_lane" if lane_flag else "")] = tail(issues, last)
+
+    columns["bank_bound"] = bank_bound(e_size, n_size, tri, arrive, last)
+    return columns
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--check", action="store_true", help="check every legal (E, N)")
-    parser.add_argument("--tails", action="store_true", help="tails at N = 1,024 over E")
+    parser.add_argument("--check", action="store_true", help="check today's walks at every legal (E, N)")
+    parser.add_argument("--tails", action="store_true", help="tails of every walk and schedule over E")
+    parser.add_argument("--load", choices=("unit", "fetch"), default="unit",
+                        help="eight LLRs a cycle (unit testbench) or the pace of the uplink fetch")
     args = parser.parse_args()
 
     if args.check:
@@ -215,17 +368,15 @@ def main():
               f"{strip_bad}")
 
     if args.tails:
-        # today_16 gathers sixteen columns a cycle, strips is the walk above
-        print("E     N     today  today_16  strips  block_chain  block_chain_free_straddle  element_ideal")
+        names = None
         for e_size, n_size in [(1060, 1024), (1600, 1024), (2048, 1024), (3000, 1024), (4096, 1024),
                                (5000, 1024), (6000, 1024), (7000, 1024), (7801, 1024), (8192, 1024),
                                (8192, 512), (8192, 256)]:
-            tri = triangle(e_size)
-            print(f"{e_size:<5} {n_size:<5} {static_tail(walk_today(e_size, n_size, tri), tri[5], e_size):>5}  "
-                  f"{static_tail(walk_today(e_size, n_size, tri, 2 * LANES), tri[5], e_size):>8}  "
-                  f"{static_tail(walk_strips(e_size, n_size, tri), tri[5], e_size):>6}  "
-                  f"{block_chain(e_size, n_size, tri):>11}  {block_chain(e_size, n_size, tri, False):>25}  "
-                  f"{element_ideal(e_size, n_size, tri):>13}")
+            columns = tails(e_size, n_size, args.load)
+            if names is None:
+                names = list(columns)
+                print("E     N     " + "  ".join(names))
+            print(f"{e_size:<5} {n_size:<5} " + "  ".join(f"{columns[name]:>{len(name)}}" for name in names))
 
 
 if __name__ == "__main__":

@@ -158,6 +158,9 @@ A unit's ports become the build's pins. A port that faces the block's peers is t
    * - survivor_sel
      - lmt_survivor_sel
      - survivor selection
+   * - flip_list
+     - lmt_flip_list
+     - the retry's candidate list of eight (gap, step) entries
    * - path_mgr
      - lmt_path_mgr
      - path manager
@@ -174,7 +177,7 @@ A unit's ports become the build's pins. A port that faces the block's peers is t
      - lmt_result_writer, N_MAX = 512, CRC_ILV = 1
      - result writer of lmt_dl
 
-The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, the leaf reduction, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. A parent that is only wiring has no logic of its own to route, and its own build would be its whole hierarchy, several times the build size. So the search controller, the partial sums, the PM unit and the leaf reduction are listed in ``PNR_WIRING``, where ``make pnr-synth-<build>`` gives their cell count and ``make pnr`` does not route them, and lmt_core, the column table, the channel memory and the path LLR memory have no build at all. The retry's candidate list (lmt_flip_list) sits in the PM unit without a build of its own, so no layout covers it. The wires between units are routed by no build. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed about what the single module had, at 218,574 cells in ``make synth-unit UNIT=lmt_ch_mem UNIT_PARAMS='N_MAX 1024'``. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 101,259 cells less buffers in ``make synth-unit UNIT=lmt_llr_mem UNIT_PARAMS='N_MAX 1024 IHP_MACRO 1'``, against 101,986 as one module in the same target before the split. The leaf reduction was only a little over the build size, at 43,320 cells (542,372 µm²) in ``make pnr-synth-leaf_reduce``. It is now cut into eight lmt_leaf_group instances, one per PE group, which register the group's PE outputs and reduce its eight lanes, and lmt_leaf_fold, which decides which blocks the groups capture, joins their reductions and keeps the running total of every list position. Their shared types are in lmt_leaf_pkg. Here the split saved cells, and the whole leaf_reduce now comes to 37,820 cells (406,396 µm²) in the same target, with 2,583 cells (27,495 µm²) in ``make pnr-synth-leaf_group`` and 17,590 cells (185,145 µm²) in ``make pnr-synth-leaf_fold``. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. Lumut-SCL microarchitecture describes each split with its unit.
+The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, the leaf reduction, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. A parent that is only wiring has no logic of its own to route, and its own build would be its whole hierarchy, several times the build size. So the search controller, the partial sums, the PM unit and the leaf reduction are listed in ``PNR_WIRING``, where ``make pnr-synth-<build>`` gives their cell count and ``make pnr`` does not route them, and lmt_core, the column table, the channel memory and the path LLR memory have no build at all. The wires between units are routed by no build. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed about what the single module had, at 218,574 cells in ``make synth-unit UNIT=lmt_ch_mem UNIT_PARAMS='N_MAX 1024'``. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 101,259 cells less buffers in ``make synth-unit UNIT=lmt_llr_mem UNIT_PARAMS='N_MAX 1024 IHP_MACRO 1'``, against 101,986 as one module in the same target before the split. The leaf reduction was only a little over the build size, at 43,320 cells (542,372 µm²) in ``make pnr-synth-leaf_reduce``. It is now cut into eight lmt_leaf_group instances, one per PE group, which register the group's PE outputs and reduce its eight lanes, and lmt_leaf_fold, which decides which blocks the groups capture, joins their reductions and keeps the running total of every list position. Their shared types are in lmt_leaf_pkg. Here the split saved cells, and the whole leaf_reduce now comes to 37,820 cells (406,396 µm²) in the same target, with 2,583 cells (27,495 µm²) in ``make pnr-synth-leaf_group`` and 17,590 cells (185,145 µm²) in ``make pnr-synth-leaf_fold``. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. Lumut-SCL microarchitecture describes each split with its unit.
 
 The next table names, for every module of both tops, the build whose hierarchy contains it. It is kept by hand from the file lists (rtl/lmt_dl.f, rtl/lmt_ul.f and rtl/lmt_core.f), the module instances and syn/pnr/builds.mk, so a new module or build needs its row here. Where a build has another N_MAX than the top gives the module, the build has the same logic and submodules at another size, and the entry names that size. A module that sits in several places has a row for each place. The packages are not modules and are left out. Of the builds that contain a module, only those that pass (Results, below) count as its layout.
 
@@ -456,8 +459,8 @@ The next table names, for every module of both tops, the build whose hierarchy c
      - survivor_sel
    * - lmt_flip_list
      - lmt_pm_unit
-     - no build
-     - no build
+     - flip_list
+     - flip_list
    * - lmt_path_mgr
      - lmt_pm_unit
      - path_mgr

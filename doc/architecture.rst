@@ -779,17 +779,19 @@ interleaver the row gather adds about 70 cycles more. The measured 1,400 cycles
 stay below that count.
 
 The budget does not hold at the largest E with the interleaver. At E = 8,192
-(T = 128) the row gather ends about 550 cycles after the last beat, and a job
-whose decode takes 1,200 cycles then needs 1,770 cycles at K = 370 and 1,780 at
+(T = 128) the row gather ends 503 cycles after the last beat at the top (550 in
+the rate recovery testbench, whose loads come eight a cycle), and a job whose
+decode takes 1,200 cycles then needs 1,770 cycles at K = 370 and 1,780 at
 K = 361, the slowest decode of K = 65 to 370 at that E
 (test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k]).
-A walk that keeps the combining order must take the copies of each position in
-descending t, and the copies are N apart in t while arriving in no useful
-order, so any walk that does not follow each position's copies keeps about
-400 cycles of tail. Gathering 16 columns a cycle, from two macros behind
-each bank that split the columns by the parity of c / 8, would bring the tail
-to about 200 cycles, at 32 buffer macros instead of 24 and a 16-lane channel
-memory write at N >= 512.
+The target needs the gather to end within about 323 cycles of the last beat.
+A schedule that keeps the combining order must take the copies of each position
+in descending t, one read per buffer bank and one channel memory write of at
+most two rows a cycle. The cycle model dv/unit/rate_recovery/gather_schedule.py
+finds schedules over today's banks that would meet it, a list schedule that
+tracks every loaded LLR and issues any whose copy N further on is done, but each
+is a new scheduler, and gathering 16 columns a cycle from two macros behind each
+bank needs 32 buffer macros instead of 24. None of them is built.
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -602,8 +602,8 @@ PERF_REPORTS = {"perf_target_l1": "target_l1", "perf_target_l8": "target_l8", "p
                 "perf_ilv_largest_e_k370": "ilv_largest_e_k370",
                 "perf_ilv_largest_e_slowest_k": "ilv_largest_e_slowest_k"}
 
-ILV_TAIL = ("with ilv = 1, rate recovery gathers a triangle row only once it is complete, which ends it about "
-            "550 cycles after the last beat at E = 8,192, before a decode of over 1,000 cycles")
+ILV_TAIL = ("with ilv = 1, rate recovery gathers a triangle row only once it is complete, which ends it "
+            "503 cycles after the last beat at E = 8,192, before a decode of over 1,000 cycles")
 PERF_XFAIL = {"perf_ilv_largest_e_k370": ILV_TAIL, "perf_ilv_largest_e_slowest_k": ILV_TAIL}
 
 

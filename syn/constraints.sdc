@@ -30,21 +30,26 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 #
 # Every other unit takes the synchronized reset (rst_sync_n) on its rst_n
 # port, launched by the synchronizer's last flip-flop (sg13g2_dfrbpq_1) on
-# clk. Its arrival is that flip-flop's clock-to-output from the Liberty
-# tables at 0.17 ns clock slew and 0.04 pF load, at most 0.49 ns at the slow
-# corner and at least 0.21 ns at the fast one, which we round out to 0.50
-# and 0.19 ns. One SDC serves both corners, so the 0.50 ns maximum also
-# applies at the fast corner and the 0.19 ns minimum at the slow one, each
-# more demanding there than that corner's own figure. The wiring of the top
-# between the synchronizer and the unit is not in this figure. The layout
-# buffers the net inside the unit, and the flow times recovery and removal
-# at the flip-flops' asynchronous pins at both corners.
-set reset_sync_clk_q_max 0.50
-set reset_sync_clk_q_min 0.19
+# clk. Its arrival after the clock edge at the unit's clk port is taken as at
+# most 0.50 ns and at least 0.19 ns at both corners, the flip-flop's
+# clock-to-output rounded out (0.49 ns slow and 0.21 ns fast at 0.17 ns clock
+# slew and 0.04 pF). The lmt_reset_sync build checks that window at its
+# output (below). The wiring of the top between the synchronizer and the unit
+# is in neither figure. The layout buffers the net inside the unit, and the
+# flow times recovery and removal at the flip-flops' asynchronous pins at
+# both corners.
+set rst_sync_arrival_max 0.50
+set rst_sync_arrival_min 0.19
 set unit_build [expr {[info exists ::env(LMT_PNR_UNIT)] && $::env(LMT_PNR_UNIT) ne ""}]
-if {$unit_build && $::env(DESIGN_NAME) ne "lmt_reset_sync"} {
-  set_input_delay -max $reset_sync_clk_q_max -clock clk [get_ports rst_n]
-  set_input_delay -min $reset_sync_clk_q_min -clock clk [get_ports rst_n]
+set reset_sync_build [expr {$unit_build && $::env(DESIGN_NAME) eq "lmt_reset_sync"}]
+if {$unit_build && !$reset_sync_build} {
+  set_input_delay -max $rst_sync_arrival_max -clock clk [get_ports rst_n]
+  set_input_delay -min $rst_sync_arrival_min -clock clk [get_ports rst_n]
+
+  # The port gets the flip-flop's slew, from CLK, whose arc launches the
+  # release. OpenSTA adds to the input delay only the cell's extra delay into
+  # the port's load, not its whole clock-to-output.
+  set_driving_cell -lib_cell sg13g2_dfrbpq_1 -from_pin CLK -pin Q [get_ports rst_n]
 } else {
   set_input_delay -max $io_max -clock clk [get_ports rst_n]
   set_input_delay -min $input_min -clock clk [get_ports rst_n]
@@ -54,6 +59,23 @@ if {$unit_build && $::env(DESIGN_NAME) ne "lmt_reset_sync"} {
 # every input is driven by a medium buffer, every output drives a few loads
 set_driving_cell -lib_cell sg13g2_buf_4 -pin X $data_inputs
 set_load 0.02 [all_outputs]
+
+# The lmt_reset_sync build must deliver rst_sync_n inside that window: its
+# setup check at the port fails when the reset arrives later than the maximum
+# and its hold check when it arrives earlier than the minimum (a negative
+# minimum output delay asks the data to hold past the edge). Both measure from
+# the clock edge at the build's clk port with the clock propagated, so the
+# arrival contains the build's own clock tree as well as the flip-flop and the
+# output buffer. A unit reads its rst_n delay from the edge at its own clk
+# port, so the two meet if the top's clock reaches both ports together. The
+# load stands for the top's first reset buffer, which the net needs because
+# it fans out to every unit: pin A of sg13g2_buf_16, 0.019 pF at the fast
+# corner.
+if {$reset_sync_build} {
+  set_output_delay -max [expr {$clk_period - $rst_sync_arrival_max}] -clock clk [get_ports rst_sync_n]
+  set_output_delay -min [expr {-$rst_sync_arrival_min}] -clock clk [get_ports rst_sync_n]
+  set_load 0.019 [get_ports rst_sync_n]
+}
 
 # A unit build with a port budget replaces the port delays above with the
 # arrival and required times that the design around the unit leaves it

@@ -150,9 +150,10 @@ llr_buffer_ul_PARAMS = DEPTH 1152 IHP_MACRO 1
 llr_buffer_ul_LAYOUT = PNR_CORE_SIDE=2300 PNR_MAX_BUFFER_PERCENT=100
 llr_buffer_ul_BUDGET_FROM = lmt_ul
 
-# both tops. It has no port budget, because rst_n is the block's reset input
-# and rst_sync_n reaches only the units' reset pins, which their own builds
-# time against the clock-to-output in syn/constraints.sdc.
+# The reset synchronizer of both tops. It has no port budget, because rst_n
+# is the block's reset input and rst_sync_n reaches only the units' reset
+# pins. syn/constraints.sdc checks rst_sync_n against the arrival that the
+# units' builds assume for their rst_n.
 PNR_BUILDS += reset_sync
 reset_sync_TOP = lmt_reset_sync
 reset_sync_FLIST = rtl/lmt_ul.f

@@ -10,11 +10,11 @@ syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file 
 
 A unit's ports become the build's pins. A port that faces the block's peers is treated as the top's ports are: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A port that faces another unit takes its delays from the top's timing instead, in the build's port budget (next section). Every build except reset_sync has a budget. That includes the register blocks, the ingest, the AXI manager and the LLR buffers, which face the block's ports on one side, because on the other side the top's figures are beyond those defaults. The uplink LLR buffer's read enable, for example, comes combinationally from rate recovery at 6.30 ns, the ingest's job queue push arrives at 8.32 ns, and at the fast corner many of their inputs from other units change 0.10 to 0.30 ns after the edge, earlier than the default allows (``make pnr-budgets-lmt_ul``, ``make pnr-budgets-lmt_dl``). reset_sync faces only the block's reset input, and its output reaches only the units' reset pins, so it has no budget either.
 
-In every other build rst_n is the synchronized reset, launched in the top by the last flip-flop of lmt_reset_sync (sg13g2_dfrbpq_1). The constraints take its arrival as at most 0.50 ns and at least 0.19 ns after the clock edge at the unit's clk port, at both corners. These figures are that flip-flop's clock-to-output from the Liberty tables (at most 0.49 ns at the slow corner and at least 0.21 ns at the fast one, at 0.17 ns clock slew and 0.04 pF), rounded out. The same flip-flop is the driving cell of rst_n (from CLK to Q), so the port sees its transition and the first buffer of the unit's reset tree is timed with it. The flow buffers the reset inside the unit after placement and times recovery and removal at every asynchronous reset pin at both corners. The wiring of the top between the synchronizer and the unit is not in that arrival.
+In every other build rst_n is the synchronized reset, launched in the top by the last flip-flop of lmt_reset_sync (sg13g2_dfrbpq_1). The constraints take its arrival as at most 0.70 ns and at least 0.19 ns after the clock edge at the unit's clk port, at both corners. The minimum is that flip-flop's clock-to-output at the fast corner from the Liberty tables (0.21 ns at 0.17 ns clock slew and 0.04 pF), rounded out. At the slow corner the flip-flop alone takes at most 0.49 ns, but the reset leaves the synchronizer's build only after its clock tree and output buffer as well (Results), so the maximum covers them. The same flip-flop is the driving cell of rst_n (from CLK to Q), so the port sees its transition and the first buffer of the unit's reset tree is timed with it. The flow buffers the reset inside the unit after placement and times recovery and removal at every asynchronous reset pin at both corners. The wiring of the top between the synchronizer and the unit is not in that arrival.
 
-The reset_sync build checks the other side of that assumption. There rst_n is the block's asynchronous reset input, which both flip-flops take at their reset pins without a timing relation to clk, so every path from it is cut. The output rst_sync_n gets a maximum output delay of the cycle less 0.50 ns and a minimum output delay of −0.19 ns, so the build misses setup if the reset arrives later than 0.50 ns and misses hold if it arrives earlier than 0.19 ns, at either corner. Both are measured from the clock edge at the build's clk port with the propagated clock, so the arrival includes the build's own clock tree as well as the flip-flop and the output buffer. That is the reference that a unit's rst_n delay has on the other side, the edge at its own clk port, and the two figures meet if the top delivers the clock to both ports at the same time. The load on rst_sync_n is 0.019 pF, the input of sg13g2_buf_16 at the fast corner, because the net fans out to every unit and the top must buffer it.
+The reset_sync build checks the other side of that assumption. There rst_n is the block's asynchronous reset input, which both flip-flops take at their reset pins without a timing relation to clk, so every path from it is cut. The output rst_sync_n gets a maximum output delay of the cycle less 0.70 ns and a minimum output delay of −0.19 ns, so the build misses setup if the reset arrives later than 0.70 ns and misses hold if it arrives earlier than 0.19 ns, at either corner. Both are measured from the clock edge at the build's clk port with the propagated clock, so the arrival includes the build's own clock tree as well as the flip-flop and the output buffer. That is the reference that a unit's rst_n delay has on the other side, the edge at its own clk port, and the two figures meet if the top delivers the clock to both ports at the same time. The load on rst_sync_n is 0.019 pF, the input of sg13g2_buf_16 at the fast corner, because the net fans out to every unit and the top must buffer it.
 
-The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout. Builds routed before the reset was timed have no recovery or removal figure below, and builds routed before rst_n had its driving cell were timed with an ideal transition at the port.
+The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout. Builds routed before the reset was timed have no recovery or removal figure below, and builds routed before rst_n had its driving cell were timed with an ideal transition at the port and a latest arrival of 0.50 ns.
 
 .. list-table::
    :header-rows: 1
@@ -551,7 +551,7 @@ Both checks run outside CI, in Icarus, on the PDK's cell models without timing (
 Results
 -------
 
-This revision's port budgets take their minimum delays at both corners (Port budgets), so a build counts as signed off only when it was routed, or timed again with ``make pnr-recheck-<build>``, on the committed files. The builds below were routed on them, each on its own copy of the tree, up to five at a time with two cores each beside the test runs, so their wall times are long. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and a "none" means the unit has no reset. Only core_idle was routed with the synchronizer's flip-flop as the driving cell of rst_n (Builds). The others were timed with an ideal transition at rst_n, so their recovery and removal figures count only after ``make pnr-recheck-<build>``.
+This revision's port budgets take their minimum delays at both corners (Port budgets), so a build counts as signed off only when it was routed, or timed again with ``make pnr-recheck-<build>``, on the committed files. The builds below were routed on them, each on its own copy of the tree, up to five at a time with two cores each beside the test runs, so their wall times are long. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and a "none" means the unit has no reset. Only core_idle was routed with this revision's reset constraints, the synchronizer's flip-flop as the driving cell of rst_n and a latest arrival of 0.70 ns (Builds). The others were timed with an ideal transition at rst_n and a latest arrival of 0.50 ns, so their recovery and removal figures count only after ``make pnr-recheck-<build>``.
 
 .. list-table:: Builds routed on the current port budgets (``make pnr-<build>``, slack in ns)
    :header-rows: 1
@@ -640,9 +640,17 @@ This revision's port budgets take their minimum delays at both corners (Port bud
      - 51
      - 5.5 %
      - +7.306 / +0.375
-     - +14.903 / +0.374
+     - +14.703 / +0.374
      - +8.025 / +0.207
-     - +15.049 / +0.251
+     - +14.849 / +0.251
+     - 1
+   * - reset_sync
+     - 9
+     - 1.7 %
+     - +0.044 / +0.460
+     - cut / cut
+     - +0.423 / +0.086
+     - cut / cut
      - 1
    * - llr_bank_odd_ul
      - 1,258 and 2 macros
@@ -662,11 +670,11 @@ This revision's port budgets take their minimum delays at both corners (Port bud
      - 16
 
 
+reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner and 0.276 ns after it at the fast corner, inside the 0.19 to 0.70 ns that the unit builds assume (``make pnr-reset_sync``). The worst path of its final report gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8.
+
 ``make gl-reset-<build>`` finds every control output known on the routed netlists of tree_seq (18 outputs), pm_ctrl (18), llr_ingest (11), csr_ul (11), crc_unit (6), search_issue (2), core_dispatch (5), llr_port (1) and core_idle (1). The LLR buffer and the path LLR banks have no reset.
 
-Four builds of this revision do not pass on the committed files:
-
-- reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner, 0.156 ns later than the 0.50 ns that the units assume (``make pnr-reset_sync``, 9 cells, 1 minute). Its final report's worst path gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8. The fast corner meets both sides, with the reset at 0.276 ns, 0.086 ns after the earliest that the units assume.
+Three builds of this revision do not pass on the committed files:
 
 - psum_slot at N_MAX = 1,024 was routed with a 0.3 ns setup margin for the repair (``PNR_SETUP_SLACK_MARGIN``) on the budget file before this one and passed with +0.088 / +0.480 ns slow and +6.747 / +0.198 ns fast setup / hold (25,213 cells at 5.2 % of a 2,300 µm core, 118 minutes). ``make pnr-recheck-psum_slot`` with the committed file, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). The run before it at 1,024, without the margin, had −0.007 ns after global routing.
 - axi_mgr was routed before it had a budget and passed with the constraints' defaults (+0.776 / +0.419 ns slow, +2.176 / +0.191 ns fast). ``make pnr-recheck-axi_mgr`` with its budget gives −0.066 ns of fast hold (−0.481 ns in all) at the LLR buffer's write address (fe_buf_wr_addr), which must now hold 0.657 ns.

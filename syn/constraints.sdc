@@ -31,14 +31,17 @@ set_output_delay -min $output_min -clock clk [all_outputs]
 # Every other unit takes the synchronized reset (rst_sync_n) on its rst_n
 # port, launched by the synchronizer's last flip-flop (sg13g2_dfrbpq_1) on
 # clk. Its arrival after the clock edge at the unit's clk port is taken as at
-# most 0.50 ns and at least 0.19 ns at both corners, the flip-flop's
-# clock-to-output rounded out (0.49 ns slow and 0.21 ns fast at 0.17 ns clock
-# slew and 0.04 pF). The lmt_reset_sync build checks that window at its
-# output (below). The wiring of the top between the synchronizer and the unit
-# is in neither figure. The layout buffers the net inside the unit, and the
-# flow times recovery and removal at the flip-flops' asynchronous pins at
-# both corners.
-set rst_sync_arrival_max 0.50
+# most 0.70 ns and at least 0.19 ns at both corners, and the lmt_reset_sync
+# build checks that window at its output (below). The minimum is the
+# flip-flop's clock-to-output at the fast corner (0.21 ns at 0.17 ns clock
+# slew and 0.04 pF) rounded out. The maximum also covers the synchronizer's
+# own clock tree and output buffer, which put the reset at 0.66 ns at the
+# slow corner in make pnr-reset_sync, where the flip-flop alone takes
+# 0.49 ns. The wiring of the top between the synchronizer and the unit is in
+# neither figure. The layout buffers the net inside the unit, and the flow
+# times recovery and removal at the flip-flops' asynchronous pins at both
+# corners.
+set rst_sync_arrival_max 0.70
 set rst_sync_arrival_min 0.19
 set unit_build [expr {[info exists ::env(LMT_PNR_UNIT)] && $::env(LMT_PNR_UNIT) ne ""}]
 set reset_sync_build [expr {$unit_build && $::env(DESIGN_NAME) eq "lmt_reset_sync"}]

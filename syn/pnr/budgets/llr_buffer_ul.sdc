@@ -3,12 +3,12 @@
 # Maximum delays are slow-corner figures. The build reads this one file at both corners, so each
 # minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and
 # the later hold requirement at the outputs.
-set_input_delay -max 5.994 -clock clk [get_ports {rd_addr[*]}]
-set_input_delay -min 0.274 -clock clk [get_ports {rd_addr[*]}]
-set_input_delay -max 6.297 -clock clk [get_ports {rd_en[*]}]
-set_input_delay -min 0.355 -clock clk [get_ports {rd_en[*]}]
-set_output_delay -max 1.517 -clock clk [get_ports {rd_llr[*]}]
-set_output_delay -min 0.306 -clock clk [get_ports {rd_llr[*]}]
+set_input_delay -max 5.973 -clock clk [get_ports {rd_addr[*]}]
+set_input_delay -min 0.275 -clock clk [get_ports {rd_addr[*]}]
+set_input_delay -max 5.861 -clock clk [get_ports {rd_en[*]}]
+set_input_delay -min 0.375 -clock clk [get_ports {rd_en[*]}]
+set_output_delay -max 1.519 -clock clk [get_ports {rd_llr[*]}]
+set_output_delay -min 0.307 -clock clk [get_ports {rd_llr[*]}]
 set_input_delay -max 3.034 -clock clk [get_ports {wr_addr[*]}]
 set_input_delay -min 0.230 -clock clk [get_ports {wr_addr[*]}]
 set_input_delay -max 2.607 -clock clk [get_ports {wr_en[*]}]

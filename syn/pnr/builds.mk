@@ -42,11 +42,13 @@ PNR_BUILDS += csr_dl
 csr_dl_TOP = lmt_csr_dl
 csr_dl_FLIST = rtl/lmt_dl.f
 csr_dl_PARAMS = IHP_MACRO 1 CORES 2
-# The third attempt routed with 0 DRC but missed hold by 0.071 ns (slow) and
-# 0.022 ns (fast) at the result queue macro's A_ADDR[0], whose clock arrives
-# 1.19 ns late. Hold repair aims at its margin on estimated parasitics, so
-# the margin is 0.4 ns instead of 0.2 ns, as in pm_commit.
-csr_dl_LAYOUT = PNR_UTILIZATION=30 PNR_MACRO_HALO="70 70" PNR_HOLD_SLACK_MARGIN=0.4
+# The macro's clock comes through a tree of its own, and a route with the
+# flow's 0.2 ns hold margin missed hold by 0.071 ns at its A_ADDR[0], so hold
+# repair aims at 0.4 ns at the macro's pins. The registers keep 0.2 ns,
+# because over 5,000 of them have less than 0.4 ns of fast hold slack after
+# clock tree synthesis, and a 0.4 ns margin everywhere took the repair to
+# the flow's buffer cap.
+csr_dl_LAYOUT = PNR_UTILIZATION=30 PNR_MACRO_HALO="70 70" PNR_MACRO_HOLD_MARGIN=0.4
 csr_dl_BUDGET_FROM = lmt_dl
 
 # The search controller is above the build size, so each of its five

@@ -37,8 +37,13 @@ ifneq ($(PNR_MACRO_PLACEMENT),)
 export MACRO_PLACEMENT_TCL = $(LMT_ROOT)/syn/pnr/$(PNR_MACRO_PLACEMENT)
 endif
 
-ifneq ($(PNR_MAX_BUFFER_PERCENT),)
+# PNR_MAX_BUFFER_PERCENT raises the cap on the buffers that timing repair may
+# insert, where hold repair needs more than the flow allows. PNR_MACRO_HOLD_MARGIN
+# is the hold margin of the repair at the SRAM macros' pins, where it must be
+# larger than the margin of every other endpoint (syn/pnr/hold_buffers.tcl).
+ifneq ($(PNR_MAX_BUFFER_PERCENT)$(PNR_MACRO_HOLD_MARGIN),)
 export PNR_MAX_BUFFER_PERCENT
+export PNR_MACRO_HOLD_MARGIN
 export PRE_CTS_TCL = $(LMT_ROOT)/syn/pnr/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(LMT_ROOT)/syn/pnr/hold_buffers.tcl
 endif

@@ -662,7 +662,7 @@ Three builds of this revision do not pass on the committed files:
 
 - psum_slot at N_MAX = 1,024 was routed with a 0.3 ns setup margin for the repair (``PNR_SETUP_SLACK_MARGIN``) on the budget file before this one and passed with +0.088 / +0.480 ns slow and +6.747 / +0.198 ns fast setup / hold (25,213 cells at 5.2 % of a 2,300 µm core, 118 minutes). ``make pnr-recheck-psum_slot`` with the committed file, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). The run before it at 1,024, without the margin, had −0.007 ns after global routing.
 - axi_mgr was routed before it had a budget and passed with the constraints' defaults (+0.776 / +0.419 ns slow, +2.176 / +0.191 ns fast). ``make pnr-recheck-axi_mgr`` with its budget gives −0.066 ns of fast hold (−0.481 ns in all) at the LLR buffer's write address (fe_buf_wr_addr), which must now hold 0.657 ns.
-- csr_dl, also run before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers.
+- csr_dl, also run before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers. Its 0.4 ns hold margin then applied to every endpoint, and after clock tree synthesis 5,203 of its register-to-register endpoints have less than 0.4 ns of fast hold slack, against 290 under 0.2 ns. The build now aims at 0.4 ns at the macro's pins only. Run from synthesis to global routing on the committed budget (the flow of ``make pnr-csr_dl`` stopped after its ``grt`` step), both repairs end without a hold violation, with 739 hold buffers in 40,866 instances. On global-route parasitics it has +0.268 / +0.456 ns slow and +5.783 / +0.153 ns fast setup / hold, and at least +0.305 ns of fast hold at every pin of the macro. Detailed routing has not been run.
 
 survivor_sel passed in its first route of this revision (+4.210 / +0.460 ns slow, +7.408 / +0.099 ns fast), but ``make gl-reset-survivor_sel`` on that netlist found its candidate flag (set_cand) unknown in all 16 cycles, because the flag came from data registers without reset. The RTL now qualifies it with set_valid, which its reader in the PM unit already does, so no decision changes. It needs a new route. pm_ctrl's first run stopped in timing-driven global placement with RSZ-2008 (no wire step options for a pin), so the build places by wirelength.
 

@@ -1,8 +1,7 @@
 Layout
 ======
 
-Both tops are too large to route whole on a shared machine (each is well over 40,000 cells), so we route them unit by unit. A smaller top is not an option without an RTL change, because neither top has an N_MAX parameter (lmt_dl builds its two cores at 512 and lmt_ul its one core at 1024). Every build runs the stock OpenROAD flow on IHP SG13G2 from synthesis to the final report, from the same configuration (syn/config.mk) and constraints (syn/constraints.sdc) as ``make synth``. The layout adds what a floorplan needs, in syn/pnr/config.mk: the core size, the placement density, the macro halo or placement, the power grid script and a report step after the flow's own final report. It also marks the run as a unit build, so that the constraints time the synchronized reset, and passes on the repair settings that single builds take (a raised hold buffer cap, hold and setup margins and a routing layer adjustment). A build passes when every net is routed, the detailed router leaves no DRC violation, and neither setup nor hold slack is negative at the slow (1.08 V, 125 °C) or fast (1.32 V, −40 °C) corner, at the 15.625 ns clock. The flow keeps 0.2 ns of hold margin (``HOLD_SLACK_MARGIN``) when it repairs hold. pm_commit raises it to 0.4 ns (``PNR_HOLD_SLACK_MARGIN``), because the repair after global routing sees the clock tree through estimated parasitics, which put it about 0.2 ns later than the extracted ones, and the hold checks at its output ports see that difference in full. On its first attempt that repair saw +0.235 ns at the pm_dp_commit ports, and the routed build −0.060 ns. The next attempts of csr_dl and result_writer_dl, which missed hold by less than 0.1 ns, take the same 0.4 ns.
-
+Both tops are too large to route whole on a shared machine (each is well over 40,000 cells), so we route them unit by unit. A smaller top is not an option without an RTL change, because neither top has an N_MAX parameter (lmt_dl builds its two cores at 512 and lmt_ul its one core at 1024). Every build runs the stock OpenROAD flow on IHP SG13G2 from synthesis to the final report, from the same configuration (syn/config.mk) and constraints (syn/constraints.sdc) as ``make synth``. The layout adds what a floorplan needs, in syn/pnr/config.mk: the core size, the placement density, the macro halo or placement, the power grid script and a report step after the flow's own final report. It also marks the run as a unit build, so that the constraints time the synchronized reset, and passes on the repair settings that single builds take (a raised hold buffer cap, hold and setup margins and a routing layer adjustment). A build passes when every net is routed, the detailed router leaves no DRC violation, and neither setup nor hold slack is negative at the slow (1.08 V, 125 °C) or fast (1.32 V, −40 °C) corner, at the 15.625 ns clock. The flow keeps 0.2 ns of hold margin (``HOLD_SLACK_MARGIN``) when it repairs hold. pm_commit raises it to 0.4 ns (``PNR_HOLD_SLACK_MARGIN``), because the repair after global routing sees the clock tree through estimated parasitics, which put it about 0.2 ns later than the extracted ones, and the hold checks at its output ports see that difference in full. On its first attempt that repair saw +0.235 ns at the pm_dp_commit ports, and the routed build −0.060 ns. result_writer_dl, which missed hold by 0.054 ns, takes the same 0.4 ns. csr_dl missed by 0.071 ns at its result queue macro, whose clock comes through a tree of its own, but a margin of 0.4 ns at every endpoint puts a hold buffer on nearly every one of its 5,520 registers. So csr_dl keeps 0.2 ns and aims at 0.4 ns at the macro's pins alone (``PNR_MACRO_HOLD_MARGIN``). syn/pnr/hold_buffers.tcl sets the difference as a hold uncertainty on the macros' clock pins for the repairs after clock tree synthesis and after global routing, and removes it again, so the final checks are those of every other build.
 Builds
 ------
 
@@ -685,7 +684,7 @@ Three builds of this revision do not pass on the committed files:
 
 - psum_slot at N_MAX = 1,024 was routed with a 0.3 ns setup margin for the repair (``PNR_SETUP_SLACK_MARGIN``) on the budget file before this one and passed with +0.088 / +0.480 ns slow and +6.747 / +0.198 ns fast setup / hold (25,213 cells at 5.2 % of a 2,300 µm core, 118 minutes). ``make pnr-recheck-psum_slot`` with the committed file, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). The run before it at 1,024, without the margin, had −0.007 ns after global routing.
 - axi_mgr was routed before it had a budget and passed with the constraints' defaults (+0.776 / +0.419 ns slow, +2.176 / +0.191 ns fast). ``make pnr-recheck-axi_mgr`` with its budget gives −0.066 ns of fast hold (−0.481 ns in all) at the LLR buffer's write address (fe_buf_wr_addr), which must now hold 0.657 ns.
-- csr_dl, also run before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers.
+- csr_dl, also run before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers. Its 0.4 ns hold margin then applied to every endpoint, and after clock tree synthesis 5,203 of its register-to-register endpoints have less than 0.4 ns of fast hold slack, against 290 under 0.2 ns. The build now aims at 0.4 ns at the macro's pins only. Run from synthesis to global routing on the committed budget (the flow of ``make pnr-csr_dl`` stopped after its ``grt`` step), both repairs end without a hold violation, with 739 hold buffers in 40,866 instances. On global-route parasitics it has +0.268 / +0.456 ns slow and +5.783 / +0.153 ns fast setup / hold, and at least +0.305 ns of fast hold at every pin of the macro. Detailed routing has not been run.
 
 survivor_sel passed in its first route of this revision (+4.210 / +0.460 ns slow, +7.408 / +0.099 ns fast), but ``make gl-reset-survivor_sel`` on that netlist found its candidate flag (set_cand) unknown in all 16 cycles, because the flag came from data registers without reset. The RTL now qualifies it with set_valid, which its reader in the PM unit already does, so no decision changes. It needs a new route. pm_ctrl's first run stopped in timing-driven global placement with RSZ-2008 (no wire step options for a pin), so the build places by wirelength.
 

@@ -2,6 +2,7 @@ Layout
 ======
 
 Both tops are too large to route whole on a shared machine (each is well over 40,000 cells), so we route them unit by unit. A smaller top is not an option without an RTL change, because neither top has an N_MAX parameter (lmt_dl builds its two cores at 512 and lmt_ul its one core at 1024). Every build runs the stock OpenROAD flow on IHP SG13G2 from synthesis to the final report, from the same configuration (syn/config.mk) and constraints (syn/constraints.sdc) as ``make synth``. The layout adds what a floorplan needs, in syn/pnr/config.mk: the core size, the placement density, the macro halo or placement, the power grid script and a report step after the flow's own final report. It also marks the run as a unit build, so that the constraints time the synchronized reset, and passes on the repair settings that single builds take (a raised hold buffer cap, hold and setup margins and a routing layer adjustment). A build passes when every net is routed, the detailed router leaves no DRC violation, and neither setup nor hold slack is negative at the slow (1.08 V, 125 °C) or fast (1.32 V, −40 °C) corner, at the 15.625 ns clock. The flow keeps 0.2 ns of hold margin (``HOLD_SLACK_MARGIN``) when it repairs hold. pm_commit raises it to 0.4 ns (``PNR_HOLD_SLACK_MARGIN``), because the repair after global routing sees the clock tree through estimated parasitics, which put it about 0.2 ns later than the extracted ones, and the hold checks at its output ports see that difference in full. On its first attempt that repair saw +0.235 ns at the pm_dp_commit ports, and the routed build −0.060 ns. result_writer_dl, which missed hold by 0.054 ns, takes the same 0.4 ns. csr_dl missed by 0.071 ns at its result queue macro, whose clock comes through a tree of its own, but a margin of 0.4 ns at every endpoint puts a hold buffer on nearly every one of its 5,520 registers. So csr_dl keeps 0.2 ns and aims at 0.4 ns at the macro's pins alone (``PNR_MACRO_HOLD_MARGIN``). syn/pnr/hold_buffers.tcl sets the difference as a hold uncertainty on the macros' clock pins for the repairs after clock tree synthesis and after global routing, and removes it again, so the final checks are those of every other build.
+
 Builds
 ------
 

@@ -1206,6 +1206,17 @@ For example, if slot 3 continues the path of slot 6 after a 4-bit leaf at bit
 combines the leaf with stages 2 and 3 of slot 6's path and writes its stage 4.
 The pointers are next-state logic computed from the old pointers.
 
+The combine is built from XOR chains with one XOR level per stage. The leaf
+size does not steer them. It only masks their side inputs, so every sibling
+below the leaf's stage reads as zero, the chain stays zero up to the leaf's
+stage, and the leaf's transform enters there. The transform itself is a fixed
+five-level butterfly without muxes. Stages 0 to 5 form one chain and the
+siblings at stages 5 to 8 a second one, and the two are joined in one XOR per
+bit, so no path crosses more than six XOR levels. The late inputs (the parent
+pointers and the leaf size) then meet short cones. This matters most in the
+unit's own layout, where the hold repair puts delay cells on every long chain
+that also carries short paths from the rows.
+
 A G step at stage s reads stage s - 1 of each group's path. All groups of a
 step read the same stage, and their chunks differ only in the low three bits,
 so every slot offers one 64-bit word of that stage, and a group picks its copy

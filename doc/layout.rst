@@ -660,7 +660,7 @@ This revision's port budgets take their minimum delays at both corners (Port bud
 
 Three builds of this revision do not pass on the committed files:
 
-- psum_slot at N_MAX = 1,024 was routed with a 0.3 ns setup margin for the repair (``PNR_SETUP_SLACK_MARGIN``) on the budget file before this one and passed with +0.088 / +0.480 ns slow and +6.747 / +0.198 ns fast setup / hold (25,213 cells at 5.2 % of a 2,300 µm core, 118 minutes). ``make pnr-recheck-psum_slot`` with the committed file, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). The run before it at 1,024, without the margin, had −0.007 ns after global routing.
+- psum_slot at N_MAX = 1,024 was routed with a 0.3 ns setup margin for the repair (``PNR_SETUP_SLACK_MARGIN``) on the budget file before this one and passed with +0.088 / +0.480 ns slow and +6.747 / +0.198 ns fast setup / hold (25,213 cells at 5.2 % of a 2,300 µm core, 118 minutes). ``make pnr-recheck-psum_slot`` with the committed file, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). The run before it at 1,024, without the margin, had −0.007 ns after global routing. The combine has been rebuilt since (Lumut-SCL microarchitecture, Partial sums) with the same function at every port, and the unit now synthesizes to 15,077 cells in ``make pnr-synth-psum_slot``, against 14,654 before. The routed figures above are of the previous logic, so the build needs a new route.
 - axi_mgr was routed before it had a budget and passed with the constraints' defaults (+0.776 / +0.419 ns slow, +2.176 / +0.191 ns fast). ``make pnr-recheck-axi_mgr`` with its budget gives −0.066 ns of fast hold (−0.481 ns in all) at the LLR buffer's write address (fe_buf_wr_addr), which must now hold 0.657 ns.
 - csr_dl, also run before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers.
 
@@ -1543,7 +1543,7 @@ psum_slot passes in a new run of its third attempt's setup, N_MAX = 512 on the 1
      - earlier revision, from the pm_unit run
    * - psum_slot
      - 7,687
-     - release 1.1 at N_MAX = 512, 4,750 pins (14,654 cells and 9,363 pins at 1024)
+     - release 1.1 at N_MAX = 512, 4,750 pins (15,077 cells and 9,363 pins at 1024 on this revision)
    * - psum_ptr
      - 17,904
      - this revision

@@ -45,29 +45,24 @@ module lmt_psum_slot
     return (1 << stage) - 1;
   endfunction
 
-  // β = u G of a leaf of 2^size_log2 bits
-  function automatic logic [LEAF_MAX-1:0] leaf_transform(input logic [LEAF_MAX-1:0] bits,
-                                                         input logic [LEAF_LOG_W-1:0] size_log2);
-    logic [LEAF_MAX-1:0] word;
-    word = bits;
-    for (int level = 0; level < LEAF_LOG_MAX; level++) begin
-      if (level < int'(size_log2)) begin
-        for (int i = 0; i < LEAF_MAX; i++) begin
-          if (((i >> level) & 1) == 0) begin
-            word[i] = word[i] ^ word[i+(1<<level)];
-          end
-        end
-      end
-    end
-    return word;
-  endfunction
-
   logic [ROW_W-1:0] row_q;
-  logic [LEAF_MAX-1:0] leaf_beta;
+  logic [LEAF_LOG_MAX:0][LEAF_MAX-1:0] leaf_level;
   logic [VIEW_W-1:0] view;
 
   assign row = row_q;
-  assign leaf_beta = leaf_transform(commit_bits, commit_size_log2);
+
+  // β = u G of the leaf. After level t every aligned block of 2^t bits holds
+  // its own transform, so a leaf of 2^t bits reads block 0 of level t.
+  assign leaf_level[0] = commit_bits;
+  for (genvar level = 0; level < LEAF_LOG_MAX; level++) begin : g_butterfly
+    for (genvar i = 0; i < LEAF_MAX; i++) begin : g_bit
+      if (((i >> level) & 1) == 0) begin : g_sum
+        assign leaf_level[level+1][i] = leaf_level[level][i] ^ leaf_level[level][i+(1<<level)];
+      end else begin : g_pass
+        assign leaf_level[level+1][i] = leaf_level[level][i];
+      end
+    end
+  end
 
   // Left siblings of the parent path. Only stages below the top one are ever
   // combined, since the top stage's node is the root's left child.
@@ -78,33 +73,61 @@ module lmt_psum_slot
   // beta: partial sums of the node at stage t, chain: that node is on the right chain of a
   // leaf of up to 32 bits. An R0 leaf above 32 bits has its own chain (wide), which starts at
   // the leaf's stage with zero sums, and reach is either chain.
+  //
+  // The leaf size gates only the side inputs of the XOR chain, never the chain itself. Every
+  // term below the leaf's stage is forced to zero, so the chain is zero up to that stage and
+  // takes the leaf's sums there. This keeps the size decode and the leaf transform off the
+  // long path from stage 0 to the top stage.
   for (genvar t = 0; t < N_MAX_LOG; t++) begin : g_chain
     logic [(1<<t)-1:0] beta;
+    logic start;
     logic chain;
     logic wide;
     logic reach;
 
-    if (t == 0) begin : g_first
-      assign beta  = leaf_beta[0];
-      assign chain = (commit_size_log2 == '0);
-      assign wide  = 1'b0;
-    end else if (t <= LEAF_LOG_MAX) begin : g_leaf
-      assign beta = (int'(commit_size_log2) == t)
-                    ? leaf_beta[(1<<t)-1:0]
-                    : {g_chain[t-1].beta, g_chain[t-1].beta ^ view[stage_offset(
-          t-1
-      )+:(1<<(t-1))]};
-      assign chain = (int'(commit_size_log2) == t) || (g_chain[t-1].chain && commit_first_bit[t-1]);
-      assign wide = 1'b0;
-    end else begin : g_upper
-      logic start;
+    assign start = (int'(commit_size_log2) == t);
 
-      assign start = (int'(commit_size_log2) == t);
-      assign beta = start ? '0 : {g_chain[t-1].beta, g_chain[t-1].beta ^ view[stage_offset(
-          t-1
-      )+:(1<<(t-1))]};
-      assign chain = g_chain[t-1].chain && commit_first_bit[t-1];
-      assign wide = start || (g_chain[t-1].wide && commit_first_bit[t-1]);
+    if (t == 0) begin : g_first
+      assign beta  = start & leaf_level[0][0];
+      assign chain = start;
+      assign wide  = 1'b0;
+    end else begin : g_combine
+      localparam int HALF = 1 << (t - 1);
+      logic combine;
+      logic [HALF-1:0] side;
+      logic [HALF-1:0] sibling;
+
+      assign combine = (int'(commit_size_log2) < t);
+      assign sibling = {HALF{combine}} & view[stage_offset(t-1)+:HALF];
+
+      if (t <= LEAF_LOG_MAX) begin : g_leaf
+        logic [2*HALF-1:0] leaf_sums;
+
+        // A masked sibling and the leaf's sums never meet at one stage, so OR joins them.
+        assign leaf_sums = start ? leaf_level[t][2*HALF-1:0] : '0;
+        assign side = sibling | leaf_sums[HALF-1:0];
+        assign beta = {g_chain[t-1].beta | leaf_sums[2*HALF-1:HALF], g_chain[t-1].beta ^ side};
+        assign chain = start || (g_chain[t-1].chain && commit_first_bit[t-1]);
+        assign wide = 1'b0;
+      end else begin : g_upper
+        localparam int REPEAT = 1 << (t - LEAF_LOG_MAX);
+        logic [(1<<t)-1:0] siblings;
+
+        // Siblings above the largest leaf's stage build a chain of their own, joined to the
+        // lower chain's top stage by one XOR per bit, so the two chains run side by side
+        // instead of one after the other.
+        assign side = sibling;
+        if (t == LEAF_LOG_MAX + 1) begin : g_first_sibling
+          assign siblings = {HALF'(0), side};
+        end else begin : g_next_sibling
+          assign siblings = {
+            g_chain[t-1].g_combine.g_upper.siblings, g_chain[t-1].g_combine.g_upper.siblings ^ side
+          };
+        end
+        assign beta  = siblings ^ {REPEAT{g_chain[LEAF_LOG_MAX].beta}};
+        assign chain = g_chain[t-1].chain && commit_first_bit[t-1];
+        assign wide  = start || (g_chain[t-1].wide && commit_first_bit[t-1]);
+      end
     end
 
     assign reach = chain || wide;

@@ -201,7 +201,7 @@ In `make synth` the worst paths start at the result queue macro in lmt_dl (regis
 Layout and timing:
 
 - Layout (`make pnr`): the port budgets now take the minimum delays at both corners, and 47 of the 48 builds have one (Layout, Port budgets). On these budgets 12 builds have been routed and pass with recovery and removal timed: tree_seq, crc_unit, pm_ctrl, llr_ingest, csr_ul, llr_buffer_dl, llr_port, llr_bank_odd_dl, llr_bank_odd_ul, search_issue, core_idle and core_dispatch. Every other build passed on release 1.1 or earlier on the older budgets, whose minimum delays were slow-corner figures, and its routed database was not kept, so it needs a new route. axi_mgr passed when routed before it had a budget, but `make pnr-recheck-axi_mgr` with its budget finds −0.066 ns of fast hold (−0.481 ns in all) at the LLR buffer's write address, so it needs a new route too.
-- lmt_ul's partial-sum slot has no passing layout on the current budget. psum_slot is built at lmt_ul's N_MAX = 1,024 (9,363 pins on a 2,300 µm core). Its run with a 0.3 ns setup margin for the repair passed on the earlier budget with +0.088 ns slow setup (`make pnr-psum_slot`, 25,213 cells, 118 minutes), and `make pnr-recheck-psum_slot` on the current budget, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). An earlier run at 1,024 without the margin had −0.007 ns after global routing. The slot at lmt_dl's 512 passed on release 1.1.
+- lmt_ul's partial-sum slot has no passing layout on the current budget. psum_slot is built at lmt_ul's N_MAX = 1,024 (9,363 pins on a 2,300 µm core). Its run with a 0.3 ns setup margin for the repair passed on the earlier budget with +0.088 ns slow setup (`make pnr-psum_slot`, 25,213 cells, 118 minutes), and `make pnr-recheck-psum_slot` on the current budget, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). An earlier run at 1,024 without the margin had −0.007 ns after global routing. The slot's combine logic has been shortened since, with the same behaviour at its ports, and has not been routed again. The slot at lmt_dl's 512 passed on release 1.1.
 - csr_dl's first run on this revision, started before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers. Its passing route is of release 1.1, with +0.057 ns slow setup, the least margin of any build then.
 - The gate-level reset check of the routed survivor_sel found its candidate flag (set_cand) unknown after reset, because it came from data registers without reset. The flag is now qualified by its valid, which changes no decision, and the unit needs a new route.
 - llr_slice passes only with a global routing capacity cut on Metal2 and Metal3 (60 % and 50 %) that moves its wiring to Metal4 and Metal5. At 30 % and 40 % utilization with the platform's capacities its detailed routing did not converge.

@@ -5,7 +5,7 @@
 # the later hold requirement at the outputs.
 set_input_delay -max 0.593 -clock clk [get_ports {in_child[*]}]
 set_input_delay -min 0.110 -clock clk [get_ports {in_child[*]}]
-set_input_delay -max 1.563 -clock clk [get_ports {in_valid}]
+set_input_delay -max 1.558 -clock clk [get_ports {in_valid}]
 set_input_delay -min 0.165 -clock clk [get_ports {in_valid}]
 set_output_delay -max 4.088 -clock clk [get_ports {out_child[*]}]
 set_output_delay -min 0.135 -clock clk [get_ports {out_child[*]}]

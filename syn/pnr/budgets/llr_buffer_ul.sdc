@@ -3,10 +3,10 @@
 # Maximum delays are slow-corner figures. The build reads this one file at both corners, so each
 # minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and
 # the later hold requirement at the outputs.
-set_input_delay -max 5.973 -clock clk [get_ports {rd_addr[*]}]
-set_input_delay -min 0.275 -clock clk [get_ports {rd_addr[*]}]
-set_input_delay -max 5.861 -clock clk [get_ports {rd_en[*]}]
-set_input_delay -min 0.375 -clock clk [get_ports {rd_en[*]}]
+set_input_delay -max 6.047 -clock clk [get_ports {rd_addr[*]}]
+set_input_delay -min 0.263 -clock clk [get_ports {rd_addr[*]}]
+set_input_delay -max 6.437 -clock clk [get_ports {rd_en[*]}]
+set_input_delay -min 0.410 -clock clk [get_ports {rd_en[*]}]
 set_output_delay -max 1.519 -clock clk [get_ports {rd_llr[*]}]
 set_output_delay -min 0.307 -clock clk [get_ports {rd_llr[*]}]
 set_input_delay -max 3.034 -clock clk [get_ports {wr_addr[*]}]

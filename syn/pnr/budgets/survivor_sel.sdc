@@ -21,6 +21,6 @@ set_output_delay -max 7.664 -clock clk [get_ports {set_child[*]}]
 set_output_delay -min 0.135 -clock clk [get_ports {set_child[*]}]
 set_output_delay -max 0.557 -clock clk [get_ports {set_gap[*]}]
 set_output_delay -min 0.098 -clock clk [get_ports {set_gap[*]}]
-set_output_delay -max 4.511 -clock clk [get_ports {set_rank[*]}]
+set_output_delay -max 4.561 -clock clk [get_ports {set_rank[*]}]
 set_output_delay -min 0.222 -clock clk [get_ports {set_rank[*]}]
 # ports without a timed path in lmt_ul, left at the constraints' default: 2

@@ -3,11 +3,11 @@
 # Maximum delays are slow-corner figures. The build reads this one file at both corners, so each
 # minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and
 # the later hold requirement at the outputs.
-set_input_delay -max 6.174 -clock clk [get_ports {rd_addr[*]}]
+set_input_delay -max 6.069 -clock clk [get_ports {rd_addr[*]}]
 set_input_delay -min 0.324 -clock clk [get_ports {rd_addr[*]}]
-set_input_delay -max 6.334 -clock clk [get_ports {rd_en[*]}]
-set_input_delay -min 0.377 -clock clk [get_ports {rd_en[*]}]
-set_output_delay -max 1.546 -clock clk [get_ports {rd_llr[*]}]
+set_input_delay -max 6.522 -clock clk [get_ports {rd_en[*]}]
+set_input_delay -min 0.430 -clock clk [get_ports {rd_en[*]}]
+set_output_delay -max 1.507 -clock clk [get_ports {rd_llr[*]}]
 set_output_delay -min 0.306 -clock clk [get_ports {rd_llr[*]}]
 set_input_delay -max 0.738 -clock clk [get_ports {wr_addr[*]}]
 set_input_delay -min 0.101 -clock clk [get_ports {wr_addr[*]}]

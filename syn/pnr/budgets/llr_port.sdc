@@ -3,13 +3,13 @@
 # Maximum delays are slow-corner figures. The build reads this one file at both corners, so each
 # minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and
 # the later hold requirement at the outputs.
-set_input_delay -max 6.043 -clock clk [get_ports {core_port_rd_addr[*]}]
-set_input_delay -min 0.265 -clock clk [get_ports {core_port_rd_addr[*]}]
-set_input_delay -max 6.200 -clock clk [get_ports {core_port_rd_en[*]}]
-set_input_delay -min 0.325 -clock clk [get_ports {core_port_rd_en[*]}]
-set_input_delay -max 1.100 -clock clk [get_ports {core_port_req[*]}]
+set_input_delay -max 5.937 -clock clk [get_ports {core_port_rd_addr[*]}]
+set_input_delay -min 0.268 -clock clk [get_ports {core_port_rd_addr[*]}]
+set_input_delay -max 6.384 -clock clk [get_ports {core_port_rd_en[*]}]
+set_input_delay -min 0.360 -clock clk [get_ports {core_port_rd_en[*]}]
+set_input_delay -max 0.996 -clock clk [get_ports {core_port_req[*]}]
 set_input_delay -min 0.149 -clock clk [get_ports {core_port_req[*]}]
-set_input_delay -max 1.317 -clock clk [get_ports {core_port_req_id[*]}]
+set_input_delay -max 1.247 -clock clk [get_ports {core_port_req_id[*]}]
 set_input_delay -min 0.161 -clock clk [get_ports {core_port_req_id[*]}]
 set_input_delay -max 1.430 -clock clk [get_ports {disp_port_head_id[*]}]
 set_input_delay -min 0.198 -clock clk [get_ports {disp_port_head_id[*]}]
@@ -17,6 +17,6 @@ set_output_delay -max 0.618 -clock clk [get_ports {port_buf_rd_addr[*]}]
 set_output_delay -min -0.727 -clock clk [get_ports {port_buf_rd_addr[*]}]
 set_output_delay -max 0.620 -clock clk [get_ports {port_buf_rd_en[*]}]
 set_output_delay -min -0.226 -clock clk [get_ports {port_buf_rd_en[*]}]
-set_output_delay -max 3.885 -clock clk [get_ports {port_core_llr_loaded[*]}]
+set_output_delay -max 3.889 -clock clk [get_ports {port_core_llr_loaded[*]}]
 set_output_delay -min 0.323 -clock clk [get_ports {port_core_llr_loaded[*]}]
 # ports without a timed path in lmt_dl, left at the constraints' default: 0

@@ -528,7 +528,7 @@ The maximum delays are slow-corner figures. For every input of the unit, the max
 
 OpenSTA's pin properties give the worst arrival and slack over all corners, which would pair one corner's arrival with the other corner's slack, so the script walks each pin's timing paths and takes every figure from the paths of one corner. It stops without writing a file if a cell of the netlist has a Liberty cell at one corner only, or if a pin is timed at one corner and not at the other.
 
-The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. Two ``make synth`` runs whose RTL differed only in lmt_llr_ingest and lmt_ul_fetch, with two and three Yosys threads, gave core budgets that differed by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl, because the two netlists of the top differ, so a budget is one sample of the top's timing, not a bound. Every committed file comes from the ``make synth`` netlists of this revision before the candidate flag of survivor selection was qualified by its valid, a one-gate change. The routed figures under Results, apart from the first table, were timed with the earlier files, whose minimum delays were slow-corner figures, and ``make pnr-recheck-<build>`` times a routed build again with its current file.
+The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. Two ``make synth`` runs whose RTL differed only in lmt_llr_ingest and lmt_ul_fetch, with two and three Yosys threads, gave core budgets that differed by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl, because the two netlists of the top differ, so a budget is one sample of the top's timing, not a bound. Every committed file comes from the ``make synth`` netlists of this revision. The routed figures under Results, apart from the first table, were timed with earlier files, whose minimum delays were slow-corner figures, and ``make pnr-recheck-<build>`` times a routed build again with its current file.
 
 Because make synth keeps every module as a level of hierarchy, a submodule of a split unit takes its budget from the top directly, like any other unit. Budgets taken from the parent's own build are not an option, because OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need. A build whose module the netlist does not contain, because the netlist is older than the RTL, gets no file, and the target fails after writing the others.
 
@@ -558,9 +558,9 @@ Both checks run outside CI, in Icarus, on the PDK's cell models without timing (
 Results
 -------
 
-This revision's port budgets take their minimum delays at both corners (Port budgets), so a build counts as signed off only when it was routed, or timed again with ``make pnr-recheck-<build>``, on the committed files. The builds below were routed on them, each on its own copy of the tree, up to five at a time with two cores each beside the test runs, so their wall times are long. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and a "none" means the unit has no reset. Only core_idle was routed with this revision's reset constraints, the synchronizer's flip-flop as the driving cell of rst_n and a latest arrival of 0.70 ns (Builds). The others were timed with an ideal transition at rst_n and a latest arrival of 0.50 ns, so their recovery and removal figures count only after ``make pnr-recheck-<build>``.
+A build counts as signed off on this revision when it was routed on this revision's RTL and then timed with ``make pnr-recheck-<build>`` on the committed constraints and port budget files, which were written from this revision's ``make synth`` netlists. Every build below was routed on its own copy of the tree, three at a time with three cores each, and rechecked after the last budget files were written. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner. A "none" means the unit has no reset, and reset_sync keeps the cut at its asynchronous input.
 
-.. list-table:: Builds routed on the current port budgets (``make pnr-<build>``, slack in ns)
+.. list-table:: Builds that pass on this revision's constraints and port budgets (``make pnr-<build>``, then ``make pnr-recheck-<build>``, slack in ns)
    :header-rows: 1
 
    * - build
@@ -570,47 +570,55 @@ This revision's port budgets take their minimum delays at both corners (Port bud
      - slow recovery / removal
      - fast setup / hold
      - fast recovery / removal
-     - wall time (min)
-   * - tree_seq
-     - 9,460 and 2 macros
-     - 37.0 %
-     - +2.565 / +0.462
-     - +11.058 / +0.733
-     - +2.900 / +0.061
-     - +13.558 / +0.363
-     - 18
-   * - crc_unit
-     - 24,066
-     - 46.6 %
-     - +4.913 / +0.462
-     - +13.618 / +0.953
-     - +10.590 / +0.191
-     - +14.576 / +0.428
-     - 79
-   * - pm_ctrl
-     - 2,020
-     - 53.9 %
-     - +1.383 / +0.297
-     - +13.919 / +0.343
-     - +2.429 / +0.194
-     - +14.668 / +0.236
-     - 13
+     - route wall time (min)
    * - llr_ingest
      - 1,788
      - 56.7 %
      - +5.803 / +0.260
-     - +13.134 / +0.672
+     - +12.881 / +0.724
      - +6.753 / +0.185
-     - +14.350 / +0.383
+     - +14.132 / +0.402
      - 6
-   * - csr_ul
-     - 1,499
-     - 56.1 %
-     - +6.763 / +0.273
-     - +13.228 / +0.760
-     - +7.745 / +0.192
-     - +14.391 / +0.412
-     - 8
+   * - search_order
+     - 11,645
+     - 41.1 %
+     - +6.771 / +0.254
+     - +12.414 / +0.557
+     - +10.423 / +0.194
+     - +13.973 / +0.289
+     - 26
+   * - search_issue
+     - 6,730
+     - 24.7 %
+     - +9.310 / +0.326
+     - +13.096 / +0.818
+     - +11.897 / +0.194
+     - +14.203 / +0.409
+     - 39
+   * - search_rec
+     - 3,148
+     - 69.0 %
+     - +6.111 / +0.210
+     - +14.137 / +0.512
+     - +7.356 / +0.192
+     - +14.648 / +0.276
+     - 6
+   * - core_dispatch
+     - 3,112
+     - 58.3 %
+     - +8.088 / +0.342
+     - +13.759 / +0.914
+     - +10.915 / +0.191
+     - +14.471 / +0.470
+     - 16
+   * - llr_port
+     - 878
+     - 93.2 %
+     - +5.421 / +0.321
+     - +14.757 / +0.321
+     - +7.560 / +0.211
+     - +14.870 / +0.230
+     - 12
    * - llr_buffer_dl
      - 3,038 and 16 macros
      - 48.6 %
@@ -619,38 +627,22 @@ This revision's port budgets take their minimum delays at both corners (Port bud
      - +7.334 / +0.284
      - none / none
      - 8
-   * - llr_port
-     - 878
-     - 93.2 %
-     - +5.315 / +0.248
-     - +15.031 / +0.248
-     - +7.454 / +0.205
-     - +15.095 / +0.205
-     - 12
-   * - llr_bank_odd_dl
-     - 1,264 and 2 macros
-     - 5.9 %
-     - +2.691 / +0.284
-     - none / none
-     - +4.671 / +0.437
-     - none / none
-     - 18
-   * - search_issue
-     - 6,730
-     - 24.7 %
-     - +9.310 / +0.326
-     - +13.339 / +0.776
-     - +11.639 / +0.194
-     - +14.418 / +0.394
-     - 39
-   * - core_idle
+   * - csr_ul
+     - 1,499
+     - 56.1 %
+     - +6.763 / +0.273
+     - +12.988 / +0.800
+     - +7.745 / +0.192
+     - +14.177 / +0.426
+     - 8
+   * - axi_mgr
+     - 21,457
+     - 46.0 %
+     - +3.857 / +0.354
+     - +11.843 / +0.898
+     - +7.170 / +0.025
+     - +13.764 / +0.417
      - 51
-     - 5.5 %
-     - +7.306 / +0.375
-     - +14.703 / +0.374
-     - +8.025 / +0.207
-     - +14.849 / +0.251
-     - 1
    * - reset_sync
      - 9
      - 1.7 %
@@ -659,6 +651,54 @@ This revision's port budgets take their minimum delays at both corners (Port bud
      - +0.423 / +0.086
      - cut / cut
      - 1
+   * - core_idle
+     - 51
+     - 5.5 %
+     - +7.306 / +0.375
+     - +14.703 / +0.374
+     - +8.025 / +0.207
+     - +14.849 / +0.251
+     - 1
+   * - code_ctor
+     - 38,430
+     - 34.1 %
+     - +6.238 / +0.457
+     - +8.163 / +1.803
+     - +10.123 / +0.189
+     - +12.295 / +0.774
+     - 98
+   * - crc_cols_ctrl
+     - 10,615
+     - 44.3 %
+     - +6.494 / +0.415
+     - +12.517 / +1.065
+     - +7.937 / +0.194
+     - +14.002 / +0.504
+     - 55
+   * - crc_pay_ram
+     - 1,591
+     - 50.3 %
+     - +7.728 / +0.225
+     - none / none
+     - +8.720 / +0.191
+     - none / none
+     - 3
+   * - tree_seq
+     - 9,460 and 2 macros
+     - 37.0 %
+     - +2.565 / +0.462
+     - +10.784 / +0.807
+     - +2.900 / +0.062
+     - +13.332 / +0.389
+     - 18
+   * - llr_bank_even
+     - 1,287 and 2 macros
+     - 5.9 %
+     - +2.576 / +0.409
+     - none / none
+     - +4.887 / +0.415
+     - none / none
+     - 7
    * - llr_bank_odd_ul
      - 1,258 and 2 macros
      - 5.8 %
@@ -667,27 +707,75 @@ This revision's port budgets take their minimum delays at both corners (Port bud
      - +4.976 / +0.398
      - none / none
      - 10
-   * - core_dispatch
-     - 3,112
-     - 58.3 %
-     - +8.087 / +0.342
-     - +14.006 / +0.867
-     - +10.914 / +0.191
-     - +14.688 / +0.453
-     - 16
+   * - llr_bank_odd_dl
+     - 1,264 and 2 macros
+     - 5.9 %
+     - +2.634 / +0.252
+     - none / none
+     - +4.636 / +0.405
+     - none / none
+     - 18
+   * - pm_ctrl
+     - 2,020
+     - 53.9 %
+     - +1.383 / +0.297
+     - +13.619 / +0.443
+     - +2.429 / +0.194
+     - +14.434 / +0.270
+     - 13
+   * - survivor_sel
+     - 10,567
+     - 44.2 %
+     - +4.209 / +0.461
+     - +14.444 / +0.631
+     - +7.396 / +0.098
+     - +14.742 / +0.356
+     - 31
+   * - flip_list
+     - 2,056
+     - 43.8 %
+     - +11.613 / +0.418
+     - +12.325 / +0.731
+     - +12.876 / +0.195
+     - +13.910 / +0.394
+     - 4
+   * - crc_unit
+     - 24,066
+     - 46.6 %
+     - +4.913 / +0.462
+     - +13.361 / +1.010
+     - +10.590 / +0.191
+     - +14.356 / +0.448
+     - 79
+   * - crc_unit_dl
+     - 24,202
+     - 46.7 %
+     - +4.407 / +0.259
+     - +13.005 / +0.917
+     - +8.601 / +0.191
+     - +14.205 / +0.440
+     - 82
+   * - result_writer_dl
+     - 25,680
+     - 36.8 %
+     - +4.081 / +0.879
+     - +11.725 / +1.869
+     - +7.034 / +0.225
+     - +13.673 / +0.806
+     - 56
 
 
-reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner and 0.276 ns after it at the fast corner, inside the 0.19 to 0.70 ns that the unit builds assume (``make pnr-reset_sync``). The worst path of its final report gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8.
+24 of the 49 builds pass in this way. reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner and 0.276 ns after it at the fast corner, inside the 0.19 to 0.70 ns that the unit builds assume. The worst path of its final report gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8. Hold repair also put a delay cell (sg13g2_dlygate4sd3_1, 0.59 ns at the slow corner) between the synchronizer's two flip-flops, because the flow's 0.2 ns hold margin is more than that path's own 0.13 ns. That costs the first stage about 0.6 ns of its 15.6 ns to settle.
 
-``make gl-reset-<build>`` finds every control output known on the routed netlists of tree_seq (18 outputs), pm_ctrl (18), llr_ingest (11), csr_ul (11), crc_unit (6), search_issue (2), core_dispatch (5), llr_port (1) and core_idle (1). The LLR buffer and the path LLR banks have no reset.
+``make gl-reset-<build>`` finds every control output known on the routed netlists of tree_seq (18 outputs), pm_ctrl (18), axi_mgr (17), result_writer_dl (15), llr_ingest (11), csr_ul (11), crc_unit (6), crc_unit_dl (6), core_dispatch (5), search_order (5), search_rec (5), crc_cols_ctrl (4), code_ctor (4), survivor_sel (3), search_issue (2), llr_port (1), core_idle (1) and reset_sync (1). flip_list has a reset but, like psum_ptr, no control output.
 
-Three builds of this revision do not pass on the committed files:
+Three builds of this revision do not pass:
 
-- psum_slot at N_MAX = 1,024 was routed with a 0.3 ns setup margin for the repair (``PNR_SETUP_SLACK_MARGIN``) on the budget file before this one and passed with +0.088 / +0.480 ns slow and +6.747 / +0.198 ns fast setup / hold (25,213 cells at 5.2 % of a 2,300 µm core, 118 minutes). ``make pnr-recheck-psum_slot`` with the committed file, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). The run before it at 1,024, without the margin, had −0.007 ns after global routing. The combine has been rebuilt since (Lumut-SCL microarchitecture, Partial sums) with the same function at every port, and the unit now synthesizes to 15,077 cells in ``make pnr-synth-psum_slot``, against 14,654 before. The routed figures above are of the previous logic, so the build needs a new route.
-- axi_mgr was routed before it had a budget and passed with the constraints' defaults (+0.776 / +0.419 ns slow, +2.176 / +0.191 ns fast). ``make pnr-recheck-axi_mgr`` with its budget gives −0.066 ns of fast hold (−0.481 ns in all) at the LLR buffer's write address (fe_buf_wr_addr), which must now hold 0.657 ns.
-- csr_dl, also run before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers. Its 0.4 ns hold margin then applied to every endpoint, and after clock tree synthesis 5,203 of its register-to-register endpoints have less than 0.4 ns of fast hold slack, against 290 under 0.2 ns. The build now aims at 0.4 ns at the macro's pins only. Run from synthesis to global routing on the committed budget (the flow of ``make pnr-csr_dl`` stopped after its ``grt`` step), both repairs end without a hold violation, with 739 hold buffers in 40,866 instances. On global-route parasitics it has +0.268 / +0.456 ns slow and +5.783 / +0.153 ns fast setup / hold, and at least +0.305 ns of fast hold at every pin of the macro. Detailed routing has not been run.
+- psum_slot at N_MAX = 1,024, with its rebuilt combine (Lumut-SCL microarchitecture, Partial sums) and the 0.3 ns setup margin, routes with 0 DRC violations but misses slow setup by 0.058 ns on its own budget and by 0.080 ns in ``make pnr-recheck-psum_slot`` on the committed one, at one endpoint, from commit_parent_ptr[0] to row[975] (25,747 cells at 5.3 % of the 2,300 µm core, +0.482 ns slow hold, +6.585 / +0.199 ns fast, 98 minutes). This is its third attempt at 1,024. The best figure is still that of the previous logic on the budget before the two-corner one, +0.088 ns, which the current budget turns into −0.160 ns. Before placement the rebuilt combine has +9.865 ns on its worst path into the row registers, against +9.036 ns before, so the miss comes from the hold delay cells that the repair stacks on the combine chain for inputs whose budget gives them an earliest arrival of about 0.1 ns against about 1 ns of clock tree at the capturing flip-flops.
+- csr_dl has not been routed on this revision. Its last run, started before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers. Its 0.4 ns hold margin then applied to every endpoint, and after clock tree synthesis 5,203 of its register-to-register endpoints have less than 0.4 ns of fast hold slack, against 290 under 0.2 ns. The build now aims at 0.4 ns at the macro's pins only. Run from synthesis to global routing on the committed budget (the flow of ``make pnr-csr_dl`` stopped after its ``grt`` step), both repairs end without a hold violation, with 739 hold buffers in 40,866 instances. On global-route parasitics it has +0.268 / +0.456 ns slow and +5.783 / +0.153 ns fast setup / hold, and at least +0.305 ns of fast hold at every pin of the macro. Detailed routing has not been run.
+- result_writer was routed on this revision, but its detailed router was still working on about 38,600 violations of its first iterations when these results were written, so it has no figure.
 
-survivor_sel passed in its first route of this revision (+4.210 / +0.460 ns slow, +7.408 / +0.099 ns fast), but ``make gl-reset-survivor_sel`` on that netlist found its candidate flag (set_cand) unknown in all 16 cycles, because the flag came from data registers without reset. The RTL now qualifies it with set_valid, which its reader in the PM unit already does, so no decision changes. It needs a new route. pm_ctrl's first run stopped in timing-driven global placement with RSZ-2008 (no wire step options for a pin), so the build places by wirelength.
+The other 22 builds have no route on this revision's files: search_cand, search_dup, llr_buffer_ul, code_ctor_dl, crc_col_ram, rate_recovery, pe_array, leaf_group, leaf_fold, ch_pack, ch_slice, llr_ctrl, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit, leaf_eval, child_sort, path_mgr. Their rows in the tables that follow are of earlier revisions and budgets.
 
 The tables that follow give the figures of earlier revisions, routed on budget files whose minimum delays were slow-corner figures. Those routed databases were not kept, so each of those builds needs a new route on the committed files.
 

@@ -173,45 +173,45 @@ A blind search pays for the retry in time and in false alarms, because most of i
 
 | what | measured | target |
 |---|---|---|
-| coverage of rtl/ by the 234 top-level cases, line / branch points counted from the first reset release, 77 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 946 of 946 (100 %) / 1,673 of 1,673 (100 %) | 90 % |
+| coverage of rtl/ by the 234 top-level cases, line / branch points counted from the first reset release, 77 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 943 of 943 (100 %) / 1,667 of 1,667 (100 %) | 90 % |
 | the test plan's cover points, three excluded with their reasons (`make coverage`) | 159 of 159 hit | every point |
-| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge, split set and candidate gap at L = 4 in ordinary steps and in retry steps with invalid inputs (BMC of 4 steps each, every input), the retry candidate list's order, count and contents (induction, unbounded), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at lmt_dl's FIFO of 12 (induction, unbounded) and at 4 (PDR, unbounded), read port at two cores (PDR, unbounded), with two cover runs | 9 of 9 proofs and 2 of 2 cover runs pass in the formal stage of `bash .ci/run` (64 s on eight cores) | all pass |
+| SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge, split set and candidate gap at L = 4 in ordinary steps and in retry steps with invalid inputs (BMC of 4 steps each, every input), the retry candidate list's order, count and contents (induction, unbounded), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at lmt_dl's FIFO of 12 (induction, unbounded) and at 4 (PDR, unbounded), read port at two cores (PDR, unbounded), with two cover runs | 9 of 9 proofs and 2 of 2 cover runs pass in the formal stage of `bash .ci/run` (142 s on eight cores beside three layout builds) | all pass |
 | mutant table, 41 rows, six of them drawn from the retry's lines (`make mutants`, in CI) | 39 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
 
 ### Synthesis and layout
 
 | what | measured | target |
 |---|---|---|
-| full-size synthesis of the two-core lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,383,152 cells, 80,159 flip-flops, 123 macros of 7.10 mm², 22.71 mm², against about 23 to 24 mm² that the architecture expects. Each core is about 10.28 mm² | none |
+| full-size synthesis of the two-core lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,381,604 cells, 80,159 flip-flops, 123 macros of 7.10 mm², 22.75 mm², against about 23 to 24 mm² that the architecture expects. Each core is about 10.29 mm² | none |
 | the one-core lmt_dl of release 1.0, the same (`make synth` before the two-core revision) | 732,445 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm² | none |
-| the same for lmt_ul | 790,857 cells, 47,447 flip-flops, 78 macros of 4.68 mm², 13.68 mm², against about 16 to 18 mm² that the architecture expects | none |
+| the same for lmt_ul | 792,595 cells, 47,447 flip-flops, 78 macros of 4.68 mm², 13.74 mm², against about 16 to 18 mm² that the architecture expects | none |
 | largest units of one core, lmt_dl / lmt_ul (`make synth` of release 1.0, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.46 / +5.97 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +5.44 / +5.44 / +7.43 / +7.13 ns, no failing endpoint, no input-to-output path | no negative slack |
-| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, each build in Layout, Results) | 12 of 48 on the current port budgets. The others passed on release 1.1 or earlier, on budgets whose minimum delays were slow-corner figures, and need a new route | all 48 |
-| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | on the netlists routed on this revision: tree_seq (18 outputs), pm_ctrl (18), llr_ingest (11), csr_ul (11), crc_unit (6), core_dispatch (5), search_issue (2), llr_port (1) and core_idle (1), none unknown. survivor_sel's first route left its candidate flag unknown, which is repaired (Known issues). The other builds were checked on earlier revisions' netlists, 31 of 31 then | all |
-| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs, none unknown, on the netlist of this revision before the candidate flag of survivor selection was qualified. lmt_dl: 9, none unknown, on the two-core netlist of release 1.1 (3 minutes, 13.3 GB in Icarus), not run on this revision's netlist | all known |
-| one N = 1024, L = 8 job (K = 120, E = 1,600, CRC-11) on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly, 710 cycles from the last LLR beat to the result's write response, as in RTL, on the same netlist as the reset check (3.1 minutes of simulation) | passes |
-| one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the two-core netlist of release 1.1, 1,673 cycles as in the RTL run (2,031 at one core), 1.8 minutes to compile and 6.4 to run, 13.3 GB peak. Not run on this revision's netlist | passes |
+| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, then `make pnr-recheck-<build>` on the committed files, each build in Layout, Results) | 24 of 49 on this revision's constraints and port budgets. psum_slot misses slow setup by 0.080 ns, and the others have no route on this revision (Known issues) | all 49 |
+| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | on the 18 routed netlists of this revision that have a control output (Layout, Results), none unknown. flip_list and psum_ptr have a reset but no control output. The other builds were checked on earlier revisions' netlists | all |
+| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs, lmt_dl: 9, none unknown, on the netlists of this revision (lmt_dl 2.2 minutes and 13.3 GB in Icarus, lmt_ul 1.3 minutes and 7.7 GB) | all known |
+| one N = 1024, L = 8 job (K = 120, E = 1,600, CRC-11) on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly on this revision's netlist, 710 cycles from the last LLR beat to the result's write response, as in RTL (0.8 minutes to compile, 3.1 to run) | passes |
+| one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on this revision's two-core netlist, 1,673 cycles as in the RTL run (2,031 at one core), 1.3 minutes to compile and 5.3 to run, 13.3 GB peak | passes |
 
-In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). Both are of this revision before the candidate flag of survivor selection was qualified by its valid, a one-gate change. The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
+In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
 
 ## Known issues
 
 Layout and timing:
 
-- Layout (`make pnr`): the port budgets now take the minimum delays at both corners, and 47 of the 48 builds have one (Layout, Port budgets). On these budgets 12 builds have been routed and pass with recovery and removal timed: tree_seq, crc_unit, pm_ctrl, llr_ingest, csr_ul, llr_buffer_dl, llr_port, llr_bank_odd_dl, llr_bank_odd_ul, search_issue, core_idle and core_dispatch. Every other build passed on release 1.1 or earlier on the older budgets, whose minimum delays were slow-corner figures, and its routed database was not kept, so it needs a new route. axi_mgr passed when routed before it had a budget, but `make pnr-recheck-axi_mgr` with its budget finds −0.066 ns of fast hold (−0.481 ns in all) at the LLR buffer's write address, so it needs a new route too.
-- rst_n of the unit builds now has the synchronizer's flip-flop as its driving cell and a latest arrival of 0.70 ns instead of 0.50 ns, which the synchronizer's own build now checks (Layout, Builds). Of the routed builds only core_idle and reset_sync have been routed with these constraints, and the others need `make pnr-recheck-<build>` before their recovery and removal figures count.
-- lmt_ul's partial-sum slot has no passing layout on the current budget. psum_slot is built at lmt_ul's N_MAX = 1,024 (9,363 pins on a 2,300 µm core). Its run with a 0.3 ns setup margin for the repair passed on the earlier budget with +0.088 ns slow setup (`make pnr-psum_slot`, 25,213 cells, 118 minutes), and `make pnr-recheck-psum_slot` on the current budget, whose input delays are up to 0.27 ns later, gives −0.160 ns of slow setup (−0.317 ns in all). An earlier run at 1,024 without the margin had −0.007 ns after global routing. The slot's combine logic has been shortened since, with the same behaviour at its ports, and has not been routed again. The slot at lmt_dl's 512 passed on release 1.1.
+- Layout (`make pnr`): on this revision's constraints and port budgets, 24 of the 49 builds are routed and pass with recovery and removal timed (Layout, Results). psum_slot misses, csr_dl and result_writer have no finished route, and the other 22 builds passed on release 1.1 or earlier, on budgets whose minimum delays were slow-corner figures, and need a new route: search_cand, search_dup, llr_buffer_ul, code_ctor_dl, crc_col_ram, rate_recovery, pe_array, leaf_group, leaf_fold, ch_pack, ch_slice, llr_ctrl, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit, leaf_eval, child_sort and path_mgr.
+- A unit build takes the synchronized reset as arriving 0.19 to 0.70 ns after the edge at its own clk port, and the reset_sync build checks that window from the edge at its clk port. The two meet only if the top clocks both ports at the same time, and reset_sync passes the minimum at the fast corner only through its own 0.10 ns clock tree. Its hold repair also puts a 0.59 ns delay cell between the synchronizer's two flip-flops.
+- lmt_ul's partial-sum slot has no passing layout. psum_slot at lmt_ul's N_MAX = 1,024 (9,363 pins on a 2,300 µm core), with its rebuilt combine and a 0.3 ns setup margin for the repair, misses slow setup by 0.080 ns at one endpoint on the committed budget (`make pnr-recheck-psum_slot`, commit_parent_ptr[0] to row[975], 98 minutes). This was its third attempt at 1,024, and the best figure remains +0.088 ns of the previous logic on the budget before this one. The slot at lmt_dl's 512 passed on release 1.1.
 - csr_dl has no route on this revision. Its first run, started before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, because its 0.4 ns hold margin put a buffer on nearly every register. With 0.4 ns at the result queue macro's pins only, the flow of `make pnr-csr_dl` on the committed budget passes both hold repairs, to global routing, with 739 hold buffers and +0.268 ns of slow setup (Layout, Results). Its passing route is of release 1.1, with +0.057 ns slow setup, the least margin of any build then.
-- The gate-level reset check of the routed survivor_sel found its candidate flag (set_cand) unknown after reset, because it came from data registers without reset. The flag is now qualified by its valid, which changes no decision, and the unit needs a new route.
 - llr_slice passes only with a global routing capacity cut on Metal2 and Metal3 (60 % and 50 %) that moves its wiring to Metal4 and Metal5. At 30 % and 40 % utilization with the platform's capacities its detailed routing did not converge.
 - result_writer_dl and pm_commit passed with 0.4 ns of hold margin instead of the flow's 0.2 ns, and csr_dl takes 0.4 ns at its macro's pins, because the repair after global routing saw their output or macro-pin hold better than the routed builds have it.
 - pm_ctrl places by wirelength (`GPL_TIMING_DRIVEN=0`), because timing-driven global placement stopped with RSZ-2008 in its rebuffering.
 - Port budgets are one sample of the top's timing: a second `make synth` of this revision gave budgets that differ by up to 0.5 ns on most builds and are 4.6 ns tighter on one port of pm_ctrl, so a build that passes on the committed budget can miss on another.
+- A unit build judges the hold of its input ports pessimistically: an input launches from the ideal clock edge with the earliest arrival of its budget, often 0.1 to 0.3 ns, while the flip-flops and macros that capture it see 0.7 to 1.6 ns of the build's own clock tree, where in the top the launching flip-flops would see a similar tree. The hold repair then stacks delay cells on such paths, which is what cost psum_slot its setup and csr_dl its buffer cap.
 - The path LLR bank builds need a 100 µm macro halo, because with 70 µm OpenROAD's global router stopped with GRT-0183 (a heap underflow) in its incremental route after hold repair.
 - Both tops are routed only unit by unit, because each is well over 40,000 cells and has no N_MAX parameter for a reduced build, so the wires between units are routed by no build.
-- psum_ptr has a reset but no control output, so the gate-level reset check has nothing to look at in it.
+- psum_ptr and flip_list have a reset but no control output, so the gate-level reset check has nothing to look at in them.
 - `make synth` times the netlist after fanout buffering only, before placement and timing repair, so its slack is an estimate.
 - Icarus needs about 10 kB a cell to compile a netlist, 13.3 GB for the two-core lmt_dl, so the gate-level checks of the tops must run one at a time. `make gl-top-lmt_dl` checks the ports only, so it does not show that core 1 decoded, and the full route FIFO and the read-port contention are not reached at gate level.
 - `make gl-reset` checks the control outputs during the 16 cycles after the reset release with every input at 0, not while reset is held.
@@ -248,13 +248,14 @@ Proofs and mutants:
 - The sorters and the merge network are proved apart, because a proof of both together did not finish, and the merge proof assumes ordered inputs.
 - The survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers.
 - The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf.
+- `bash .ci/run` of this revision took 35 minutes on eight cores beside three layout builds and the gate-level simulations of both tops (29 of them in the test stage, with 56 % ccache hits), against 11 minutes beside five layout builds on the previous revision, so the ten-minute aim holds only on a quiet machine.
 - At a load average of about 40 on eight cores llr_ptr reached its 600 s timeout in a serial `make formal`, so a busy CI machine can fail the formal stage on time alone.
 - The eqy proof of mutant M17 holds only with lmt_search_rec driving the search start, so it must be run again after a change to that module.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).
 
 Bit-flip retry:
 
-- Of the units whose logic the retry changed, tree_seq, the PM unit's control (pm_ctrl), the CRC unit, csr_ul and search_issue have been routed on this revision, and the search controller's record stage, csr_dl, the uplink fetch and write-back, the PM unit's lanes, survivor selection (routed once, then changed, above), the downlink CRC unit, both result writers, the slot log and the column table control keep the layout results of release 1.1. `make synth` times the retry's added logic with the rest of each top, with no failing endpoint.
+- Of the units whose logic the retry changed, tree_seq, pm_ctrl, survivor_sel, flip_list, the CRC units of both tops, csr_ul, search_issue, search_rec, axi_mgr, result_writer_dl and crc_cols_ctrl have been routed on this revision. csr_dl, pm_lane, result_writer and psum_log keep the layout results of release 1.1. `make synth` times the retry's added logic with the rest of each top, with no failing endpoint.
 - A retry step with fewer than L valid parents, the case of the design review's first retry finding, cannot occur at the top level, because a path that fails an early check stays in the list, so every fork step that discards children has L valid parents. The complemented selection at p < L is covered only by dv/unit/survivor_sel and the L = 4 retry proof (formal/survivor_sel_l4_retry.sby), and its cover point u_pm_unit_cov.c_retry_partial is excluded for that reason.
 - An lmt_dl job with no candidate step cannot come from an R1 root, because K is at least 36 there, so N is at least 64. test_dl_retry[fewer_candidates_than_flips] reaches a job without candidates through early termination before its only candidate step, and lmt_ul reaches an R1 root (K = E = 32).
 - test_dl_retry[saturated_discarded_children] shows at L = 1, 2 and 4 that recording a saturated step would change a retry. At L = 8 a short search of the model found no such input, so that job has the saturated step without the effect.

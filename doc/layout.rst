@@ -675,6 +675,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +7.937 / +0.194
      - +14.002 / +0.504
      - 55
+   * - crc_col_ram
+     - 5,704
+     - 47.6 %
+     - +6.335 / +0.333
+     - none / none
+     - +8.242 / +0.191
+     - none / none
+     - 7
    * - crc_pay_ram
      - 1,591
      - 50.3 %
@@ -723,6 +731,22 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +2.429 / +0.194
      - +14.434 / +0.270
      - 13
+   * - leaf_eval
+     - 1,785
+     - 44.8 %
+     - +5.353 / +0.703
+     - none / none
+     - +7.757 / +0.429
+     - none / none
+     - 4
+   * - child_sort
+     - 4,594
+     - 43.2 %
+     - +1.638 / +0.458
+     - +14.485 / +0.593
+     - +9.790 / +0.190
+     - +14.769 / +0.331
+     - 9
    * - survivor_sel
      - 10,567
      - 44.2 %
@@ -765,9 +789,9 @@ A build counts as signed off on this revision when it was routed on this revisio
      - 56
 
 
-24 of the 49 builds pass in this way. reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner and 0.276 ns after it at the fast corner, inside the 0.19 to 0.70 ns that the unit builds assume. The worst path of its final report gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8. Hold repair also put a delay cell (sg13g2_dlygate4sd3_1, 0.59 ns at the slow corner) between the synchronizer's two flip-flops, because the flow's 0.2 ns hold margin is more than that path's own 0.13 ns. That costs the first stage about 0.6 ns of its 15.6 ns to settle.
+27 of the 49 builds pass in this way. reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner and 0.276 ns after it at the fast corner, inside the 0.19 to 0.70 ns that the unit builds assume. The worst path of its final report gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8. Hold repair also put a delay cell (sg13g2_dlygate4sd3_1, 0.59 ns at the slow corner) between the synchronizer's two flip-flops, because the flow's 0.2 ns hold margin is more than that path's own 0.13 ns. That costs the first stage about 0.6 ns of its 15.6 ns to settle.
 
-``make gl-reset-<build>`` finds every control output known on the routed netlists of tree_seq (18 outputs), pm_ctrl (18), axi_mgr (17), result_writer_dl (15), llr_ingest (11), csr_ul (11), crc_unit (6), crc_unit_dl (6), core_dispatch (5), search_order (5), search_rec (5), crc_cols_ctrl (4), code_ctor (4), survivor_sel (3), search_issue (2), llr_port (1), core_idle (1) and reset_sync (1). flip_list has a reset but, like psum_ptr, no control output.
+``make gl-reset-<build>`` finds every control output known on the routed netlists of tree_seq (18 outputs), pm_ctrl (18), axi_mgr (17), result_writer_dl (15), llr_ingest (11), csr_ul (11), crc_unit (6), crc_unit_dl (6), core_dispatch (5), search_order (5), search_rec (5), crc_cols_ctrl (4), code_ctor (4), survivor_sel (3), search_issue (2), llr_port (1), core_idle (1), child_sort (1) and reset_sync (1). flip_list has a reset but, like psum_ptr, no control output.
 
 Three builds of this revision do not pass:
 
@@ -775,7 +799,7 @@ Three builds of this revision do not pass:
 - csr_dl has not been routed on this revision. Its last run, started before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers. Its 0.4 ns hold margin then applied to every endpoint, and after clock tree synthesis 5,203 of its register-to-register endpoints have less than 0.4 ns of fast hold slack, against 290 under 0.2 ns. The build now aims at 0.4 ns at the macro's pins only. Run from synthesis to global routing on the committed budget (the flow of ``make pnr-csr_dl`` stopped after its ``grt`` step), both repairs end without a hold violation, with 739 hold buffers in 40,866 instances. On global-route parasitics it has +0.268 / +0.456 ns slow and +5.783 / +0.153 ns fast setup / hold, and at least +0.305 ns of fast hold at every pin of the macro. Detailed routing has not been run.
 - result_writer was routed on this revision, but its detailed router was still working on about 38,600 violations of its first iterations when these results were written, so it has no figure.
 
-The other 22 builds have no route on this revision's files: search_cand, search_dup, llr_buffer_ul, code_ctor_dl, crc_col_ram, rate_recovery, pe_array, leaf_group, leaf_fold, ch_pack, ch_slice, llr_ctrl, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit, leaf_eval, child_sort, path_mgr. Their rows in the tables that follow are of earlier revisions and budgets.
+The other 19 builds have no route on this revision's files: search_cand, search_dup, llr_buffer_ul, code_ctor_dl, rate_recovery, pe_array, leaf_group, leaf_fold, ch_pack, ch_slice, llr_ctrl, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit, path_mgr. Their rows in the tables that follow are of earlier revisions and budgets.
 
 The tables that follow give the figures of earlier revisions, routed on budget files whose minimum delays were slow-corner figures. Those routed databases were not kept, so each of those builds needs a new route on the committed files.
 

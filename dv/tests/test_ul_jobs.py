@@ -11,6 +11,7 @@ from py3gpp import nrPolarDecode, nrRateRecoverPolar
 from lmt_model import channel, construct, decoder, encode, ratemat
 
 import build
+from axi4_mem import LLR_ID, SLVERR
 from core_trace import print_report
 from regs import REGS
 from ul_env import LEAVES, MemoryTiming, make_job, mode, mother_length, start_env
@@ -567,6 +568,134 @@ async def perf_decode_by_length(dut):
     await measure(dut, 23, specs, "decode_by_length")
 
 
+# ilv = 1 at large E, L = 8: records against the model, and the latency target for every job on an idle core
+def large_ilv_job(generator, k_size, e_size, **options):
+    return magnitude_job(generator, k_size, e_size, crc_length=11, ilv=True, list_size=8, **options)
+
+
+def log_figures(env, jobs):
+    for work in jobs:
+        cocotb.log.info(f"{work.label()} N {mother_length(work.descriptor.k_size, work.descriptor.e_size)}: "
+                        f"last LLR beat to result response {env.latency(work)} cycles, "
+                        f"decode {env.decode_cycles(work)} cycles")
+
+
+def record_response(env, work):
+    return max(burst.done_cycle for burst in work.window.attempts[-1].bursts)
+
+
+def found_idle(env, work, before):
+    """True when the job before had its record answered ahead of this job's last LLR beat, so the core was idle."""
+    return record_response(env, before) < max(work.window.llr_last_cycles)
+
+
+def late_jobs(env, jobs):
+    return [f"{work.label()}: {env.latency(work)} cycles" for work in jobs
+            if env.latency(work) is None or env.latency(work) > LATENCY_TARGET]
+
+
+async def run_alone(dut, seed, specs):
+    """Each job on its own, after the one before it has been written back, so each finds the core idle."""
+    env, generator = await start_env(dut, seed, ring_size=4, timing=MemoryTiming(), watchdog_cycles=600_000)
+    jobs = []
+    for k_size, e_size in specs:
+        work = large_ilv_job(generator, k_size, e_size)
+        await run_jobs(env, [work])
+        jobs.append(work)
+    log_figures(env, jobs)
+    return env, jobs
+
+
+@cocotb.test()
+async def ilv_n512_largest_e(dut):
+    """E = 8,192 with K = 64, the largest K that gives N = 512, within the latency target."""
+    env, jobs = await run_alone(dut, 40, [(64, LARGEST_E)])
+    late = late_jobs(env, jobs)
+    assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
+
+
+@cocotb.test()
+async def ilv_n256_largest_e(dut):
+    """E = 8,192 at N = 256 (K = 32 with CRC-11 and K = 25 with CRC-6), records only."""
+    env, generator = await start_env(dut, 41, ring_size=4, timing=MemoryTiming(), watchdog_cycles=600_000)
+    jobs = [large_ilv_job(generator, 32, LARGEST_E),
+            magnitude_job(generator, 25, LARGEST_E, crc_length=6, ilv=True, list_size=8)]
+    for work in jobs:
+        assert mother_length(work.descriptor.k_size, LARGEST_E) == 256, work.label()
+        await run_jobs(env, [work])
+    log_figures(env, jobs)
+
+
+@cocotb.test()
+async def ilv_unaligned_first_copy(dut):
+    """N = 1,024 with long triangle rows and E - N not a multiple of 16 (E = 5,000 and 7,801), within the target."""
+    env, jobs = await run_alone(dut, 42, [(330, 5000), (361, 7801)])
+    for work in jobs:
+        e_size = work.descriptor.e_size
+        assert mother_length(work.descriptor.k_size, e_size) == 1024 and (e_size - 1024) % 16, work.label()
+    late = late_jobs(env, jobs)
+    assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
+
+
+@cocotb.test()
+async def ilv_large_jobs_back_to_back(dut):
+    """E = 8,192 then E = 6,000 under one doorbell, so the second load waits for the first job's LLR buffer.
+
+    The first job finds the core idle and must meet the target. The second one is held to it only if the first
+    record was answered before its last LLR beat.
+    """
+    env, generator = await start_env(dut, 43, ring_size=4, timing=MemoryTiming(), watchdog_cycles=600_000)
+    first, second = large_ilv_job(generator, 361, LARGEST_E), large_ilv_job(generator, 200, 6000)
+    await run_jobs(env, [first, second])
+    log_figures(env, [first, second])
+
+    fetch = min(burst.accept_cycle for burst in env.llr_reads(second))
+    last_beat = max(first.window.llr_last_cycles)
+    record = record_response(env, first)
+    cocotb.log.info(f"last LLR beat of the first job at {last_beat}, LLR fetch of the second at {fetch} "
+                    f"({fetch - last_beat} later), record of the first answered at {record}")
+    assert fetch < record, f"the second LLR fetch at {fetch} waited for the first record at {record}"
+
+    held = [first] + ([second] if found_idle(env, second, first) else [])
+    late = late_jobs(env, held)
+    assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
+
+
+@cocotb.test()
+async def ilv_read_error_mid_span(dut):
+    """SLVERR on the middle beat of an E = 8,192 span, then a good E = 8,192 job.
+
+    The first job writes word 0 alone with status 0x20 and its status word, and the ring goes on without a halt.
+    """
+    env, generator = await start_env(dut, 44, ring_size=4, timing=MemoryTiming(), watchdog_cycles=600_000)
+    failing, good = large_ilv_job(generator, 200, LARGEST_E), large_ilv_job(generator, 361, LARGEST_E)
+    env.place(failing)
+    env.place(good)
+    window = failing.window
+    middle = window.llr_start + 8 * ((window.llr_end - window.llr_start) // 16)
+    rule = env.memory.inject("read", SLVERR, start=middle, end=middle + 8, per_beat=True, ids=[LLR_ID], count=1)
+    env.mark_read_error(failing)
+    await env.doorbell()
+    await env.finish()
+    log_figures(env, [failing, good])
+
+    assert rule.hits == 1, f"the error on the beat at {middle:#x} was given {rule.hits} times"
+    reads = env.llr_reads(failing)
+    cocotb.log.info(f"failing span: {len(reads)} LLR bursts of {sum(burst.beats for burst in reads)} beats read, "
+                    f"{(window.llr_end - window.llr_start) // 8} beats in the span")
+    assert failing.expectation().to_words() == [0x20]
+    status = await env.status()
+    assert not status["halted"], f"STATUS {status['raw']:#010x} halted on an LLR read error"
+    assert await env.error_bits() == 0
+
+    if found_idle(env, good, failing):
+        late = late_jobs(env, [good])
+        assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
+    else:
+        cocotb.log.info("the good job's last LLR beat came before the failing job was written back, "
+                        "so the target does not apply to it")
+
+
 CASES = [
     "firmware_example",
     "code_range",
@@ -602,12 +731,10 @@ PERF_REPORTS = {"perf_target_l1": "target_l1", "perf_target_l8": "target_l8", "p
                 "perf_ilv_largest_e_k370": "ilv_largest_e_k370",
                 "perf_ilv_largest_e_slowest_k": "ilv_largest_e_slowest_k"}
 
-ILV_TAIL = ("with ilv = 1, rate recovery gathers a triangle row only once it is complete, which ends it "
-            "503 cycles after the last beat at E = 8,192, before a decode of over 1,000 cycles")
-PERF_XFAIL = {"perf_ilv_largest_e_k370": ILV_TAIL, "perf_ilv_largest_e_slowest_k": ILV_TAIL}
-
 
 CASES += ["column_handover_l1", "column_handover_l8"]
+CASES += ["ilv_n512_largest_e", "ilv_n256_largest_e", "ilv_unaligned_first_copy", "ilv_large_jobs_back_to_back",
+          "ilv_read_error_mid_span"]
 
 
 @pytest.mark.parametrize("case", CASES)
@@ -639,12 +766,9 @@ def _late_rows(label):
     return [row for row in rows if row["latency"] is not None and row["latency"] > LATENCY_TARGET]
 
 
-# A case that misses the target is an expected failure only when the target is all it missed: a record that
-# differs from the model, a hang or a missing figure fails it.
+# A run that checked every record but missed the target fails as TargetMissed, with the late rows in its message
 @pytest.mark.perf
-@pytest.mark.parametrize("case", [pytest.param(case, marks=pytest.mark.xfail(strict=True, raises=TargetMissed,
-                                                                              reason=PERF_XFAIL[case]))
-                                  if case in PERF_XFAIL else case for case in PERF_CASES])
+@pytest.mark.parametrize("case", PERF_CASES)
 def test_ul_perf(top_runner, case):
     label = PERF_REPORTS[case]
     # a report left by an earlier run must not stand for this one

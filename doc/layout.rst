@@ -6,7 +6,7 @@ Both tops are too large to route whole on a shared machine (each is well over 40
 Builds
 ------
 
-syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. The partial sums of one slot are built at lmt_ul's 1024, although every slot's row in its ports gives psum_slot 9,363 pins and a 2,300 µm core at about 5 % utilization, because the partial-sum chain has one stage per level and the slot at 512 lacks the longest path of lmt_ul's slot. A module that is instantiated several times with the same parameters has one build, which stands for every instance, so each core unit's build also stands for both cores of lmt_dl. The two-core revision adds two lmt_dl units between the search controller and the cores, the core router (lmt_core_dispatch) and the shared read port of the LLR buffer (lmt_llr_port), each built at CORES = 2 as lmt_dl instantiates them.
+syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. Its port budget is taken from lmt_dl's netlist, which instantiates the same module at the downlink's parameters (N_MAX = 512, CRC_ILV = 1), so its budget gives the figures of those instances' ports, and the file is the same as code_ctor_dl's. The partial sums of one slot are built at lmt_ul's 1024, although every slot's row in its ports gives psum_slot 9,363 pins and a 2,300 µm core at about 5 % utilization, because the partial-sum chain has one stage per level and the slot at 512 lacks the longest path of lmt_ul's slot. A module that is instantiated several times with the same parameters has one build, which stands for every instance, so each core unit's build also stands for both cores of lmt_dl. The two-core revision adds two lmt_dl units between the search controller and the cores, the core router (lmt_core_dispatch) and the shared read port of the LLR buffer (lmt_llr_port), each built at CORES = 2 as lmt_dl instantiates them.
 
 A unit's ports become the build's pins. A port that faces the block's peers is treated as the top's ports are: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A port that faces another unit takes its delays from the top's timing instead, in the build's port budget (next section). Every build except reset_sync has a budget. That includes the register blocks, the ingest, the AXI manager and the LLR buffers, which face the block's ports on one side, because on the other side the top's figures are beyond those defaults. The uplink LLR buffer's read enable, for example, comes combinationally from rate recovery at 6.30 ns, the ingest's job queue push arrives at 8.32 ns, and at the fast corner many of their inputs from other units change 0.10 to 0.30 ns after the edge, earlier than the default allows (``make pnr-budgets-lmt_ul``, ``make pnr-budgets-lmt_dl``). reset_sync faces only the block's reset input, and its output reaches only the units' reset pins, so it has no budget either.
 
@@ -1454,23 +1454,18 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 61 min
 
-That round left 35 of the 45 builds of the time passing, and the routed builds do not cover the block. In that round pm_commit, llr_ctrl, ch_slice, crc_unit_dl, rate_recovery, pe_array, result_writer, crc_unit and llr_ctrl_dl passed on the committed budgets, with up to nine builds sharing seven or eight cores. code_ctor, code_ctor_dl, leaf_reduce (then one build) and llr_slice were stopped in detailed routing after about two hours, to give the machine to the builds closer to the end, and psum_ptr, search_cand and result_writer_dl when the round closed. llr_ingest and axi_mgr were routed again after the fixes of the packet timeout (lmt_llr_ingest) and of the restart during the drain (lmt_ul_fetch). The path LLR banks needed three changes of their floorplan. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and at 1,200 to 1,600 µm with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router). With a 100 µm halo on a 1,400 µm core all three route. pm_lane's first run stopped at pin placement, because its 3,057 pins need a longer die edge than 40 % utilization gives, so its core side is now set by its pins. The wall times of the builds routed in the latest round were taken with five to eight builds sharing six cores.
+The path LLR banks take a 1,400 µm core and a 100 µm macro halo. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router) at cores of 1,200 to 1,600 µm.
 
 The lmt_dl builds that passed before this revision's budget files were written (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram) took their port budgets from the ``make synth`` netlist of an intermediate revision. This revision's budget files are at most 0.23 ns tighter for them on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
 
 llr_buffer_dl is the build that checks the macro power grid. Every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of its 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected. Every port of the LLR buffers drives an SRAM pin directly and gets only 0.3 ns of earliest input change, so their hold repair needs the raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``).
 
-Two small builds were routed again with the timed reset, each alone on one core (``make pnr-core_idle`` and ``make pnr-reset_sync`` with ``PNR_CORES=1``). core_idle passes with +14.952 / +0.324 ns slow recovery / removal and +15.066 / +0.233 ns fast, at 4 reset pins, in 2.2 minutes. reset_sync passes with its reset cut, as described under Builds. The other builds that pass were routed with the reset cut, so their recovery and removal are not timed yet.
-
-With 30 % utilization and a 0.40 placement density, search_cand, psum_ptr and result_writer_dl ran to the end of their flows, each with two cores beside two other builds, and the detailed router reached 0 violations in each. Their summaries with ``make pnr-recheck-<build>``, slow setup / hold, slow recovery / removal, fast setup / hold and fast recovery / removal, in ns:
+With 30 % utilization and a 0.40 placement density, search_cand and psum_ptr ran to the end of their flows, each with two cores beside two other builds, and the detailed router reached 0 violations in each. Their summaries with ``make pnr-recheck-<build>``, slow setup / hold, slow recovery / removal, fast setup / hold and fast recovery / removal, in ns:
 
 - search_cand passes: 24,248 cells at 29.8 %, +5.102 / +0.938, no reset pin, +8.512 / +0.704, 0 DRC, 121.8 minutes.
 - psum_ptr passes: 19,646 cells at 29.2 %, +2.590 / +0.479, +11.663 / +0.882, +6.921 / +0.199, +13.786 / +0.443, 0 DRC, 148.4 minutes.
-- result_writer_dl misses: 23,449 cells at 32.9 %, +3.609 / +0.404, +12.046 / +0.905, +8.664 / −0.054 (−0.341 total), +13.936 / +0.429, 0 DRC, 104.3 minutes. Its third attempt, listed below.
 
-Five units changed in the two-core revision after their builds were run: lmt_rate_recovery (two new outputs, the read-port request and its job number), lmt_search_issue (span-read pulses per core), lmt_csr_ul (the CAPS and VERSION constants), lmt_csr_dl, and lmt_rw_trace, whose pair walk registers now have a reset (lmt_rw_trace is part of result_writer and result_writer_dl). search_issue and csr_ul are routed again on this revision and pass, with the timed reset. result_writer passed on the revision before these changes and has not been routed again, so its row above says previous, and it counts among the passes although its figures are not of this RTL. The route FIFO of lmt_core_dispatch went from 14 to 12 entries, and core_dispatch is routed again at 12.
-
-In the latest round each build ran to the end of its flow with two cores, three builds at a time on eight cores, and a build that had been stopped was continued from its last finished step. Slow setup / hold, slow recovery / removal, fast setup / hold and fast recovery / removal, in ns (``make pnr-<build>``):
+The builds below ran to the end of their flows with two cores each, three builds at a time on eight cores, and a build that had been stopped was continued from its last finished step. Slow setup / hold, slow recovery / removal, fast setup / hold and fast recovery / removal, in ns (``make pnr-<build>``):
 
 - result_writer_dl passes on its fourth attempt, with the 0.4 ns hold margin: 25,542 cells at 36.5 %, +3.119 / +0.675, +11.476 / +1.666, +8.343 / +0.228, +13.711 / +0.742, 0 DRC, 63 minutes. The margin took the fast hold from −0.054 to +0.228 ns.
 - leaf_fold passes on its first attempt, continued from its global route: 19,754 cells at 43.6 %, +1.814 / +0.371, +14.096 / +1.182, +7.047 / +0.192, +14.724 / +0.576, 0 DRC, 83 minutes of detailed routing and the steps after it.
@@ -1481,17 +1476,17 @@ In the latest round each build ran to the end of its flow with two cores, three 
 
 ``make gl-reset-<build>`` finds every control output known on the routed netlists of core_dispatch (5 outputs), search_issue (2), csr_ul (11), result_writer_dl (15) and leaf_fold (3).
 
-Of the 48 builds, 47 pass and psum_slot has no pass yet. csr_dl passes on its fourth attempt, with the 0.4 ns hold margin: 48,927 cells at 35.9 % with the result queue macro, +0.057 / +0.425, +9.112 / +1.956, +1.830 / +0.197, +12.785 / +0.838, 0 DRC, 174 minutes. The margin moved the hold misses of the third attempt at the macro's address pin to +0.425 and +0.197 ns, and the slow setup slack came down from +0.179 to +0.057 ns, the least of any build. Its detailed router reached 0 violations in its first pass and then spent about an hour in five rounds of antenna repair (78, 8, 4, 4 and 2 antenna violations), each followed by another detailed route, before it ended clean. llr_slice passes on its third attempt, the second of this round. The change aims at the layer use that its earlier runs showed: at 30 % utilization global routing put 41 % of Metal2 and 42 % of Metal3 to use against 6 % of Metal4 and Metal5, and nearly all of the detailed router's violations were Metal2 shorts and spacing. The build now takes 60 % of Metal2 and 50 % of Metal3 out of the global router's capacity (``PNR_LAYER_ADJUSTMENT``, syn/pnr/layer_adjust.tcl), which moves about half of the Metal2 wiring up to Metal4 and Metal5. Its detailed router then came down from 5,844 violations to 1 in four iterations and to 0 soon after: 29,364 cells at 31.5 %, +2.920 / +0.470, +5.132 / +0.188, 0 DRC, 61 minutes. lmt_llr_slice has no reset port (its report line of this run still says reset cut, as msg_rows' did). ``make gl-reset-csr_dl`` finds its 12 control outputs known.
+csr_dl passes on its fourth attempt, with the 0.4 ns hold margin: 48,927 cells at 35.9 % with the result queue macro, +0.057 / +0.425, +9.112 / +1.956, +1.830 / +0.197, +12.785 / +0.838, 0 DRC, 174 minutes. The margin moved the hold misses of the third attempt at the macro's address pin to +0.425 and +0.197 ns, and the slow setup slack came down from +0.179 to +0.057 ns, the least of any build. Its detailed router reached 0 violations in its first pass and then spent about an hour in five rounds of antenna repair (78, 8, 4, 4 and 2 antenna violations), each followed by another detailed route, before it ended clean. llr_slice passes on its third attempt. At 30 % utilization with the platform's routing capacities, global routing put 41 % of Metal2 and 42 % of Metal3 to use against 6 % of Metal4 and Metal5, and nearly all of the detailed router's violations were Metal2 shorts and spacing. The build therefore takes 60 % of Metal2 and 50 % of Metal3 out of the global router's capacity (``PNR_LAYER_ADJUSTMENT``, syn/pnr/layer_adjust.tcl), which moves about half of the Metal2 wiring up to Metal4 and Metal5. Its detailed router then came down from 5,844 violations to 1 in four iterations and to 0 soon after: 29,364 cells at 31.5 %, +2.920 / +0.470, +5.132 / +0.188, 0 DRC, 61 minutes. lmt_llr_slice has no reset port (its report line of this run still says reset cut, as msg_rows' did). ``make gl-reset-csr_dl`` finds its 12 control outputs known.
 
 rate_recovery was routed again after the two-core change and passed (42 minutes, +12.780 / +1.003 slow and +14.226 / +0.471 fast recovery / removal), but ``make gl-reset-rate_recovery`` on that netlist found the read-port request id (rr_fe_llr_req_id) unknown in all 16 cycles after the reset, because it was taken straight from the job register, which has no reset. The id now reads 0 while no request is raised, which changes no decision of the read port, because the port looks only at the ids of requesting cores. Routed again with that change, rate_recovery passes (the row above): 20,117 cells at 43.1 %, +5.118 / +0.338, +13.238 / +0.873, +7.956 / +0.032, +14.411 / +0.412, 0 DRC, 37 minutes, and its gate-level reset check finds all 10 control outputs known. result_writer has not been routed again since the traceback's pair walk got its reset, and its row says previous.
 
-Recovery and removal are timed in the builds routed since the reset timing came in: core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery, all with positive slack at both corners. reset_sync keeps its cut, and msg_rows, llr_slice and leaf_group have no reset port. The other passing builds were routed with the reset cut, and their routed databases were not kept, so timing them needs a new route of each. That is about 30 builds of machine time, which this round did not have.
+Of the routes above, recovery and removal are timed in core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery, all with positive slack at both corners. reset_sync keeps its cut, and msg_rows, llr_slice and leaf_group have no reset port. The other builds above were routed with the reset cut.
 
-In this round code_ctor and code_ctor_dl ran to the end of their flows at 30 % utilization and a 0.40 placement density, each with two cores beside two other builds, and both pass (``make pnr-code_ctor``, ``make pnr-code_ctor_dl``). After global routing they had +5.87 and +5.25 ns setup, and the detailed router ended at 0 violations. Their recovery / removal slack is +9.096 / +2.026 and +8.682 / +1.765 ns at the slow corner and +12.735 / +0.874 and +12.594 / +0.724 ns at the fast corner. The two-core units passed on their first builds (``make pnr-core_dispatch`` then at a route FIFO of 14, ``make pnr-llr_port``), with +13.961 / +0.876 and +15.036 / +0.242 ns slow recovery / removal and +14.673 / +0.459 and +15.094 / +0.206 ns fast. Hold repair adds most of their cells (3,225 against 1,811 synthesized in core_dispatch, 699 against 210 in llr_port), because the port budget asks hold at inputs that reach outputs or registers through little logic. llr_port's first attempt stopped in the repair after clock tree synthesis at the flow's buffer cap, and the second raises the cap (``PNR_MAX_BUFFER_PERCENT=100``). llr_slice, at the same floorplan, had +2.88 ns setup after global routing at 31 % utilization, but its detailed router was still at 35,947 violations after its second iteration, more than at 40 %, when the session ended after about three and a half hours of detailed routing. It is counted as this round's first attempt, a miss, and its second attempt passes (above).
+code_ctor and code_ctor_dl ran to the end of their flows at 30 % utilization and a 0.40 placement density, each with two cores beside two other builds, and both pass (``make pnr-code_ctor``, ``make pnr-code_ctor_dl``). After global routing they had +5.87 and +5.25 ns setup, and the detailed router ended at 0 violations. Their recovery / removal slack is +9.096 / +2.026 and +8.682 / +1.765 ns at the slow corner and +12.735 / +0.874 and +12.594 / +0.724 ns at the fast corner. The two-core units passed on their first builds (``make pnr-core_dispatch`` then at a route FIFO of 14, ``make pnr-llr_port``), with +13.961 / +0.876 and +15.036 / +0.242 ns slow recovery / removal and +14.673 / +0.459 and +15.094 / +0.206 ns fast. Hold repair adds most of their cells (3,225 against 1,811 synthesized in core_dispatch, 699 against 210 in llr_port), because the port budget asks hold at inputs that reach outputs or registers through little logic. llr_port takes a raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``), because its repair after clock tree synthesis stopped at the flow's default cap.
 
-The next builds were routed on the last revision of release 1.1, each on its own copy of the tree, three at a time with two or three cores each, while the bit-flip retry was written beside them. They are the units with a reset whose logic the retry leaves alone, together with psum_slot, the one build without a pass, and the two column table RAMs of the downlink, whose routes had used an intermediate revision's budgets. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and the figures below are newer than their rows in the table of routed builds above. search_order, search_dup, crc_col_ram and crc_pay_ram now pass on the committed budget files. A "none" under recovery and removal means the unit has no reset, and lmt_reset_sync keeps its cut. ``make gl-reset-<build>`` finds every control output known on the routed netlists of search_dup (2 outputs), search_order (4), llr_ingest (10), ch_pack (5), path_mgr (2), child_sort (1), pm_commit (5), llr_ctrl_dl (5) and reset_sync (1). llr_ctrl_dl has the job's prep in its ports, whose job token the retry widened by the four bits of ``flips``, which the unit does not read, so its netlist on this revision differs only in four unconnected input pins.
+The next builds were routed on the last revision of release 1.1, each on its own copy of the tree, three at a time with two or three cores each. They are the units with a reset whose logic the retry leaves alone, together with psum_slot and the two column table RAMs of the downlink, whose routes had used an intermediate revision's budgets. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and the figures below are newer than their rows in the table of routed builds above. search_order, search_dup, crc_col_ram and crc_pay_ram now pass on the committed budget files. A "none" under recovery and removal means the unit has no reset, and lmt_reset_sync keeps its cut. ``make gl-reset-<build>`` finds every control output known on the routed netlists of search_dup (2 outputs), search_order (4), llr_ingest (10), ch_pack (5), path_mgr (2), child_sort (1), pm_commit (5), llr_ctrl_dl (5) and reset_sync (1). llr_ctrl_dl has the job's prep in its ports, whose job token the retry widened by the four bits of ``flips``, which the unit does not read, so its netlist on this revision differs only in four unconnected input pins.
 
-psum_slot passes in a new run of its third attempt's setup, N_MAX = 512 on the 1,200 µm core set by its 4,750 pins, run to the end of its flow this time. Its detailed router came down from 13,149 violations in its first iteration to 0. So every one of the 48 builds has now passed on a revision of its unit. pm_commit passes with the 0.4 ns hold margin of its build, with +0.863 ns slow setup.
+psum_slot passes at N_MAX = 512, on the 1,200 µm core set by its 4,750 pins. Its detailed router came down from 13,149 violations in its first iteration to 0. pm_commit passes with the 0.4 ns hold margin of its build, with +0.863 ns slow setup.
 
 .. list-table:: Builds routed again before the bit-flip retry, with recovery and removal timed (``make pnr-<build>``, slack in ns)
    :header-rows: 1
@@ -1731,7 +1726,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 0
    * - llr_ingest
      - routed, this revision
-     - 10
+     - 11
      - 0
    * - csr_ul
      - routed, this revision
@@ -1779,7 +1774,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 0
    * - pm_ctrl
      - routed, this revision
-     - 14
+     - 18
      - 0
    * - crc_cols_ctrl
      - routed, this revision
@@ -1799,7 +1794,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 0
    * - crc_unit
      - routed, this revision
-     - 4
+     - 6
      - 0
    * - result_writer
      - routed, previous revision
@@ -1827,7 +1822,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 0
    * - survivor_sel
      - routed, this revision
-     - 2
+     - 3
      - 0
    * - path_mgr
      - routed, this revision
@@ -1839,7 +1834,7 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 0
    * - crc_unit_dl
      - routed, this revision
-     - 4
+     - 6
      - 0
    * - rate_recovery
      - routed, this revision
@@ -1854,12 +1849,10 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 3
      - 0
 
-Every build that was checked passes. rate_recovery's routed netlist of the revision before the last change left the read-port request id unknown after the reset, and the id now reads 0 while no request is raised (Results), which its new netlist passes. The check of leaf_reduce as one module (1 control output, none unknown) no longer has a target, since leaf_reduce is now only wiring. A previous revision in the table means the netlist predates the two-core changes to that unit. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops pass the same check on their ``make synth`` netlists (``make gl-reset-lmt_dl``, 9 control outputs on the two-core lmt_dl of the revision before the request id change, 13.3 GB of Icarus, and ``make gl-reset-lmt_ul``, 16 on this revision's lmt_ul, 7.7 GB), none unknown. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
+Every build that was checked passes. leaf_reduce is only wiring and has no check of its own. A previous revision in the table means the netlist predates the two-core changes to that unit. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops pass the same check on this revision's ``make synth`` netlists, with none unknown (``make gl-reset-lmt_dl``, 9 control outputs in 2.2 minutes and 13.3 GB of Icarus, and ``make gl-reset-lmt_ul``, 16 in 1.3 minutes and 7.7 GB). psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
 
-``make synth`` of the two-core lmt_dl, on the revision before the last change to rate recovery (its read-port request id gated with the request), gave 1,376,162 cells with 79,404 flip-flops and 123 macros of 7.10 mm², 22.62 mm² in all, against the 23 to 24 mm² that the architecture expects, with +3.881 ns worst setup slack after fanout buffering and no failing endpoint. Each core is 10.23 mm², the router 0.03 mm² and the read port 0.003 mm². On that netlist ``make gl-reset-lmt_dl`` finds its 9 control outputs known in all 16 cycles, in 3 minutes, and ``make gl-top-lmt_dl`` passes (below). Icarus peaks at 13.3 GB while it compiles the netlist and takes 4.8 GB to run it. Its options change little of that: compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
+Icarus's options do little for the 13.3 GB that the lmt_dl netlist takes to compile. Compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
 
-Before the two-core revision, when ``make gl-top`` ran lmt_dl only, it passed on the one-core lmt_dl netlist of ``make synth``. The case ran its 31,742 ns (2,031 cycles) in 228 s of Icarus simulation after about a minute of compilation, with every check of the test as in RTL, and cocotb's results file gives one test and no failure. ``make gl-top`` with both tops on this revision:
-
-``make gl-top-lmt_ul`` passes on the lmt_ul netlist of ``make synth`` of this revision: the job (K = 120, E = 1,600, CRC-11, N = 1024, L = 8) is bit-exact, with 710 cycles from the last LLR beat to the result's write response and 666 cycles of decode, as in RTL, after 1.1 minutes of compilation and 4.5 minutes of Icarus simulation. Its first run, on the netlist of the revision before, never finished the job. The traceback's pair address register (lmt_rw_trace) had no reset, and its synthesized next-state logic reads the old value even while it loads a new one, so in four-valued simulation its X survived the load and spread to the result valid. The pair walk registers now have a reset. ``make gl-top-lmt_dl`` passes on the two-core netlist: the search ends at 26,148 ns (1,673 cycles), exactly as in the RTL run of the same case, with every check of the test, after 1.8 minutes of compilation and 6.4 minutes of simulation. The case checks the ports only, and a netlist keeps no core signals, so it does not show which core decoded each candidate.
+``make gl-top-lmt_ul`` passes on this revision's lmt_ul netlist of ``make synth``. The job (K = 120, E = 1,600, CRC-11, N = 1024, L = 8) is bit-exact, with 710 cycles from the last LLR beat to the result's write response, as in RTL, after 0.8 minutes of compilation and 3.1 minutes of Icarus simulation. The pair walk registers of the traceback (lmt_rw_trace) have a reset, because the synthesized next-state logic of the pair address reads the old value even while it loads a new one, and in four-valued simulation an X there would survive the load and reach the result valid. ``make gl-top-lmt_dl`` passes on the two-core netlist. The search ends after 1,673 cycles, exactly as in the RTL run of the same case, with every check of the test, after 1.3 minutes of compilation and 5.3 minutes of simulation, at a peak of 13.3 GB. The case checks the ports only, and a netlist keeps no core signals, so it does not show which core decoded each candidate.

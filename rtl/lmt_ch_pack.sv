@@ -1,29 +1,31 @@
 // Channel memory write control
 //
-// Packs rate recovery's eight lanes into at most two rows of one half and
-// registers them for the read-modify-write stage, which the column slices
-// carry out. We also decode here, once for every slice, the row each read port
-// of a half selects and the rows that the write stage stores.
+// Packs rate recovery's WR_LANES write lanes (eight, or sixteen in lmt_ul)
+// into at most two rows of one half and registers them for the
+// read-modify-write stage, which the column slices carry out. We also decode
+// here, once for every slice, the row each read port of a half selects and the
+// rows that the write stage stores.
 module lmt_ch_pack
   import lmt_pkg::*;
 #(
   parameter  int N_MAX     = 1024,
+  parameter  int WR_LANES  = LANES,
   localparam int ROWS      = (N_MAX / CH_ROW_LLRS < 1) ? 1 : N_MAX / CH_ROW_LLRS,
   localparam int ROW_W     = (ROWS > 1) ? $clog2(ROWS) : 1,
   localparam int HALVES    = 2,
   localparam int ROW_PORTS = 2,
-  localparam int LANE_W    = $clog2(LANES)
+  localparam int LANE_W    = $clog2(WR_LANES)
 ) (
   input logic clk,
   input logic rst_n,
 
   // rate recovery write
-  input  logic        [LANES-1:0]            rr_ch_wr_en,
-  input  logic                               rr_ch_wr_half,
-  input  logic                               rr_ch_wr_acc,
-  input  logic        [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
-  input  logic signed [LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
-  output logic                               ch_rr_wr_busy,
+  input  logic        [WR_LANES-1:0]            rr_ch_wr_en,
+  input  logic                                  rr_ch_wr_half,
+  input  logic                                  rr_ch_wr_acc,
+  input  logic        [WR_LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+  input  logic signed [WR_LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
+  output logic                                  ch_rr_wr_busy,
 
   // decoder read rows
   input logic [ROW_W-1:0] dp_ch_rd_row_a,
@@ -35,7 +37,7 @@ module lmt_ch_pack
   output logic                                                        rmw_acc_q,
   output logic        [ROW_PORTS-1:0][CH_ROW_LLRS-1:0]                rmw_col_en_q,
   output logic        [ROW_PORTS-1:0][CH_ROW_LLRS-1:0][   LANE_W-1:0] rmw_col_lane_q,
-  output logic signed [    LANES-1:0][      LLR_W-1:0]                rmw_llr_q,
+  output logic signed [ WR_LANES-1:0][      LLR_W-1:0]                rmw_llr_q,
   output logic        [   HALVES-1:0][       ROWS-1:0][ROW_PORTS-1:0] rmw_row_hit,
 
   // row selected by each read port of each half
@@ -46,9 +48,9 @@ module lmt_ch_pack
   localparam logic [ROW_W-1:0] ROW_MASK = ROW_W'(ROWS - 1);
 
   // lane placement
-  logic [LANES-1:0][ROW_W-1:0] lane_row;
-  logic [LANES-1:0][COL_W-1:0] lane_col;
-  logic [LANES-1:0] lane_second;
+  logic [WR_LANES-1:0][ROW_W-1:0] lane_row;
+  logic [WR_LANES-1:0][COL_W-1:0] lane_col;
+  logic [WR_LANES-1:0] lane_second;
   logic [ROW_PORTS-1:0][ROW_W-1:0] pack_row;
   logic [ROW_PORTS-1:0] pack_row_valid;
   logic [ROW_PORTS-1:0][CH_ROW_LLRS-1:0] pack_col_en;
@@ -64,20 +66,20 @@ module lmt_ch_pack
   always_comb begin
     pack_row = '0;
     pack_row_valid = '0;
-    for (int l = 0; l < LANES; l++) begin
+    for (int l = 0; l < WR_LANES; l++) begin
       lane_row[l] = ROW_W'(rr_ch_wr_addr[l] >> COL_W) & ROW_MASK;
       lane_col[l] = rr_ch_wr_addr[l][COL_W-1:0];
     end
-    for (int l = LANES - 1; l >= 0; l--) begin
+    for (int l = WR_LANES - 1; l >= 0; l--) begin
       if (rr_ch_wr_en[l]) begin
         pack_row[0] = lane_row[l];
         pack_row_valid[0] = 1'b1;
       end
     end
-    for (int l = 0; l < LANES; l++) begin
+    for (int l = 0; l < WR_LANES; l++) begin
       lane_second[l] = rr_ch_wr_en[l] && (lane_row[l] != pack_row[0]);
     end
-    for (int l = LANES - 1; l >= 0; l--) begin
+    for (int l = WR_LANES - 1; l >= 0; l--) begin
       if (lane_second[l]) begin
         pack_row[1] = lane_row[l];
         pack_row_valid[1] = 1'b1;
@@ -91,7 +93,7 @@ module lmt_ch_pack
     pack_col_lane = '0;
     for (int k = 0; k < ROW_PORTS; k++) begin
       for (int j = 0; j < CH_ROW_LLRS; j++) begin
-        for (int l = 0; l < LANES; l++) begin
+        for (int l = 0; l < WR_LANES; l++) begin
           if (rr_ch_wr_en[l] && (lane_second[l] == 1'(k)) && (lane_col[l] == COL_W'(j))) begin
             pack_col_en[k][j] = 1'b1;
             pack_col_lane[k][j] |= LANE_W'(l);
@@ -116,7 +118,7 @@ module lmt_ch_pack
       rmw_col_en_q <= pack_col_en;
       if (|rr_ch_wr_en) begin
         rmw_half_q <= rr_ch_wr_half;
-        rmw_acc_q <= rr_ch_wr_acc;
+        rmw_acc_q  <= rr_ch_wr_acc;
       end
     end
   end

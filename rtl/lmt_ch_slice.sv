@@ -9,11 +9,12 @@ module lmt_ch_slice
 #(
   parameter  int N_MAX     = 1024,
   parameter  int COLS      = 8,
+  parameter  int WR_LANES  = LANES,
   localparam int ROWS      = (N_MAX / CH_ROW_LLRS < 1) ? 1 : N_MAX / CH_ROW_LLRS,
   localparam int ROW_W     = (ROWS > 1) ? $clog2(ROWS) : 1,
   localparam int HALVES    = 2,
   localparam int ROW_PORTS = 2,
-  localparam int LANE_W    = $clog2(LANES)
+  localparam int LANE_W    = $clog2(WR_LANES)
 ) (
   input logic clk,
 
@@ -22,7 +23,7 @@ module lmt_ch_slice
   input logic                                                  rmw_acc_q,
   input logic        [ROW_PORTS-1:0][ COLS-1:0]                rmw_col_en_q,
   input logic        [ROW_PORTS-1:0][ COLS-1:0][   LANE_W-1:0] rmw_col_lane_q,
-  input logic signed [    LANES-1:0][LLR_W-1:0]                rmw_llr_q,
+  input logic signed [ WR_LANES-1:0][LLR_W-1:0]                rmw_llr_q,
   input logic        [   HALVES-1:0][ ROWS-1:0][ROW_PORTS-1:0] rmw_row_hit,
 
   // row-read ports

@@ -14,17 +14,18 @@ module lmt_llr_mem
 #(
   parameter int N_MAX = 1024,
   parameter bit IHP_MACRO = 1'b0,
+  parameter int CH_WR_LANES = LANES,
   localparam int CHUNK_W = POS_W - 4
 ) (
   input logic clk,
   input logic rst_n,
 
   // channel memory write from rate recovery
-  input logic [LANES-1:0] rr_ch_wr_en,
+  input logic [CH_WR_LANES-1:0] rr_ch_wr_en,
   input logic rr_ch_wr_half,
   input logic rr_ch_wr_acc,
-  input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
-  input logic signed [LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
+  input logic [CH_WR_LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+  input logic signed [CH_WR_LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
 
   // job start
   input logic seq_dp_start,
@@ -193,7 +194,8 @@ module lmt_llr_mem
   logic ch_wr_busy;
 
   lmt_ch_mem #(
-    .N_MAX(N_MAX)
+    .N_MAX(N_MAX),
+    .WR_LANES(CH_WR_LANES)
   ) u_ch_mem (
     .clk(clk),
     .rst_n(rst_n),

@@ -2,13 +2,14 @@
 module lmt_ch_mem_chk
   import lmt_pkg::*;
 #(
-  parameter int N_MAX = 1024
+  parameter int N_MAX = 1024,
+  parameter int WR_LANES = LANES
 ) (
   input logic clk,
   input logic rst_n,
-  input logic [LANES-1:0] rr_ch_wr_en,
+  input logic [WR_LANES-1:0] rr_ch_wr_en,
   input logic rr_ch_wr_half,
-  input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+  input logic [WR_LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
   input logic dp_ch_rd_valid,
   input logic dp_ch_rd_half,
   input logic rmw_valid_q,
@@ -31,8 +32,8 @@ module lmt_ch_mem_chk
   end
 
   // lanes of one write carry distinct positions
-  for (genvar l = 0; l < LANES; l++) begin : g_lane
-    for (genvar m = l + 1; m < LANES; m++) begin : g_other_lane
+  for (genvar l = 0; l < WR_LANES; l++) begin : g_lane
+    for (genvar m = l + 1; m < WR_LANES; m++) begin : g_other_lane
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rr_ch_wr_en[l] && rr_ch_wr_en[m]
         |-> (rr_ch_wr_addr[l] & POS_MASK) != (rr_ch_wr_addr[m] & POS_MASK));
@@ -40,17 +41,17 @@ module lmt_ch_mem_chk
   end
 
   // and fall into at most two rows of the half
-  logic [LANES-1:0][ROW_POS_W-1:0] lane_row;
+  logic [WR_LANES-1:0][ROW_POS_W-1:0] lane_row;
   logic rows_ok;
 
   always_comb begin
     rows_ok = 1'b1;
-    for (int l = 0; l < LANES; l++) begin
+    for (int l = 0; l < WR_LANES; l++) begin
       lane_row[l] = ROW_POS_W'((rr_ch_wr_addr[l] & POS_MASK) >> COL_W);
     end
-    for (int l = 0; l < LANES; l++) begin
-      for (int m = l + 1; m < LANES; m++) begin
-        for (int n = m + 1; n < LANES; n++) begin
+    for (int l = 0; l < WR_LANES; l++) begin
+      for (int m = l + 1; m < WR_LANES; m++) begin
+        for (int n = m + 1; n < WR_LANES; n++) begin
           if (rr_ch_wr_en[l] && rr_ch_wr_en[m] && rr_ch_wr_en[n] && (lane_row[l] != lane_row[m])
               && (lane_row[l] != lane_row[n]) && (lane_row[m] != lane_row[n])) begin
             rows_ok = 1'b0;
@@ -76,9 +77,9 @@ module lmt_ch_mem_chk
   // position is ever in flight when it is read and there is no forwarding path.
   // We still check that rate recovery brings a position back no earlier than
   // four cycles later, which any deeper pipeline would rely on.
-  logic [SPACING-2:0][LANES-1:0] hist_en_q;
+  logic [SPACING-2:0][WR_LANES-1:0] hist_en_q;
   logic [SPACING-2:0] hist_half_q;
-  logic [SPACING-2:0][LANES-1:0][POS_W-1:0] hist_addr_q;
+  logic [SPACING-2:0][WR_LANES-1:0][POS_W-1:0] hist_addr_q;
   logic spacing_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,8 +97,8 @@ module lmt_ch_mem_chk
   always_comb begin
     spacing_ok = 1'b1;
     for (int a = 0; a < SPACING - 1; a++) begin
-      for (int l = 0; l < LANES; l++) begin
-        for (int m = 0; m < LANES; m++) begin
+      for (int l = 0; l < WR_LANES; l++) begin
+        for (int m = 0; m < WR_LANES; m++) begin
           if (rr_ch_wr_en[l] && hist_en_q[a][m] && (hist_half_q[a] == rr_ch_wr_half)
               && ((hist_addr_q[a][m] & POS_MASK) == (rr_ch_wr_addr[l] & POS_MASK))) begin
             spacing_ok = 1'b0;
@@ -112,7 +113,8 @@ module lmt_ch_mem_chk
 endmodule
 
 bind lmt_ch_mem lmt_ch_mem_chk #(
-  .N_MAX(N_MAX)
+  .N_MAX(N_MAX),
+  .WR_LANES(WR_LANES)
 ) u_lmt_ch_mem_chk (
   .clk(clk),
   .rst_n(rst_n),

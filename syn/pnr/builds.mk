@@ -263,18 +263,19 @@ leaf_fold_LAYOUT = PNR_UTILIZATION=40
 leaf_fold_BUDGET_FROM = lmt_ul
 
 # The channel memory is cut into lmt_ch_pack and eight column slices of one
-# build, and lmt_ch_mem itself is only the wiring between them.
+# build, and lmt_ch_mem itself is only the wiring between them. Both builds
+# take lmt_ul's sixteen write lanes, the wider of the two tops.
 PNR_BUILDS += ch_pack
 ch_pack_TOP = lmt_ch_pack
 ch_pack_FLIST = rtl/lmt_core.f
-ch_pack_PARAMS = N_MAX 1024
+ch_pack_PARAMS = N_MAX 1024 WR_LANES 16
 ch_pack_LAYOUT = PNR_UTILIZATION=40
 ch_pack_BUDGET_FROM = lmt_ul
 
 PNR_BUILDS += ch_slice
 ch_slice_TOP = lmt_ch_slice
 ch_slice_FLIST = rtl/lmt_core.f
-ch_slice_PARAMS = N_MAX 1024
+ch_slice_PARAMS = N_MAX 1024 WR_LANES 16
 ch_slice_LAYOUT = PNR_UTILIZATION=40
 ch_slice_BUDGET_FROM = lmt_ul
 

@@ -696,6 +696,54 @@ async def ilv_read_error_mid_span(dut):
                         "so the target does not apply to it")
 
 
+@cocotb.test()
+async def ilv_read_error_last_beat(dut):
+    """SLVERR on the last beat of an E = 8,192 span, then a good job at E = 8,190.
+
+    The last beat at E = 8,192 puts four of its LLRs in one buffer bank, so the fetch is still writing that beat when
+    the error arrives. The failing job writes word 0 alone with status 0x20, and the ring goes on without a halt.
+    """
+    env, generator = await start_env(dut, 45, ring_size=4, timing=MemoryTiming(), watchdog_cycles=600_000)
+    failing, good = large_ilv_job(generator, 361, LARGEST_E), large_ilv_job(generator, 361, 8190)
+    assert mother_length(361, LARGEST_E) == 1024 and mother_length(361, 8190) == 1024
+    env.place(failing)
+    env.place(good)
+    window = failing.window
+    last = window.llr_end - 8
+    rule = env.memory.inject("read", SLVERR, start=last, end=window.llr_end, per_beat=True, ids=[LLR_ID], count=1)
+    env.mark_read_error(failing)
+    await env.doorbell()
+    await env.finish()
+    log_figures(env, [failing, good])
+
+    # the error lands on the final beat of the span's final burst
+    assert rule.hits == 1, f"the error on the beat at {last:#x} was given {rule.hits} times"
+    reads = env.llr_reads(failing)
+    final = max(reads, key=lambda burst: burst.address)
+    cocotb.log.info(f"failing span: {len(reads)} LLR bursts of {sum(burst.beats for burst in reads)} beats read, "
+                    f"{(window.llr_end - window.llr_start) // 8} beats in the span, last burst {final}")
+    assert final.end == window.llr_end, f"the last LLR burst {final} does not end the span at {window.llr_end:#x}"
+
+    # record and status word as the specification gives them for an LLR read error
+    assert failing.expectation().to_words() == [0x20]
+    tag = failing.seen_descriptor.user_tag
+    status_word = env.memory.read_words(window.status_address, 1)[0]
+    assert status_word == 1 | 0x20 << 8 | failing.ring_index << 16 | tag << 48, \
+        f"{failing.label()}: status word {status_word:#018x}"
+    assert good.expectation().status == 0x00, f"{good.label()}: the model fails the CRC"
+    status = await env.status()
+    assert not status["halted"], f"STATUS {status['raw']:#010x} halted on an LLR read error"
+    assert await env.error_bits() == 0
+
+    if found_idle(env, good, failing):
+        late = late_jobs(env, [good])
+        assert not late, f"over the {LATENCY_TARGET}-cycle target: {late}"
+    else:
+        cocotb.log.info(f"the good job's last LLR beat at {max(good.window.llr_last_cycles)} came before the failing "
+                        f"job's record was answered at {record_response(env, failing)}, so the target does not "
+                        "apply to it")
+
+
 CASES = [
     "firmware_example",
     "code_range",
@@ -734,7 +782,7 @@ PERF_REPORTS = {"perf_target_l1": "target_l1", "perf_target_l8": "target_l8", "p
 
 CASES += ["column_handover_l1", "column_handover_l8"]
 CASES += ["ilv_n512_largest_e", "ilv_n256_largest_e", "ilv_unaligned_first_copy", "ilv_large_jobs_back_to_back",
-          "ilv_read_error_mid_span"]
+          "ilv_read_error_mid_span", "ilv_read_error_last_beat"]
 
 
 @pytest.mark.parametrize("case", CASES)

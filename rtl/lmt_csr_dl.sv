@@ -138,6 +138,7 @@ module lmt_csr_dl
   logic [RESQ_PTR_W-1:0] resq_rd_ptr_q;
   logic [REC_WORD_W-1:0] resq_word_q;
   logic [31:0] resq_rd_data;
+  logic [31:0] unused_resq_rd_a_data;
 
   // AXI write channel
   logic aw_held_q;
@@ -431,7 +432,10 @@ module lmt_csr_dl
     .wr_data(ctrl_csr_rec[resq_word_q]),
     .rd_en(ar_fire && rd_res_word),
     .rd_addr({resq_rd_ptr_q, rd_word[REC_WORD_W-1:0]}),
-    .rd_data(resq_rd_data)
+    .rd_data(resq_rd_data),
+    .rd_a_en(1'b0),
+    .rd_a_addr('0),
+    .rd_a_data(unused_resq_rd_a_data)
   );
 
   // read channel

@@ -1,9 +1,10 @@
-// LLR buffer: eight two-port banks
+// LLR buffer: eight two-port banks, each read through port B and, with READ_A, port A too
 module lmt_llr_buffer
   import lmt_pkg::*;
 #(
   parameter int DEPTH = BUF_DEPTH_DL,
-  parameter bit IHP_MACRO = 1'b0
+  parameter bit IHP_MACRO = 1'b0,
+  parameter bit READ_A = 1'b0
 ) (
   input logic clk,
 
@@ -13,7 +14,11 @@ module lmt_llr_buffer
 
   input logic [BUF_BANKS-1:0] rd_en,
   input logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] rd_addr,
-  output logic [BUF_BANKS-1:0][LLR_CH_W-1:0] rd_llr
+  output logic [BUF_BANKS-1:0][LLR_CH_W-1:0] rd_llr,
+
+  input logic [BUF_BANKS-1:0] rd_a_en,
+  input logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] rd_a_addr,
+  output logic [BUF_BANKS-1:0][LLR_CH_W-1:0] rd_a_llr
 );
 
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -22,7 +27,8 @@ module lmt_llr_buffer
     lmt_ram_2p #(
       .DEPTH(DEPTH),
       .WIDTH(LLR_CH_W),
-      .IHP_MACRO(IHP_MACRO)
+      .IHP_MACRO(IHP_MACRO),
+      .A_READ(READ_A)
     ) u_ram (
       .clk(clk),
       .wr_en(wr_en[bank]),
@@ -30,7 +36,10 @@ module lmt_llr_buffer
       .wr_data(wr_llr[bank]),
       .rd_en(rd_en[bank]),
       .rd_addr(rd_addr[bank][ADDR_W-1:0]),
-      .rd_data(rd_llr[bank])
+      .rd_data(rd_llr[bank]),
+      .rd_a_en(rd_a_en[bank]),
+      .rd_a_addr(rd_a_addr[bank][ADDR_W-1:0]),
+      .rd_a_data(rd_a_llr[bank])
     );
   end
 
@@ -42,6 +51,7 @@ module lmt_llr_buffer
       for (int bank = 0; bank < BUF_BANKS; bank++) begin
         unused_addr ^= ^wr_addr[bank][BUF_BANK_ADDR_W-1:ADDR_W];
         unused_addr ^= ^rd_addr[bank][BUF_BANK_ADDR_W-1:ADDR_W];
+        unused_addr ^= ^rd_a_addr[bank][BUF_BANK_ADDR_W-1:ADDR_W];
       end
     end
   end

@@ -3,13 +3,17 @@
 // With IHP_MACRO set, an array of more than MACRO_MIN_BITS bits is tiled onto
 // IHP SG13G2 two-port SRAM macros, writing through port A and reading through
 // port B, otherwise it is a behavioral array. MACRO_ALWAYS puts an array on
-// macros whatever its size and fill. rd_data holds its last read value while
-// rd_en is low, in both paths.
+// macros whatever its size and fill. With A_READ set, port A also reads
+// (rd_a_en, rd_a_addr, rd_a_data), but never in a cycle with a write because
+// the port has one address, and without it rd_a_data is zero. rd_data and
+// rd_a_data hold their last read values while their enables are low, in both
+// paths.
 module lmt_ram_2p #(
   parameter int DEPTH = 256,
   parameter int WIDTH = 8,
   parameter bit IHP_MACRO = 1'b0,
   parameter bit MACRO_ALWAYS = 1'b0,
+  parameter bit A_READ = 1'b0,
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input logic clk,
@@ -18,7 +22,10 @@ module lmt_ram_2p #(
   input logic [WIDTH-1:0] wr_data,
   input logic rd_en,
   input logic [ADDR_W-1:0] rd_addr,
-  output logic [WIDTH-1:0] rd_data
+  output logic [WIDTH-1:0] rd_data,
+  input logic rd_a_en,
+  input logic [ADDR_W-1:0] rd_a_addr,
+  output logic [WIDTH-1:0] rd_a_data
 );
 
   // IHP SG13G2 macros
@@ -135,22 +142,37 @@ module lmt_ram_2p #(
     logic [ROW_W-1:0] wr_row;
     logic [ROW_W-1:0] rd_row;
     logic [ROW_W-1:0] rd_row_q;
+    logic [ROW_W-1:0] rd_a_row;
     logic [MACRO_AW-1:0] macro_wr_addr;
     logic [MACRO_AW-1:0] macro_rd_addr;
+    logic [MACRO_AW-1:0] macro_rd_a_addr;
+    logic [MACRO_AW-1:0] macro_a_addr;
     logic [PAD_W-1:0] macro_wr_data;
     logic [ROWS-1:0][PAD_W-1:0] row_rd_data;
+    logic [ROWS-1:0][PAD_W-1:0] row_a_rd_data;
 
     // address split
     if (ROWS > 1) begin : g_rows
       assign wr_row = wr_addr[ADDR_W-1:MACRO_AW];
       assign rd_row = rd_addr[ADDR_W-1:MACRO_AW];
+      assign rd_a_row = rd_a_addr[ADDR_W-1:MACRO_AW];
       assign macro_wr_addr = wr_addr[MACRO_AW-1:0];
       assign macro_rd_addr = rd_addr[MACRO_AW-1:0];
+      assign macro_rd_a_addr = rd_a_addr[MACRO_AW-1:0];
     end else begin : g_one_row
       assign wr_row = '0;
       assign rd_row = '0;
+      assign rd_a_row = '0;
       assign macro_wr_addr = MACRO_AW'(wr_addr);
       assign macro_rd_addr = MACRO_AW'(rd_addr);
+      assign macro_rd_a_addr = MACRO_AW'(rd_a_addr);
+    end
+
+    // port A address, the write taking precedence
+    if (A_READ) begin : g_a_addr_mux
+      assign macro_a_addr = wr_en ? macro_wr_addr : macro_rd_a_addr;
+    end else begin : g_a_addr_write
+      assign macro_a_addr = macro_wr_addr;
     end
 
     assign macro_wr_data = PAD_W'(wr_data);
@@ -172,32 +194,71 @@ module lmt_ram_2p #(
       end
     end
 
+    // port A read data, selected like port B's
+    if (A_READ) begin : g_read_a
+      logic [ROW_W-1:0] rd_a_row_q;
+
+      always_ff @(posedge clk) begin
+        if (rd_a_en) begin
+          rd_a_row_q <= rd_a_row;
+        end
+      end
+
+      assign rd_a_data = row_a_rd_data[rd_a_row_q][WIDTH-1:0];
+
+      if (PAD_W > WIDTH) begin : g_a_pad
+        logic [ROWS-1:0][PAD_W-WIDTH-1:0] unused_a_pad;
+        for (genvar row = 0; row < ROWS; row++) begin : g_a_pad_row
+          assign unused_a_pad[row] = row_a_rd_data[row][PAD_W-1:WIDTH];
+        end
+      end
+    end else begin : g_no_read_a
+      logic unused_read_a;
+      assign unused_read_a = ^{rd_a_en, rd_a_row, macro_rd_a_addr, row_a_rd_data};
+      assign rd_a_data = '0;
+    end
+
     // macro array
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       logic row_wr_en;
       logic row_rd_en;
+      logic row_a_men;
+      logic row_a_wen;
+      logic row_a_ren;
       assign row_wr_en = wr_en && (wr_row == ROW_W'(row));
       assign row_rd_en = rd_en && (rd_row == ROW_W'(row));
+
+      // Port A writes with its read enable low, so that A_DOUT holds
+      // through writes. Without A_READ the port only writes.
+      if (A_READ) begin : g_a_read_write
+        logic row_rd_a_en;
+        assign row_rd_a_en = rd_a_en && (rd_a_row == ROW_W'(row));
+        assign row_a_men   = row_wr_en || row_rd_a_en;
+        assign row_a_wen   = row_wr_en;
+        assign row_a_ren   = row_rd_a_en;
+      end else begin : g_a_write
+        assign row_a_men = row_wr_en;
+        assign row_a_wen = 1'b1;
+        assign row_a_ren = 1'b0;
+      end
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         localparam int KIND = (col < PLAN.main_cols) ? PLAN.main_kind : PLAN.tail_kind;
         localparam kind_t COL = kind_info(KIND);
         localparam int LSB = col * MAIN.width;
 
-        // port A writes the whole word, port B reads
-        logic [COL.width-1:0] unused_write_dout;
-
+        // port A writes the whole word or reads, port B reads
         case (KIND)
           KIND_256X32: begin : g_256x32
             RM_IHPSG13_2P_256x32_c2_bm_bist u_sram (
               .A_CLK(clk),
-              .A_MEN(row_wr_en),
-              .A_WEN(1'b1),
-              .A_REN(1'b0),
-              .A_ADDR(macro_wr_addr),
+              .A_MEN(row_a_men),
+              .A_WEN(row_a_wen),
+              .A_REN(row_a_ren),
+              .A_ADDR(macro_a_addr),
               .A_DIN(macro_wr_data[LSB+:COL.width]),
               .A_DLY(1'b1),
-              .A_DOUT(unused_write_dout),
+              .A_DOUT(row_a_rd_data[row][LSB+:COL.width]),
               .A_BM('1),
               .A_BIST_CLK(1'b0),
               .A_BIST_EN(1'b0),
@@ -229,13 +290,13 @@ module lmt_ram_2p #(
           KIND_512X8: begin : g_512x8
             RM_IHPSG13_2P_512x8_c2_bm_bist u_sram (
               .A_CLK(clk),
-              .A_MEN(row_wr_en),
-              .A_WEN(1'b1),
-              .A_REN(1'b0),
-              .A_ADDR(macro_wr_addr),
+              .A_MEN(row_a_men),
+              .A_WEN(row_a_wen),
+              .A_REN(row_a_ren),
+              .A_ADDR(macro_a_addr),
               .A_DIN(macro_wr_data[LSB+:COL.width]),
               .A_DLY(1'b1),
-              .A_DOUT(unused_write_dout),
+              .A_DOUT(row_a_rd_data[row][LSB+:COL.width]),
               .A_BM('1),
               .A_BIST_CLK(1'b0),
               .A_BIST_EN(1'b0),
@@ -267,13 +328,13 @@ module lmt_ram_2p #(
           KIND_512X32: begin : g_512x32
             RM_IHPSG13_2P_512x32_c2_bm_bist u_sram (
               .A_CLK(clk),
-              .A_MEN(row_wr_en),
-              .A_WEN(1'b1),
-              .A_REN(1'b0),
-              .A_ADDR(macro_wr_addr),
+              .A_MEN(row_a_men),
+              .A_WEN(row_a_wen),
+              .A_REN(row_a_ren),
+              .A_ADDR(macro_a_addr),
               .A_DIN(macro_wr_data[LSB+:COL.width]),
               .A_DLY(1'b1),
-              .A_DOUT(unused_write_dout),
+              .A_DOUT(row_a_rd_data[row][LSB+:COL.width]),
               .A_BM('1),
               .A_BIST_CLK(1'b0),
               .A_BIST_EN(1'b0),
@@ -305,13 +366,13 @@ module lmt_ram_2p #(
           KIND_1024X16: begin : g_1024x16
             RM_IHPSG13_2P_1024x16_c2_bm_bist u_sram (
               .A_CLK(clk),
-              .A_MEN(row_wr_en),
-              .A_WEN(1'b1),
-              .A_REN(1'b0),
-              .A_ADDR(macro_wr_addr),
+              .A_MEN(row_a_men),
+              .A_WEN(row_a_wen),
+              .A_REN(row_a_ren),
+              .A_ADDR(macro_a_addr),
               .A_DIN(macro_wr_data[LSB+:COL.width]),
               .A_DLY(1'b1),
-              .A_DOUT(unused_write_dout),
+              .A_DOUT(row_a_rd_data[row][LSB+:COL.width]),
               .A_BM('1),
               .A_BIST_CLK(1'b0),
               .A_BIST_EN(1'b0),
@@ -343,13 +404,13 @@ module lmt_ram_2p #(
           KIND_1024X32: begin : g_1024x32
             RM_IHPSG13_2P_1024x32_c2_bm_bist u_sram (
               .A_CLK(clk),
-              .A_MEN(row_wr_en),
-              .A_WEN(1'b1),
-              .A_REN(1'b0),
-              .A_ADDR(macro_wr_addr),
+              .A_MEN(row_a_men),
+              .A_WEN(row_a_wen),
+              .A_REN(row_a_ren),
+              .A_ADDR(macro_a_addr),
               .A_DIN(macro_wr_data[LSB+:COL.width]),
               .A_DLY(1'b1),
-              .A_DOUT(unused_write_dout),
+              .A_DOUT(row_a_rd_data[row][LSB+:COL.width]),
               .A_BM('1),
               .A_BIST_CLK(1'b0),
               .A_BIST_EN(1'b0),
@@ -397,6 +458,18 @@ module lmt_ram_2p #(
       if (rd_en) begin
         rd_data <= mem[rd_addr];
       end
+    end
+
+    if (A_READ) begin : g_read_a
+      always_ff @(posedge clk) begin
+        if (rd_a_en) begin
+          rd_a_data <= mem[rd_a_addr];
+        end
+      end
+    end else begin : g_no_read_a
+      logic unused_read_a;
+      assign unused_read_a = ^{rd_a_en, rd_a_addr};
+      assign rd_a_data = '0;
     end
   end
 

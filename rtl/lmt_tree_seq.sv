@@ -180,6 +180,7 @@ module lmt_tree_seq
   logic sched_rd_en;
   logic [CNT_W-1:0] sched_rd_index_q;
   lmt_leaf_t sched_rd_leaf;
+  lmt_leaf_t unused_sched_rd_a_leaf;
 
   lmt_ram_2p #(
     .DEPTH(2 * N_MAX),
@@ -192,7 +193,10 @@ module lmt_tree_seq
     .wr_data(build_leaf),
     .rd_en(sched_rd_en),
     .rd_addr({run_half_q, sched_rd_index_q[N_MAX_LOG-1:0]}),
-    .rd_data(sched_rd_leaf)
+    .rd_data(sched_rd_leaf),
+    .rd_a_en(1'b0),
+    .rd_a_addr('0),
+    .rd_a_data(unused_sched_rd_a_leaf)
   );
 
   // job start and end

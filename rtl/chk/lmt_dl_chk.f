@@ -26,3 +26,4 @@ rtl/chk/lmt_pm_unit_cov.sv
 rtl/chk/lmt_dl_cov.sv
 rtl/chk/lmt_core_dispatch_chk.sv
 rtl/chk/lmt_llr_port_chk.sv
+rtl/chk/lmt_llr_buffer_chk.sv

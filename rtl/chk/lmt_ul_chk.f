@@ -19,6 +19,7 @@ rtl/chk/lmt_seq_hold_chk.sv
 rtl/chk/lmt_tree_seq_chk.sv
 rtl/chk/lmt_ul_writeback_chk.sv
 rtl/chk/lmt_ul_top_chk.sv
+rtl/chk/lmt_llr_buffer_chk.sv
 rtl/chk/lmt_leaf_reduce_chk.sv
 rtl/chk/lmt_core_cov.sv
 rtl/chk/lmt_pm_unit_cov.sv

@@ -1,6 +1,7 @@
 // Both paths of one RAM wrapper side by side, for a list of shapes
 module lmt_ram_pair_tb #(
   parameter bit TWO_PORT = 1'b0,
+  parameter bit A_READ = 1'b0,
   localparam int SHAPES_1P = 13,
   localparam int SHAPES_2P = 10,
   localparam int SHAPES = TWO_PORT ? SHAPES_2P : SHAPES_1P,
@@ -18,8 +19,14 @@ module lmt_ram_pair_tb #(
   input logic [SHAPES-1:0] rd_en,
   input logic [SHAPES-1:0][ADDR_MAX-1:0] rd_addr,
 
+  // 2P port A read
+  input logic [SHAPES-1:0] rd_a_en,
+  input logic [SHAPES-1:0][ADDR_MAX-1:0] rd_a_addr,
+
   output logic [SHAPES-1:0][WIDTH_MAX-1:0] array_rdata,
-  output logic [SHAPES-1:0][WIDTH_MAX-1:0] macro_rdata
+  output logic [SHAPES-1:0][WIDTH_MAX-1:0] macro_rdata,
+  output logic [SHAPES-1:0][WIDTH_MAX-1:0] array_rdata_a,
+  output logic [SHAPES-1:0][WIDTH_MAX-1:0] macro_rdata_a
 );
 
   // shape list, kept in step with SHAPES_1P and SHAPES_2P in ram_wrappers_tb.py
@@ -49,13 +56,16 @@ module lmt_ram_pair_tb #(
 
     logic [WIDTH-1:0] array_data;
     logic [WIDTH-1:0] macro_data;
+    logic [WIDTH-1:0] array_data_a;
+    logic [WIDTH-1:0] macro_data_a;
 
     if (TWO_PORT) begin : g_2p
       lmt_ram_2p #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),
         .IHP_MACRO(1'b0),
-        .MACRO_ALWAYS(ALWAYS)
+        .MACRO_ALWAYS(ALWAYS),
+        .A_READ(A_READ)
       ) u_array (
         .clk(clk),
         .wr_en(req[s]),
@@ -63,14 +73,18 @@ module lmt_ram_pair_tb #(
         .wr_data(wdata[s][WIDTH-1:0]),
         .rd_en(rd_en[s]),
         .rd_addr(rd_addr[s][ADDR_W-1:0]),
-        .rd_data(array_data)
+        .rd_data(array_data),
+        .rd_a_en(rd_a_en[s]),
+        .rd_a_addr(rd_a_addr[s][ADDR_W-1:0]),
+        .rd_a_data(array_data_a)
       );
 
       lmt_ram_2p #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),
         .IHP_MACRO(1'b1),
-        .MACRO_ALWAYS(ALWAYS)
+        .MACRO_ALWAYS(ALWAYS),
+        .A_READ(A_READ)
       ) u_macro (
         .clk(clk),
         .wr_en(req[s]),
@@ -78,9 +92,15 @@ module lmt_ram_pair_tb #(
         .wr_data(wdata[s][WIDTH-1:0]),
         .rd_en(rd_en[s]),
         .rd_addr(rd_addr[s][ADDR_W-1:0]),
-        .rd_data(macro_data)
+        .rd_data(macro_data),
+        .rd_a_en(rd_a_en[s]),
+        .rd_a_addr(rd_a_addr[s][ADDR_W-1:0]),
+        .rd_a_data(macro_data_a)
       );
     end else begin : g_1p
+      assign array_data_a = '0;
+      assign macro_data_a = '0;
+
       lmt_ram_1p #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH),
@@ -112,8 +132,10 @@ module lmt_ram_pair_tb #(
       );
     end
 
-    assign array_rdata[s] = WIDTH_MAX'(array_data);
-    assign macro_rdata[s] = WIDTH_MAX'(macro_data);
+    assign array_rdata[s]   = WIDTH_MAX'(array_data);
+    assign macro_rdata[s]   = WIDTH_MAX'(macro_data);
+    assign array_rdata_a[s] = WIDTH_MAX'(array_data_a);
+    assign macro_rdata_a[s] = WIDTH_MAX'(macro_data_a);
   end
 
 endmodule

@@ -9,6 +9,7 @@ package lmt_pkg;
   localparam int PE_GROUPS = 8;
   localparam int PE_PER_GROUP = 8;
   localparam int LANES = 8;
+  localparam int WIDE_LANES = 16;
   localparam int CH_ROW_LLRS = 64;
   localparam int LEAF_MAX = 32;
   localparam int LEAF_LOG_W = 4;

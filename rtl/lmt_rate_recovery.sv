@@ -12,12 +12,18 @@
 // the fetch has loaded the row's last column. That walks the de-interleaved sequence backwards,
 // so repetitions are combined from the last copy to the first. Throughout, a walk that needs an
 // LLR past the loaded count waits for the fetch.
+//
+// With GATHER_WIDE set, a gather at N >= 512 takes sixteen columns a cycle once every LLR of the
+// job is loaded. Lanes 8 to 15 then read the same banks as lanes 0 to 7 through port A, which the
+// fetch leaves alone until we release the buffer. The walk order stays the same.
 module lmt_rate_recovery
   import lmt_pkg::*;
   import lmt_tables_pkg::SUBBLOCK_PATTERN;
   import lmt_ilv_pkg::*;
 #(
-  parameter int N_MAX = 1024
+  parameter int N_MAX = 1024,
+  parameter bit GATHER_WIDE = 1'b0,
+  localparam int CH_WR_LANES = GATHER_WIDE ? WIDE_LANES : LANES
 ) (
   input logic clk,
   input logic rst_n,
@@ -34,12 +40,17 @@ module lmt_rate_recovery
   output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] rr_buf_rd_addr,
   input  logic [BUF_BANKS-1:0][       LLR_CH_W-1:0] buf_rr_rd_llr,
 
-  // channel memory write, eight lanes with distinct addresses
-  output logic        [LANES-1:0]            rr_ch_wr_en,
-  output logic                               rr_ch_wr_half,
-  output logic                               rr_ch_wr_acc,
-  output logic        [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
-  output logic signed [LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
+  // second read of every bank through port A, wide gather only
+  output logic [BUF_BANKS-1:0]                      rr_buf_rd_a_en,
+  output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] rr_buf_rd_a_addr,
+  input  logic [BUF_BANKS-1:0][       LLR_CH_W-1:0] buf_rr_rd_a_llr,
+
+  // channel memory write, lanes with distinct addresses in at most two rows
+  output logic        [CH_WR_LANES-1:0]            rr_ch_wr_en,
+  output logic                                     rr_ch_wr_half,
+  output logic                                     rr_ch_wr_acc,
+  output logic        [CH_WR_LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+  output logic signed [CH_WR_LANES-1:0][LLR_W-1:0] rr_ch_wr_llr,
 
   // channel LLRs ready for decode
   output logic      rr_seq_prep_valid,
@@ -63,6 +74,8 @@ module lmt_rate_recovery
   localparam int PREP_CNT_W = $clog2(PREP_DEPTH + 1);
   localparam int TX_W = E_W + 2;
   localparam int LANE_W = $clog2(LANES);
+  localparam int COUNT_W = $clog2(CH_WR_LANES) + 1;
+  localparam int WIDE_N_LOG = 9;
   localparam int SUB_BLOCK_W = $clog2(lmt_tables_pkg::SUBBLOCKS);
   localparam int SUB_SHIFT_W = 3;
   localparam int N_MIN_LOG = 5;
@@ -115,11 +128,11 @@ module lmt_rate_recovery
   logic [SUB_SHIFT_W-1:0] job_sub_shift;
 
   // per-lane issue results
-  logic signed [LANES-1:0][TX_W-1:0] lane_tx;
-  logic [LANES-1:0][POS_W-1:0] lane_circ;
-  logic [LANES-1:0][POS_W-1:0] lane_target;
-  logic [LANES-1:0] lane_read;
-  logic [LANES-1:0] lane_write;
+  logic signed [CH_WR_LANES-1:0][TX_W-1:0] lane_tx;
+  logic [CH_WR_LANES-1:0][POS_W-1:0] lane_circ;
+  logic [CH_WR_LANES-1:0][POS_W-1:0] lane_target;
+  logic [CH_WR_LANES-1:0] lane_read;
+  logic [CH_WR_LANES-1:0] lane_write;
   logic [LANE_W-1:0] walk_rot;
   logic walk_read_end;
   logic signed [TX_W-1:0] walk_need;
@@ -137,12 +150,14 @@ module lmt_rate_recovery
   logic [POS_W-1:0] gather_circ_q;
   logic [NEED_W-1:0] gather_need_q;
   logic [E_W-1:0] gather_first_copy;
-  logic [LANE_W:0] gather_count;
+  logic gather_wide;
+  logic [COUNT_W-1:0] gather_width;
+  logic [COUNT_W-1:0] gather_count;
   logic gather_acc;
   logic gather_row_end;
   logic gather_last;
   logic [LANE_W-1:0] gather_rot;
-  logic [LANES-1:0][BUF_BANK_ADDR_W-1:0] gather_addr;
+  logic [CH_WR_LANES-1:0][BUF_BANK_ADDR_W-1:0] gather_addr;
 
   // read stage
   logic s1_valid_q;
@@ -151,11 +166,11 @@ module lmt_rate_recovery
   logic s1_acc_q;
   logic s1_reverse_q;
   logic [LANE_W-1:0] s1_rot_q;
-  logic [LANES-1:0] s1_read_q;
-  logic [LANES-1:0] s1_write_q;
-  logic [LANES-1:0][POS_W-1:0] s1_target_q;
+  logic [CH_WR_LANES-1:0] s1_read_q;
+  logic [CH_WR_LANES-1:0] s1_write_q;
+  logic [CH_WR_LANES-1:0][POS_W-1:0] s1_target_q;
   logic signed [LLR_W-1:0] s1_fill_q;
-  logic signed [LANES-1:0][LLR_W-1:0] s1_llr;
+  logic signed [CH_WR_LANES-1:0][LLR_W-1:0] s1_llr;
 
   // write stage
   logic s2_last_q;
@@ -203,15 +218,22 @@ module lmt_rate_recovery
     .geom(geom)
   );
 
-  // gather group: up to eight columns of one row, split where the first
-  // copies of a repetition end
+  // Sixteen columns a cycle only once the whole job is loaded, because until
+  // then the fetch writes through port A. Below N = 512 a sub-block is under
+  // 16 positions, and sixteen lanes could write three channel memory rows.
+  assign gather_wide = GATHER_WIDE && walk_gather_q && (fe_rr_llr_loaded >= job_q.job.e)
+      && (job_n_log2 >= N_LOG_W'(WIDE_N_LOG));
+  assign gather_width = gather_wide ? COUNT_W'(CH_WR_LANES) : COUNT_W'(LANES);
+
+  // gather group: up to eight or sixteen columns of one row, split where the
+  // first copies of a repetition end
   assign gather_first_copy = job_q.job.e - E_W'(job_n);
   assign gather_acc = job_repeat && (gather_index_q < gather_first_copy);
   always_comb begin
-    gather_count = (gather_col_q < COL_W'(LANES)) ? (LANE_W + 1)'(gather_col_q + 1'b1)
-                                                  : (LANE_W + 1)'(LANES);
+    gather_count = (gather_col_q < COL_W'(gather_width)) ? COUNT_W'(gather_col_q + 1'b1)
+                                                         : gather_width;
     if (job_repeat && !gather_acc && gather_index_q - gather_first_copy < E_W'(gather_count)) begin
-      gather_count = (LANE_W + 1)'(gather_index_q - gather_first_copy + 1'b1);
+      gather_count = COUNT_W'(gather_index_q - gather_first_copy + 1'b1);
     end
   end
   assign gather_row_end = COL_W'(gather_count) == gather_col_q + 1'b1;
@@ -219,7 +241,7 @@ module lmt_rate_recovery
   assign gather_rot = LANE_W'(gather_row_q) + LANE_W'(gather_col_q);
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < CH_WR_LANES; lane++) begin
       gather_addr[lane] = BUF_BANK_ADDR_W'(column_base(geom, gather_col_q - COL_W'(lane))) +
           BUF_BANK_ADDR_W'(gather_row_q >> LANE_W);
     end
@@ -229,7 +251,7 @@ module lmt_rate_recovery
   assign walk_rot = walk_pos_q[LANE_W-1:0];
 
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < CH_WR_LANES; lane++) begin
       logic [SUB_BLOCK_W-1:0] sub_block;
       logic [POS_W-1:0] sub_offset;
       logic lane_in_e;
@@ -237,13 +259,17 @@ module lmt_rate_recovery
       lane_in_e = ($signed(lane_tx[lane]) >= 0) && ($signed(lane_tx[lane]) < job_e);
       if (walk_gather_q) begin
         lane_circ[lane]  = (gather_circ_q - POS_W'(lane)) & job_n_mask;
-        lane_read[lane]  = (LANE_W + 1)'(lane) < gather_count;
+        lane_read[lane]  = COUNT_W'(lane) < gather_count;
         lane_write[lane] = lane_read[lane];
-      end else begin
+      end else if (lane < LANES) begin
         lane_circ[lane] = walk_circ_q | POS_W'(lane);
         lane_read[lane] = !walk_share_q && !walk_fill_q && lane_in_e;
         lane_write[lane] = !walk_share_q
             && (walk_fill_q ? !lane_in_e : (!job_repeat || lane_read[lane]));
+      end else begin
+        lane_circ[lane]  = '0;
+        lane_read[lane]  = 1'b0;
+        lane_write[lane] = 1'b0;
       end
       sub_block = SUB_BLOCK_W'(lane_circ[lane] >> job_sub_shift);
       sub_offset = lane_circ[lane] & ((POS_W'(1) << job_sub_shift) - 1'b1);
@@ -276,13 +302,28 @@ module lmt_rate_recovery
       row = walk_pos_q[BUF_ADDR_W-1:LANE_W] + (BUF_ADDR_W - LANE_W)'(LANE_W'(bank) < walk_rot);
       if (walk_gather_q) begin
         lane = gather_rot - LANE_W'(bank);
-        rr_buf_rd_addr[bank] = gather_addr[lane];
+        rr_buf_rd_addr[bank] = gather_addr[int'(lane)];
       end else begin
         lane = LANE_W'(bank) - walk_rot;
         rr_buf_rd_addr[bank] = BUF_BANK_ADDR_W'(row);
       end
-      rr_buf_rd_en[bank] = walk_go && lane_read[lane];
+      rr_buf_rd_en[bank] = walk_go && lane_read[int'(lane)];
     end
+  end
+
+  // Lane l + 8 reads the bank of lane l through port A.
+  if (GATHER_WIDE) begin : g_port_a
+    always_comb begin
+      for (int bank = 0; bank < BUF_BANKS; bank++) begin
+        logic [LANE_W-1:0] lane;
+        lane = gather_rot - LANE_W'(bank);
+        rr_buf_rd_a_en[bank] = walk_go && lane_read[LANES+int'(lane)];
+        rr_buf_rd_a_addr[bank] = gather_addr[LANES+int'(lane)];
+      end
+    end
+  end else begin : g_no_port_a
+    assign rr_buf_rd_a_en   = '0;
+    assign rr_buf_rd_a_addr = '0;
   end
 
   assign fill_end = job_puncture ? (walk_tx_q + TX_W'(LANES) >= 0)
@@ -496,11 +537,11 @@ module lmt_rate_recovery
 
   // rotate bank data into lane order; -32 is clamped to the channel range
   always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
+    for (int lane = 0; lane < CH_WR_LANES; lane++) begin
       logic [LANE_W-1:0] bank;
       logic signed [LLR_CH_W-1:0] llr;
       bank = s1_reverse_q ? s1_rot_q - LANE_W'(lane) : s1_rot_q + LANE_W'(lane);
-      llr  = buf_rr_rd_llr[bank];
+      llr  = (lane < LANES) ? buf_rr_rd_llr[bank] : buf_rr_rd_a_llr[bank];
       if (llr == {1'b1, {(LLR_CH_W - 1) {1'b0}}}) begin
         llr = -LLR_CH_MAX;
       end

@@ -2,8 +2,10 @@
 module lmt_rate_recovery_chk
   import lmt_pkg::*;
 #(
-  parameter  int N_MAX  = 1024,
-  localparam int USER_W = 3
+  parameter  int N_MAX       = 1024,
+  parameter  bit GATHER_WIDE = 1'b0,
+  localparam int USER_W      = 3,
+  localparam int CH_WR_LANES = GATHER_WIDE ? WIDE_LANES : LANES
 ) (
   input logic clk,
   input logic rst_n,
@@ -12,8 +14,8 @@ module lmt_rate_recovery_chk
   input logic      rr_ctor_prep_ready,
   input lmt_prep_t ctor_rr_prep,
 
-  input logic [LANES-1:0]            rr_ch_wr_en,
-  input logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
+  input logic [CH_WR_LANES-1:0]            rr_ch_wr_en,
+  input logic [CH_WR_LANES-1:0][POS_W-1:0] rr_ch_wr_addr,
 
   input logic      rr_seq_prep_valid,
   input logic      seq_rr_prep_ready,
@@ -34,7 +36,12 @@ module lmt_rate_recovery_chk
   input logic             walk_go,
   input logic [  E_W-1:0] fe_rr_llr_loaded,
   input logic [     13:0] gather_need,
-  input logic [LANES-1:0] rr_buf_rd_en
+  input logic [LANES-1:0] rr_buf_rd_en,
+
+  input logic [BUF_BANKS-1:0] rr_buf_rd_a_en,
+  input logic                 gather_wide,
+  input logic [      E_W-1:0] job_e,
+  input logic [  N_LOG_W-1:0] job_n_log2
 );
 
   // assertions start at the first reset, because state before it is random
@@ -91,12 +98,29 @@ module lmt_rate_recovery_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rr_buf_rd_en != '0 |-> walk_go);
 
+  // Port A is read only while the fetch leaves it alone, once the whole job is
+  // loaded, and only at N >= 512, where sixteen lanes write two channel rows.
+  // Lanes 8 to 15 then come on top of eight reads through port B.
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rr_buf_rd_a_en != '0 |-> walk_go && gather_wide && rr_buf_rd_en == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    gather_wide |-> walk_gather && fe_rr_llr_loaded >= job_e && job_n_log2 >= N_LOG_W'(9));
+  if (GATHER_WIDE) begin : g_wide
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rr_ch_wr_en[CH_WR_LANES-1:LANES] != '0 |-> $past(
+        walk_go && gather_wide
+    ));
+  end else begin : g_narrow
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rr_buf_rd_a_en == '0 && !gather_wide);
+  end
+
   // output queue never overflows
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) prep_push |-> prep_in_ready);
 
   // lanes of one write hit distinct positions
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    for (genvar other = lane + 1; other < LANES; other++) begin : g_other
+  for (genvar lane = 0; lane < CH_WR_LANES; lane++) begin : g_lane
+    for (genvar other = lane + 1; other < CH_WR_LANES; other++) begin : g_other
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rr_ch_wr_en[lane] && rr_ch_wr_en[other] |-> rr_ch_wr_addr[lane] != rr_ch_wr_addr[other]);
     end
@@ -105,7 +129,8 @@ module lmt_rate_recovery_chk
 endmodule
 
 bind lmt_rate_recovery lmt_rate_recovery_chk #(
-  .N_MAX(N_MAX)
+  .N_MAX      (N_MAX),
+  .GATHER_WIDE(GATHER_WIDE)
 ) u_lmt_rate_recovery_chk (
   .clk                   (clk),
   .rst_n                 (rst_n),
@@ -130,5 +155,9 @@ bind lmt_rate_recovery lmt_rate_recovery_chk #(
   .walk_go               (walk_go),
   .fe_rr_llr_loaded      (fe_rr_llr_loaded),
   .gather_need           (gather_need_q),
-  .rr_buf_rd_en          (rr_buf_rd_en)
+  .rr_buf_rd_en          (rr_buf_rd_en),
+  .rr_buf_rd_a_en        (rr_buf_rd_a_en),
+  .gather_wide           (gather_wide),
+  .job_e                 (job_q.job.e),
+  .job_n_log2            (job_q.code.n_log2)
 );

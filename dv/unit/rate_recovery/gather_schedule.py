@@ -18,6 +18,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[3] / "dv" / "model"))
 from lmt_model import construct, tables  # noqa: E402
 
 LANES = 8
+WIDE_LANES = 16
+WIDE_N_MIN = 512
 BANKS = 8
 E_MAX = 8192
 CH_ROW = 64
@@ -89,6 +91,45 @@ def walk_today(e_size, n_size, tri, width=LANES):
                                          e_size, n_size)
             c = low
     return groups
+
+
+def walk_wide(e_size, n_size, tri, arrive, last):
+    """lmt_rate_recovery with GATHER_WIDE: today's walk, but from the cycle `last` on and at N >= 512 sixteen
+    columns a cycle, port B of each bank serving one lane and port A the lane eight further on. A group is
+    cut where the first copies end and the next group starts right below the cut, as in the hardware."""
+    side, row_len, row_start = tri[:3]
+    first = e_size - n_size
+    issues, cycle = [], 0
+    for r in range(side - 1, -1, -1):
+        c = int(row_len[r])
+        while c > 0:
+            top = int(row_start[r]) + c - 1
+            cycle = max(cycle, int(arrive[top]))
+            count = min(c, WIDE_LANES if n_size >= WIDE_N_MIN and cycle >= last else LANES)
+            if e_size >= n_size and top >= first and top - first < count:
+                count = top - first + 1
+            issues.append((cycle, list(range(top, top - count, -1))))
+            cycle += 1
+            c -= count
+    return issues
+
+
+def wide_group_rows(e_size, n_size, tri):
+    """The most channel memory rows that one sixteen-lane group can write: a group may start at any t, since
+    the wide gather can start anywhere in a row, and it holds the next fifteen t below it in its row and on its
+    side of the first-copy boundary."""
+    row = tri[3]
+    ch_row = channel_rows(e_size, n_size)
+    first_side = np.arange(e_size) >= e_size - n_size
+    top = np.arange(e_size)[:, None]
+    ts = top - np.arange(WIDE_LANES)[None, :]
+    inside = ts >= 0
+    ts = np.where(inside, ts, 0)
+    inside &= (row[ts] == row[top]) & (first_side[ts] == first_side[top])
+    rows = np.where(inside, ch_row[ts], -1)
+    rows.sort(axis=1)
+    distinct = (rows[:, 1:] != rows[:, :-1]) & (rows[:, 1:] >= 0)
+    return int((distinct.sum(axis=1) + (rows[:, 0] >= 0)).max())
 
 
 def walk_strips(e_size, n_size, tri):
@@ -230,9 +271,11 @@ def element_schedule(e_size, n_size, tri, arrive, lane_flag):
     return issues
 
 
-def check(issues, e_size, n_size, tri, arrive, lanes=LANES, banks=None, ch_rows=2, one_kind=True, order=True):
+def check(issues, e_size, n_size, tri, arrive, lanes=LANES, banks=None, ch_rows=2, one_kind=True, order=True,
+          two_ports_from=None):
     """Holds a schedule to the buffer, the channel memory write and the combining order, and returns the
-    shortest gap in cycles between two copies of one position."""
+    shortest gap in cycles between two copies of one position. From cycle two_ports_from on, a bank gives two
+    LLRs a cycle."""
     banks = bank_of(tri) if banks is None else banks
     ch_row = channel_rows(e_size, n_size)
     when = np.full(e_size, -1)
@@ -241,7 +284,8 @@ def check(issues, e_size, n_size, tri, arrive, lanes=LANES, banks=None, ch_rows=
         assert cycle > last_cycle, f"two reads in cycle {cycle}"
         last_cycle = cycle
         assert len(group) <= lanes, f"cycle {cycle}: {len(group)} lanes"
-        assert len(set(banks[group])) == len(group), f"cycle {cycle}: two reads of one bank"
+        ports = 2 if two_ports_from is not None and cycle >= two_ports_from else 1
+        assert np.bincount(banks[group]).max() <= ports, f"cycle {cycle}: too many reads of one bank"
         if ch_rows is not None:
             assert len(set(ch_row[group])) <= ch_rows, f"cycle {cycle}: more than {ch_rows} channel rows"
         if one_kind:
@@ -316,6 +360,11 @@ def tails(e_size, n_size, load_kind):
           banks=bank_of(tri) + BANKS * ((col // LANES) % 2), ch_rows=2 if n_size >= 512 else None)
     columns["today_16"] = tail(in_order(groups, arrive), last)
 
+    # port A as well once the whole job is loaded, at N >= 512
+    issues = walk_wide(e_size, n_size, tri, arrive, last)
+    check(issues, e_size, n_size, tri, arrive, lanes=WIDE_LANES, two_ports_from=last)
+    columns["wide"] = tail(issues, last)
+
     groups = walk_strips(e_size, n_size, tri)
     check(in_order(groups, arrive), e_size, n_size, tri, arrive, order=False)
     columns["strips"] = tail(in_order(groups, arrive), last)
@@ -336,7 +385,7 @@ def tails(e_size, n_size, load_kind):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--check", action="store_true", help="check today's walks at every legal (E, N)")
+    parser.add_argument("--check", action="store_true", help="check today's walks and the wide groups at every legal (E, N)")
     parser.add_argument("--tails", action="store_true", help="tails of every walk and schedule over E")
     parser.add_argument("--load", choices=("unit", "fetch"), default="unit",
                         help="eight LLRs a cycle (unit testbench) or the pace of the uplink fetch")
@@ -347,6 +396,8 @@ def main():
         worst_side_ratio = 0
         checked = 0
         strip_bad = 0
+        wide_checked = 0
+        wide_rows = 0
         for e_size, ns in lengths.items():
             tri = triangle(e_size)
             side = tri[0]
@@ -360,12 +411,19 @@ def main():
                 assert order_violations(walk_today(e_size, n_size, tri), e_size, n_size) == 0
                 assert order_violations(walk_today(e_size, n_size, tri, 2 * LANES), e_size, n_size) == 0
                 strip_bad += order_violations(walk_strips(e_size, n_size, tri), e_size, n_size) > 0
+                if n_size >= WIDE_N_MIN:
+                    rows = wide_group_rows(e_size, n_size, tri)
+                    assert rows <= 2, f"E {e_size} N {n_size}: a sixteen-lane group writes {rows} channel rows"
+                    wide_rows = max(wide_rows, rows)
+                    wide_checked += 1
                 checked += 1
         words = [sub_bank_words(e_size) for e_size in range(18, E_MAX + 1)]
         print(f"fullest bank {max(w[0] for w in words)} words, fullest half-bank {max(w[1] for w in words)} words")
         print(f"{checked} repetition (E, N) pairs with ilv = 1: T <= N in all (largest T / N {worst_side_ratio:.3f}), "
               f"N >= 256 whenever T > 32, today's walk keeps descending t in all, the strip walk breaks it in "
               f"{strip_bad}")
+        print(f"{wide_checked} of them with N >= {WIDE_N_MIN}: every sixteen-lane group, from any t of a row and cut "
+              f"at the first copies, writes at most {wide_rows} channel memory rows")
 
     if args.tails:
         names = None

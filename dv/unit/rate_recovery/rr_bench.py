@@ -12,12 +12,15 @@ from ul_layout import triangle_layout
 from lmt_model import construct, encode, ratemat, tables
 
 LANES = 8
+WIDE_LANES = 16
 BANKS = 8
 BUF_SIZE = 8192
 # a channel write presented in cycle t is visible from cycle t + 2
 WRITE_LATENCY = 2
 LLR_MAX = 127
 N_MAX = 1024
+CH_ROW = 64
+WIDE_N_MIN = 512
 MODE_NAMES = {
     fields.RM_REPEAT: construct.REPETITION,
     fields.RM_PUNCTURE: construct.PUNCTURING,
@@ -63,6 +66,12 @@ class Job:
         self.base = base
         self.ilv = ilv
         self.share = share is not None
+        # wide gather cycles, port A reads and the wide cases they met
+        self.gather_cycles = 0
+        self.wide_cycles = 0
+        self.port_a_reads = 0
+        self.covered = set()
+        self.last_row = None
         if share is not None:
             self.expected = share.expected
         elif ilv:
@@ -117,6 +126,9 @@ class Bench:
     def __init__(self, dut, rng, ready_rate=1.0, release_delay=(0, 0), load_rate=None):
         self.dut = dut
         self.rng = rng
+        # GATHER_WIDE builds have a sixteen-lane channel write port
+        self.ch_lanes = len(dut.rr_ch_wr_en)
+        self.wide = self.ch_lanes == WIDE_LANES
         self.load_rate = load_rate
         self.loaded = ALL_LOADED
         self.reading = deque()
@@ -149,6 +161,7 @@ class Bench:
         dut.ctor_rr_prep_valid.value = 0
         dut.ctor_rr_prep.value = 0
         dut.buf_rr_rd_llr.value = 0
+        dut.buf_rr_rd_a_llr.value = 0
         dut.fe_rr_llr_loaded.value = ALL_LOADED
         dut.seq_rr_prep_ready.value = 0
         dut.seq_rr_ch_release.value = 0
@@ -159,36 +172,80 @@ class Bench:
     def queue(self, job):
         self.pending.append(job)
 
-    def drive_buffer(self):
-        dut = self.dut
+    @staticmethod
+    def read_word(job, enables, addresses, buffer):
         word = 0
+        for bank in range(BANKS):
+            if enables >> bank & 1:
+                if job.ilv:
+                    place = (bank, addresses[bank])
+                    assert place in job.entries, f"job {job.seq}: read of an empty entry {place}"
+                    value = job.entries[place]
+                else:
+                    position = addresses[bank] * BANKS + bank
+                    assert position < BUF_SIZE, f"bank {bank} read past the buffer"
+                    value = int(buffer[position])
+                word |= (value & 0x3F) << (6 * bank)
+        return word
+
+    def fetch_writing(self):
+        """The fetch may write a beat in any cycle before the reading job's count reaches E."""
+        return self.load_rate is not None and bool(self.reading) and self.loaded < self.reading[0].e_size
+
+    def drive_buffer(self):
+        """Port B reads for lanes 0 to 7 and port A reads for lanes 8 to 15, both with one cycle of latency.
+        Port A shares its address with the fetch's writes, so a read there in a write cycle is refused."""
+        dut = self.dut
+        words = [0, 0]
         if self.read_request is not None:
-            enables, addresses, job = self.read_request
-            for bank in range(BANKS):
-                if enables >> bank & 1:
-                    if job.ilv:
-                        place = (bank, addresses[bank])
-                        assert place in job.entries, f"job {job.seq}: read of an empty entry {place}"
-                        value = job.entries[place]
-                    else:
-                        position = addresses[bank] * BANKS + bank
-                        assert position < BUF_SIZE, f"bank {bank} read past the buffer"
-                        value = int(self.buffer[position])
-                    word |= (value & 0x3F) << (6 * bank)
-        dut.buf_rr_rd_llr.value = word
-        enables = int(dut.rr_buf_rd_en.value)
-        addresses = fields.lanes(int(dut.rr_buf_rd_addr.value), BANKS, 11)
+            job, requests = self.read_request
+            words = [self.read_word(job, enables, addresses, self.buffer) for enables, addresses in requests]
+        dut.buf_rr_rd_llr.value = words[0]
+        dut.buf_rr_rd_a_llr.value = words[1]
+        requests = [(int(dut.rr_buf_rd_en.value), fields.lanes(int(dut.rr_buf_rd_addr.value), BANKS, 11)),
+                    (int(dut.rr_buf_rd_a_en.value), fields.lanes(int(dut.rr_buf_rd_a_addr.value), BANKS, 11))]
         self.read_request = None
-        if enables:
-            assert self.reading, f"cycle {self.cycle}: buffer read with no job in flight"
-            job = self.reading[0]
+        if not requests[0][0] and not requests[1][0]:
+            return
+        assert self.reading, f"cycle {self.cycle}: buffer read with no job in flight"
+        job = self.reading[0]
+        for port, (enables, addresses) in zip("BA", requests):
             for bank in range(BANKS):
                 if enables >> bank & 1:
                     self.max_address[bank] = max(self.max_address[bank], addresses[bank])
                     if job.need(bank, addresses[bank]) > self.loaded:
                         self.errors.append(f"cycle {self.cycle}: job {job.seq} read bank {bank} address "
-                                           f"{addresses[bank]} before it was loaded ({self.loaded})")
-            self.read_request = (enables, addresses, job)
+                                           f"{addresses[bank]} port {port} before it was loaded ({self.loaded})")
+        if requests[1][0]:
+            job.port_a_reads += 1
+            if not self.wide:
+                self.errors.append(f"cycle {self.cycle}: port A read without GATHER_WIDE")
+            if self.fetch_writing():
+                self.errors.append(f"cycle {self.cycle}: job {job.seq} read port A while the fetch may write "
+                                   f"({self.loaded} of {job.e_size} loaded)")
+            if job.n_size < WIDE_N_MIN:
+                self.errors.append(f"cycle {self.cycle}: job {job.seq} read port A at N = {job.n_size}")
+            if requests[0][0] != (1 << BANKS) - 1:
+                self.errors.append(f"cycle {self.cycle}: port A read without all eight port B reads")
+        if job.ilv:
+            self.watch_gather(job)
+        self.read_request = (job, requests)
+
+    def watch_gather(self, job):
+        """Notes where the wide gather of an interleaved job starts and where it is cut at the first copies."""
+        dut = self.dut
+        if not int(dut.walk_go.value) or not int(dut.walk_gather_q.value):
+            return
+        row = int(dut.gather_row_q.value)
+        job.gather_cycles += 1
+        if int(dut.gather_wide.value):
+            if job.wide_cycles == 0 and job.last_row == row:
+                job.covered.add("mid_row")
+            job.wide_cycles += 1
+            column, count = int(dut.gather_col_q.value), int(dut.gather_count.value)
+            if count < min(column + 1, WIDE_LANES):
+                job.covered.add("cut")
+        job.last_row = row
 
     def drive_loaded(self):
         """Plays the fetch: the current job's LLRs arrive a beat at a time after its predecessor is read."""
@@ -211,12 +268,14 @@ class Bench:
             if not enables:
                 self.in_flight.append(None)
                 continue
-            addresses = fields.lanes(int(dut.rr_ch_wr_addr.value), LANES, 10)
-            if len(set(addresses[lane] for lane in range(LANES) if enables >> lane & 1)) \
-                    != bin(enables).count("1"):
+            addresses = fields.lanes(int(dut.rr_ch_wr_addr.value), self.ch_lanes, 10)
+            used = [addresses[lane] for lane in range(self.ch_lanes) if enables >> lane & 1]
+            if len(set(used)) != len(used):
                 self.errors.append(f"cycle {self.cycle}: two lanes write one position")
-            self.in_flight.append((enables, int(dut.rr_ch_wr_half.value), int(dut.rr_ch_wr_acc.value),
-                                   addresses, fields.lanes(int(dut.rr_ch_wr_llr.value), LANES, 8, signed=True)))
+            if len(set(address // CH_ROW for address in used)) > 2:
+                self.errors.append(f"cycle {self.cycle}: one write into more than two channel memory rows")
+            self.in_flight.append((enables, int(dut.rr_ch_wr_half.value), int(dut.rr_ch_wr_acc.value), addresses,
+                                   fields.lanes(int(dut.rr_ch_wr_llr.value), self.ch_lanes, 8, signed=True)))
 
     def apply_writes(self):
         """Stores the writes sampled WRITE_LATENCY or more cycles ago, as the memory
@@ -228,7 +287,7 @@ class Bench:
         if write is None:
             return
         enables, half, accumulate, addresses, values = write
-        for lane in range(LANES):
+        for lane in range(self.ch_lanes):
             if not enables >> lane & 1:
                 continue
             address = addresses[lane]

@@ -6,6 +6,7 @@ import sys
 from pathlib import Path
 
 import numpy as np
+import pytest
 
 import cocotb
 from cocotb.clock import Clock
@@ -19,7 +20,7 @@ sys.path.insert(0, str(HERE))
 
 import lmt_structs as fields  # noqa: E402
 from lmt_model import encode  # noqa: E402
-from rr_bench import BANK_DEPTH_UL, BUF_SIZE, N_MAX, Bench, Job, mode_for, random_job  # noqa: E402
+from rr_bench import BANK_DEPTH_UL, BUF_SIZE, N_MAX, WIDE_N_MIN, Bench, Job, mode_for, random_job  # noqa: E402
 
 # a job may take this many cycles beyond ceil(max(E, N) / 8)
 CYCLE_SLACK = 4
@@ -36,6 +37,15 @@ TAIL_CYCLES = {
     (700, False, fields.RM_SHORTEN): 45,
     (700, False, fields.RM_PUNCTURE): 44,
 }
+
+# The same with GATHER_WIDE, as lmt_ul builds it: the interleaved jobs gather sixteen columns a
+# cycle once they are loaded, and the others keep their figures.
+TAIL_CYCLES_WIDE = dict(TAIL_CYCLES)
+TAIL_CYCLES_WIDE.update({
+    (1600, True, fields.RM_REPEAT): 67,
+    (1060, True, fields.RM_REPEAT): 47,
+    (8192, True, fields.RM_REPEAT): 284,
+})
 
 
 async def start(dut, seed, **kwargs):
@@ -126,6 +136,7 @@ async def reset_mid_job(dut):
     await FallingEdge(dut.clk)
     assert int(dut.rr_ch_wr_en.value) == 0 and int(dut.rr_seq_prep_valid.value) == 0
     assert int(dut.rr_buf_rd_en.value) == 0 and int(dut.rr_fe_llr_done.value) == 0
+    assert int(dut.rr_buf_rd_a_en.value) == 0
     dut.rst_n.value = 1
     bench.sent.clear()
     bench.read_request = None
@@ -217,6 +228,7 @@ async def reset_mid_gather(dut):
     dut.ctor_rr_prep_valid.value = 0
     await FallingEdge(dut.clk)
     assert int(dut.rr_ch_wr_en.value) == 0 and int(dut.rr_buf_rd_en.value) == 0
+    assert int(dut.rr_buf_rd_a_en.value) == 0
     dut.rst_n.value = 1
     bench.sent.clear()
     bench.reading.clear()
@@ -246,14 +258,51 @@ async def tail_after_last_beat(dut):
         tail = bench.prep_cycle[job.seq] - bench.loaded_cycle[job.seq]
         dut._log.info(f"E {job.e_size} N {job.n_size} mode {job.mode} ilv {int(job.ilv)}: "
                       f"prepared {tail} cycles after the last beat")
-        documented = TAIL_CYCLES.get((job.e_size, job.ilv, job.mode))
+        documented = (TAIL_CYCLES_WIDE if bench.wide else TAIL_CYCLES).get((job.e_size, job.ilv, job.mode))
         if documented is not None and tail != documented:
             errors.append(f"E {job.e_size} mode {job.mode} ilv {int(job.ilv)}: prepared {tail} cycles after "
                           f"the last beat, the microarchitecture gives {documented}")
     assert not errors, "\n".join(errors)
 
 
-def test_rate_recovery():
+@cocotb.test()
+async def wide_gather(dut):
+    """Interleaved jobs at N = 512 and 1,024 up to E = 8,192 switch to sixteen columns a cycle once loaded,
+    also in mid-row and with the first copies ending inside a sixteen-column group. N = 256 and jobs
+    without the interleaver keep eight lanes, and so does every job without GATHER_WIDE."""
+    bench = await start(dut, 10, ready_rate=0.9, release_delay=(0, 8), load_rate=0.8)
+    cases = [(1100, 10), (1500, 10), (2047, 10), (3000, 10), (5000, 10), (7801, 10), (8192, 10),
+             (600, 9), (1000, 9), (2600, 9), (4100, 9), (8192, 9), (700, 10), (400, 9), (1000, 10),
+             (8192, 8), (6000, 8), (3000, 8)]
+    jobs = [ilv_job(bench, seq, e_size, n_log) for seq, (e_size, n_log) in enumerate(cases)]
+    # the same LLRs without the interleaver, and a loaded job that gathers wide from its first row
+    jobs.append(Job(len(jobs), 10, 8192, fields.RM_REPEAT, 0, bench.buffer))
+    for job in jobs:
+        bench.queue(job)
+    await bench.run(300_000)
+    bench.load_rate = None
+    bench.loaded = (1 << 14) - 1
+    dut.fe_rr_llr_loaded.value = bench.loaded
+    bench.accepted.clear()
+    loaded = ilv_job(bench, len(jobs), 4000, 10)
+    bench.queue(loaded)
+    await bench.run(50_000)
+    jobs.append(loaded)
+
+    covered = set()
+    for job in jobs:
+        dut._log.info(f"E {job.e_size} N {job.n_size} ilv {int(job.ilv)} mode {job.mode}: {job.wide_cycles} wide "
+                      f"cycles, {job.port_a_reads} with port A reads, {sorted(job.covered)}")
+        covered |= job.covered
+        wide = bench.wide and job.ilv and job.n_size >= WIDE_N_MIN
+        assert (job.port_a_reads > 0) == wide, f"E {job.e_size} N {job.n_size}: port A reads {job.port_a_reads}"
+    assert loaded.wide_cycles == (loaded.gather_cycles if bench.wide else 0)
+    if bench.wide:
+        assert covered == {"mid_row", "cut"}, f"wide cases met: {sorted(covered)}"
+
+
+@pytest.mark.parametrize("gather_wide", [0, 1])
+def test_rate_recovery(gather_wide):
     import build
 
     sources = [
@@ -266,12 +315,12 @@ def test_rate_recovery():
         ROOT / "rtl" / "chk" / "lmt_fifo_chk.sv",
         ROOT / "rtl" / "chk" / "lmt_rate_recovery_chk.sv",
     ]
-    build_dir = ROOT / "build" / "unit_rate_recovery"
+    build_dir = ROOT / "build" / f"unit_rate_recovery_{gather_wide}"
     build_dir.mkdir(parents=True, exist_ok=True)
     runner = build.build_unit(
         "lmt_rate_recovery",
         sources,
-        parameters={"N_MAX": N_MAX},
+        parameters={"N_MAX": N_MAX, "GATHER_WIDE": gather_wide},
         build_args=build.UNIT_ARGS + ["-O2", str(build.WAIVERS)],
         timescale=("1ns", "1ps"),
     )

@@ -11,7 +11,8 @@ module lmt_core
   parameter int N_MAX = 1024,
   parameter bit IHP_MACRO = 1'b0,
   parameter bit SPECIAL_LEAVES = 1'b1,
-  parameter bit CRC_ILV = 1'b0
+  parameter bit CRC_ILV = 1'b0,
+  parameter bit GATHER_WIDE = 1'b0
 ) (
   input logic clk,
   input logic rst_n,
@@ -28,6 +29,11 @@ module lmt_core
   output logic [BUF_BANKS-1:0] core_buf_rd_en,
   output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_addr,
   input logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_llr,
+
+  // second LLR buffer read through port A, wide gather only
+  output logic [BUF_BANKS-1:0] core_buf_rd_a_en,
+  output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_a_addr,
+  input logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_a_llr,
 
   // LLR span of a job still to be read, and read completely
   output logic core_fe_llr_req,
@@ -46,6 +52,7 @@ module lmt_core
 );
 
   localparam int CHUNK_W = POS_W - 4;
+  localparam int CH_WR_LANES = GATHER_WIDE ? WIDE_LANES : LANES;
 
   // preparation
   logic ctor_rr_prep_valid;
@@ -80,11 +87,11 @@ module lmt_core
   logic rw_cols_release;
 
   // channel memory
-  logic [LANES-1:0] rr_ch_wr_en;
+  logic [CH_WR_LANES-1:0] rr_ch_wr_en;
   logic rr_ch_wr_half;
   logic rr_ch_wr_acc;
-  logic [LANES-1:0][POS_W-1:0] rr_ch_wr_addr;
-  logic signed [LANES-1:0][LLR_W-1:0] rr_ch_wr_llr;
+  logic [CH_WR_LANES-1:0][POS_W-1:0] rr_ch_wr_addr;
+  logic signed [CH_WR_LANES-1:0][LLR_W-1:0] rr_ch_wr_llr;
   logic rr_seq_prep_valid;
   logic seq_rr_prep_ready;
   lmt_prep_t rr_seq_prep;
@@ -233,7 +240,8 @@ module lmt_core
   end
 
   lmt_rate_recovery #(
-    .N_MAX(N_MAX)
+    .N_MAX(N_MAX),
+    .GATHER_WIDE(GATHER_WIDE)
   ) u_rate_recovery (
     .clk(clk),
     .rst_n(rst_n),
@@ -244,6 +252,9 @@ module lmt_core
     .rr_buf_rd_en(core_buf_rd_en),
     .rr_buf_rd_addr(core_buf_rd_addr),
     .buf_rr_rd_llr(buf_core_rd_llr),
+    .rr_buf_rd_a_en(core_buf_rd_a_en),
+    .rr_buf_rd_a_addr(core_buf_rd_a_addr),
+    .buf_rr_rd_a_llr(buf_core_rd_a_llr),
     .rr_ch_wr_en(rr_ch_wr_en),
     .rr_ch_wr_half(rr_ch_wr_half),
     .rr_ch_wr_acc(rr_ch_wr_acc),
@@ -317,7 +328,8 @@ module lmt_core
 
   lmt_llr_mem #(
     .N_MAX(N_MAX),
-    .IHP_MACRO(IHP_MACRO)
+    .IHP_MACRO(IHP_MACRO),
+    .CH_WR_LANES(CH_WR_LANES)
   ) u_llr_mem (
     .clk(clk),
     .rst_n(rst_n),

@@ -104,6 +104,11 @@ module lmt_dl
   logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] port_buf_rd_addr;
   logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_llr;
 
+  // port A reads, unused by the downlink
+  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_rd_a_llr;
+  logic [CORES-1:0][BUF_BANKS-1:0] core_buf_rd_a_en;
+  logic [CORES-1:0][BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_a_addr;
+
   // per core
   logic [CORES-1:0] disp_core_job_valid;
   logic [CORES-1:0] core_disp_job_ready;
@@ -213,7 +218,8 @@ module lmt_dl
 
   lmt_llr_buffer #(
     .DEPTH(BUF_DEPTH_DL),
-    .IHP_MACRO(IHP_MACRO)
+    .IHP_MACRO(IHP_MACRO),
+    .READ_A(1'b0)
   ) u_llr_buffer (
     .clk(clk),
     .wr_en(ing_buf_wr_en),
@@ -221,7 +227,10 @@ module lmt_dl
     .wr_llr(ing_buf_wr_llr),
     .rd_en(port_buf_rd_en),
     .rd_addr(port_buf_rd_addr),
-    .rd_llr(buf_core_rd_llr)
+    .rd_llr(buf_core_rd_llr),
+    .rd_a_en('0),
+    .rd_a_addr('0),
+    .rd_a_llr(buf_rd_a_llr)
   );
 
   lmt_search_ctrl u_search_ctrl (
@@ -324,7 +333,8 @@ module lmt_dl
     lmt_core #(
       .N_MAX(512),
       .IHP_MACRO(IHP_MACRO),
-      .CRC_ILV(1'b1)
+      .CRC_ILV(1'b1),
+      .GATHER_WIDE(1'b0)
     ) u_core (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -335,6 +345,9 @@ module lmt_dl
       .core_buf_rd_en(core_port_rd_en[core]),
       .core_buf_rd_addr(core_port_rd_addr[core]),
       .buf_core_rd_llr(buf_core_rd_llr),
+      .core_buf_rd_a_en(core_buf_rd_a_en[core]),
+      .core_buf_rd_a_addr(core_buf_rd_a_addr[core]),
+      .buf_core_rd_a_llr('0),
       .core_fe_llr_req(core_port_req[core]),
       .core_fe_llr_req_id(core_port_req_id[core]),
       .core_fe_llr_done(core_llr_done[core]),
@@ -350,5 +363,8 @@ module lmt_dl
 
   logic unused_llr_done_id;
   assign unused_llr_done_id = ^core_llr_done_id;
+
+  logic unused_rd_a;
+  assign unused_rd_a = ^{buf_rd_a_llr, core_buf_rd_a_en, core_buf_rd_a_addr};
 
 endmodule

@@ -98,6 +98,9 @@ module lmt_ul
   logic [BUF_BANKS-1:0] core_buf_rd_en;
   logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_addr;
   logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_llr;
+  logic [BUF_BANKS-1:0] core_buf_rd_a_en;
+  logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_a_addr;
+  logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_a_llr;
 
   logic fe_core_job_valid;
   logic core_fe_job_ready;
@@ -226,7 +229,8 @@ module lmt_ul
 
   lmt_llr_buffer #(
     .DEPTH(BUF_DEPTH_UL),
-    .IHP_MACRO(IHP_MACRO)
+    .IHP_MACRO(IHP_MACRO),
+    .READ_A(1'b1)
   ) u_llr_buffer (
     .clk(clk),
     .wr_en(fe_buf_wr_en),
@@ -234,13 +238,17 @@ module lmt_ul
     .wr_llr(fe_buf_wr_llr),
     .rd_en(core_buf_rd_en),
     .rd_addr(core_buf_rd_addr),
-    .rd_llr(buf_core_rd_llr)
+    .rd_llr(buf_core_rd_llr),
+    .rd_a_en(core_buf_rd_a_en),
+    .rd_a_addr(core_buf_rd_a_addr),
+    .rd_a_llr(buf_core_rd_a_llr)
   );
 
   lmt_core #(
     .N_MAX(1024),
     .IHP_MACRO(IHP_MACRO),
-    .CRC_ILV(1'b0)
+    .CRC_ILV(1'b0),
+    .GATHER_WIDE(1'b1)
   ) u_core (
     .clk(clk),
     .rst_n(rst_sync_n),
@@ -251,6 +259,9 @@ module lmt_ul
     .core_buf_rd_en(core_buf_rd_en),
     .core_buf_rd_addr(core_buf_rd_addr),
     .buf_core_rd_llr(buf_core_rd_llr),
+    .core_buf_rd_a_en(core_buf_rd_a_en),
+    .core_buf_rd_a_addr(core_buf_rd_a_addr),
+    .buf_core_rd_a_llr(buf_core_rd_a_llr),
     .core_fe_llr_req(core_fe_llr_req),
     .core_fe_llr_req_id(core_fe_llr_req_id),
     .core_fe_llr_done(core_fe_llr_done),

@@ -90,7 +90,8 @@ bind lmt_core lmt_core_chk u_lmt_core_chk (
   .seq_dp_ch_half(seq_dp_prep.ch_half),
   .seq_rr_ch_release(seq_rr_ch_release),
   .seq_rr_ch_release_half(seq_rr_ch_release_half),
-  .rr_ch_wr_en(rr_ch_wr_en),
+  // a wide gather writes lanes 8 to 15 only together with lanes 0 to 7
+  .rr_ch_wr_en(rr_ch_wr_en[LANES-1:0]),
   .rr_ch_wr_half(rr_ch_wr_half),
   .seq_dp_attempt(seq_dp_attempt),
   .crc_rw_final_valid(crc_rw_final_valid),

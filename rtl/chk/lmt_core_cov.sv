@@ -383,7 +383,8 @@ bind lmt_core lmt_core_cov u_core_cov (
   .final_status(crc_rw_final.status),
   .core_fe_res_valid(core_fe_res_valid),
   .fe_core_res_ready(fe_core_res_ready),
-  .rr_ch_wr_en(rr_ch_wr_en),
+  // a wide gather writes lanes 8 to 15 only together with lanes 0 to 7
+  .rr_ch_wr_en(rr_ch_wr_en[LANES-1:0]),
   .core_buf_rd_en(core_buf_rd_en),
   .seq_run_state(u_tree_seq.run_state_q),
   .pm_running(u_pm_unit.running_q),

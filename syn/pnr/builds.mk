@@ -148,7 +148,7 @@ axi_mgr_BUDGET_FROM = lmt_ul
 PNR_BUILDS += llr_buffer_ul
 llr_buffer_ul_TOP = lmt_llr_buffer
 llr_buffer_ul_FLIST = rtl/lmt_ul.f
-llr_buffer_ul_PARAMS = DEPTH 1152 IHP_MACRO 1
+llr_buffer_ul_PARAMS = DEPTH 1152 IHP_MACRO 1 READ_A 1
 llr_buffer_ul_LAYOUT = PNR_CORE_SIDE=2300 PNR_MAX_BUFFER_PERCENT=100
 llr_buffer_ul_BUDGET_FROM = lmt_ul
 
@@ -227,7 +227,7 @@ tree_seq_BUDGET_FROM = lmt_ul
 PNR_BUILDS += rate_recovery
 rate_recovery_TOP = lmt_rate_recovery
 rate_recovery_FLIST = rtl/lmt_core.f
-rate_recovery_PARAMS = N_MAX 1024
+rate_recovery_PARAMS = N_MAX 1024 GATHER_WIDE 1
 rate_recovery_LAYOUT = PNR_UTILIZATION=40
 rate_recovery_BUDGET_FROM = lmt_ul
 

@@ -64,7 +64,8 @@ Units
    * - LLR buffer
      - ``lmt_llr_buffer``
      - Eight two-port banks. LLR p of a job sits in bank p mod 8, or in the
-       triangle layout of the coded-bit interleaver (ul, ilv = 1)
+       triangle layout of the coded-bit interleaver (ul, ilv = 1). In lmt_ul
+       rate recovery also reads through the write port once the job is loaded
    * - Blind search (dl)
      - ``lmt_search_ctrl``, ``lmt_search_cand``, ``lmt_search_order``,
        ``lmt_search_issue``, ``lmt_search_rec``, ``lmt_search_dup``
@@ -685,14 +686,31 @@ sequence e from its end to its start, which is the combining order of the
 decoding rules. A group of columns is also cut where the last N LLRs of a
 repetition end, so that a group either writes or accumulates.
 
-The gather does not keep up at the end of a job. The second half of the columns
-holds only a quarter of the LLRs, so the rows 0 to T/2 complete within the last
-T²/64 cycles of the fetch, and gathering them takes about 3T²/64 cycles. Rate
-recovery therefore ends about T²/32 cycles after the last beat, not with the
-last row alone as the plan had it. The case ``tail_after_last_beat`` of the rate
-recovery unit testbench (``make test-unit``) measures 82 cycles at E = 1,060
-(T = 46), 121 at E = 1,600 (T = 57) and 550 at E = 8,192, against 4 cycles
-without the interleaver.
+Eight columns a cycle do not keep up at the end of a job. The second half of
+the columns holds only a quarter of the LLRs, so the rows 0 to T/2 complete
+within the last T²/64 cycles of the fetch, and gathering them takes about
+3T²/64 cycles. At E = 8,192 that would leave about 500 cycles of gathering after
+the last beat. So once the loaded count covers the whole job, and N is 512 or
+more, lmt_ul gathers sixteen columns a cycle in the same order. Lane l reads
+column c - l, and lanes l and l + 8 fall into the same bank, so lanes 0 to 7
+read the banks' read ports and lanes 8 to 15 their write ports. The fetch
+writes the buffer only for the job that owns it, and it raises the loaded count
+to the job's end only after its last write (or, after a read error, once its
+write stages are empty), so from then until rate recovery releases the buffer
+nothing else uses the write ports. Sixteen consecutive indices fall into at most
+two sub-blocks of N/32 ≥ 16 positions, so the channel memory still takes at
+most two rows a cycle. At N = 256 a sub-block is eight positions long and
+sixteen lanes could touch three rows, so smaller codes keep eight lanes, and so
+does lmt_dl, whose jobs have no interleaver (``GATHER_WIDE``).
+
+The case ``tail_after_last_beat`` of the rate recovery unit testbench
+(``make test-unit``) measures 47 cycles after the last beat at E = 1,060
+(T = 46), 67 at E = 1,600 (T = 57) and 284 at E = 8,192 with the wide gather,
+against 82, 121 and 550 with eight lanes throughout, and 4 cycles without the
+interleaver. Its loads come eight a cycle. With the fetch's pace the cycle model
+dv/unit/rate_recovery/gather_schedule.py (``--tails --load fetch``) gives 257
+cycles at E = 8,192 and at most 260 at E = 8,190 and 8,191, whose last beats
+take fewer cycles.
 
 Uplink write-back
 ~~~~~~~~~~~~~~~~~
@@ -747,8 +765,8 @@ test_ul_perf[perf_target] (``make perf``) and the unit testbenches
        ``tail_after_last_beat``)
    * - Rate recovery after the last beat, ilv = 1
      - 10
-     - 82 (121 at E = 1,600, 550 at E = 8,192) in the unit testbench. At
-       the top, ilv = 1 adds 101, 101 and 66 cycles to the three target jobs
+     - 47 (67 at E = 1,600, 284 at E = 8,192) in the unit testbench. At
+       the top, ilv = 1 adds 57, 57 and 38 cycles to the three target jobs
        at L = 8 (test_ul_perf[perf_target_l8] against [perf_target_ilv])
    * - Decode, including the wait for the schedule
      - 1,150
@@ -763,7 +781,7 @@ test_ul_perf[perf_target] (``make perf``) and the unit testbenches
        between these lines
    * - Total
      - about 1,280 (ilv = 0)
-     - 1,400. The other target jobs take 1,270 (K = 370, E = 1,600) and 811
+     - 1,400. The other target jobs take 1,270 (K = 370, E = 1,600) and 767
        (K = 120, E = 1,600, ilv = 1), and at L = 1 the three jobs with
        ilv = 0 take 360, 662 and 744 (test_ul_perf[perf_target_l1])
 
@@ -774,24 +792,14 @@ N = 1,024 the same testbench prepares the job 44 cycles after the last beat
 when punctured and 45 when shortened. The three target codes are repetitions.
 
 The review of the list and special-leaf work counted the pipeline cycles that
-this estimate leaves out and found about 1,690 cycles at (512, 1,060). With the
-interleaver the row gather adds about 70 cycles more. The measured 1,400 cycles
-stay below that count.
+this estimate leaves out and found about 1,690 cycles at (512, 1,060). The
+measured 1,400 cycles stay below that count.
 
-The budget does not hold at the largest E with the interleaver. At E = 8,192
-(T = 128) the row gather ends 503 cycles after the last beat at the top (550 in
-the rate recovery testbench, whose loads come eight a cycle), and a job whose
-decode takes 1,200 cycles then needs 1,770 cycles at K = 370 and 1,780 at
-K = 361, the slowest decode of K = 65 to 370 at that E
-(test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k]).
-The target needs the gather to end within about 323 cycles of the last beat.
-A schedule that keeps the combining order must take the copies of each position
-in descending t, one read per buffer bank and one channel memory write of at
-most two rows a cycle. The cycle model dv/unit/rate_recovery/gather_schedule.py
-finds schedules over today's banks that would meet it, a list schedule that
-tracks every loaded LLR and issues any whose copy N further on is done, but each
-is a new scheduler, and gathering 16 columns a cycle from two macros behind each
-bank needs 32 buffer macros instead of 24. None of them is built.
+The largest E with the interleaver has the longest gather. At E = 8,192 the
+wide gather ends about 260 cycles after the last beat, and the slowest decode of
+K = 65 to 370 at that E (K = 361, 1,215 decode cycles) finishes its record in
+1,540 cycles, K = 370 in 1,530 (test_ul_perf[perf_ilv_largest_e_slowest_k] and
+[perf_ilv_largest_e_k370]).
 
 Interfaces between units
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -846,7 +854,7 @@ position.
      - Root steps of the decoder, or the combining read of a write to that half
    * - Row write
      - Up to two rows of one half, with an enable per LLR
-     - Rate recovery, eight LLRs a cycle
+     - Rate recovery, eight LLRs a cycle, sixteen in lmt_ul's wide gather
 
 The decoder reads the half of the job it decodes, and rate recovery writes the
 other one, because a half is rewritten only when its user count is zero. Each
@@ -871,7 +879,9 @@ saturation to the stored value. For N of 256 or more, eight consecutive
 circular-buffer indices map to at most two runs of positions, one per sub-block,
 and a sub-block never crosses a row. A smaller code has at most two rows. So the
 eight lanes of a cycle touch at most two rows. The fill walk, the repetition
-walk and the row gather of the coded-bit interleaver keep this too.
+walk and the row gather of the coded-bit interleaver keep this too, and so do
+the sixteen lanes of lmt_ul's wide gather, which runs only at N of 512 or more
+(``WR_LANES``).
 A write passes two stages:
 
 1. Packing. The first enabled lane names the first row, and the first lane in
@@ -890,8 +900,9 @@ write, so the token reaches the sequencer once the LLRs are visible.
 The combining read sits in the same stage as the write of the row, so a write
 in the next cycle already reads the stored value, and no write is ever in flight
 behind a read. There is no forwarding path and none is needed. Rate recovery
-also brings a position back only N/8 cycles later, four at least, and the
-checker asserts that spacing, which a deeper pipeline would rely on.
+also brings a position back only N/8 cycles later, or N/16 in the wide gather,
+four at least, and the checker asserts four, which a deeper pipeline would rely
+on.
 
 No column of a row ever needs the data of another column, so the memory is cut
 by columns. ``lmt_ch_pack`` holds the packing stage and the registers between
@@ -1072,6 +1083,10 @@ The RAM wrappers hold a behavioral model in simulation. For the IHP SG13G2
 build a wrapper maps an array to the PDK's SRAM macros. The two-port macros have
 no collision logic, so no unit may read an address in the cycle it is written.
 The checkers bound to both tops assert this for every LLR buffer bank.
+lmt_ram_2p writes through port A and reads through port B. With ``A_READ`` set
+it can also read through port A in a cycle without a write, which only
+lmt_ul's LLR buffer uses, and its checker asserts that no bank is written and
+read through port A in the same cycle.
 
 Area by unit
 ~~~~~~~~~~~~

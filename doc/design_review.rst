@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show, and each fault was fixed in the plan before the RTL was written. A budget review of the list, special-leaf and uplink-intake work recomputed both cycle targets at L = 8 from the model's frozen sets and found the rows on the margin at (512, 1,060), on preparation behind a short fetch and on the combining order of gathered rows. Four rows come from a review of the storage revision for synthesis, in which the channel memory became its own module of 64-LLR rows and survivor selection became an odd-even merge network. The next four come from a review of the storage area revision, which put the path LLRs and the downlink result queue into SRAM macros, gave the uplink CRC unit a running column instead of a table and left the downlink one column table sized by K. Five come from a review of the two-core revision of lmt_dl, which worked the router, the route FIFO, the result merge and the shared read port of the LLR buffer through the blind search. The review of the bit-flip retry revision has its own section below. Four rows were not found by a review but later, during the work: the dropped packet that blocks the stream, the shared tables released too early, the puncturing frozen prefix and the row gather behind the fetch. They are kept in the same form. The last column names the test or run that covers each row, by its pytest node or make target, or says what is missing. Every pytest node and unit test named here runs in make test and so in CI, where make formal runs as well. make synth and make pnr run outside CI.
+The architecture was reviewed before any design work by reviewers who had only the requirements and the plan. They worked concrete cases through it and reported the faults they could show, and each fault was fixed in the plan before the RTL was written. A budget review of the list, special-leaf and uplink-intake work recomputed both cycle targets at L = 8 from the model's frozen sets and found the rows on the margin at (512, 1,060), on preparation behind a short fetch and on the combining order of gathered rows. Four rows come from a review of the storage revision for synthesis, in which the channel memory became its own module of 64-LLR rows and survivor selection became an odd-even merge network. The next four come from a review of the storage area revision, which put the path LLRs and the downlink result queue into SRAM macros, gave the uplink CRC unit a running column instead of a table and left the downlink one column table sized by K. Five come from a review of the two-core revision of lmt_dl, which worked the router, the route FIFO, the result merge and the shared read port of the LLR buffer through the blind search. The reviews of the bit-flip retry revision and of the wide gather revision have their own sections below. Four rows were not found by a review but later, during the work: the dropped packet that blocks the stream, the shared tables released too early, the puncturing frozen prefix and the row gather behind the fetch. They are kept in the same form. The last column names the test or run that covers each row, by its pytest node or make target, or says what is missing. Every pytest node and unit test named here runs in make test and so in CI, where make formal runs as well. make synth and make pnr run outside CI.
 
 .. list-table::
    :header-rows: 1
@@ -130,8 +130,8 @@ The architecture was reviewed before any design work by reviewers who had only t
    * - Row gather behind the fetch
      - The plan expected only the last triangle row, about 10 cycles, after the last beat. The second half of the columns holds a quarter of the LLRs but completes rows 0 to T/2, which hold three eighths, so the gather ends about T²/32 cycles after the last beat: 82 cycles at E = 1,060, 121 at E = 1,600, 550 at E = 8,192.
      - serious
-     - None yet, and the README lists it as a known issue. The gather reads eight LLRs a cycle, as many as the channel memory takes, so the tail shrinks only if parts of rows are gathered before the rows are complete, where the combining order allows it.
-     - The rate recovery unit test tail_after_last_beat checks the figures. test_ul_perf[perf_target] includes them in the (K = 120, E = 1,600, ilv = 1) figure.
+     - Once the job is loaded and N is at least 512, lmt_ul gathers sixteen columns a cycle in the same order, through both ports of each buffer bank (review of the wide gather revision, below). The tail still grows with T², to about 260 cycles at E = 8,192, and the README lists it.
+     - The rate recovery unit test tail_after_last_beat checks the figures (47, 67 and 284 cycles at E = 1,060, 1,600 and 8,192). test_ul_perf[perf_target] includes them in the (K = 120, E = 1,600, ilv = 1) figure, and test_ul_perf[perf_ilv_largest_e_slowest_k] holds the largest E to the target.
    * - Split pairing at the run-time list size
      - The merge network is built for eight children a list. At L = 4, pairing kept[i] with alt[7-i] for the survivor set meets an invalid child in every pair, because both lists hold children only at positions 0 to 3. All eight valid children are then marked as survivors of a four-path list.
      - serious
@@ -232,3 +232,38 @@ One reviewer worked cases through the retry design and where it meets list manag
      - minor
      - kept[L] and alt[L] count as invalid.
      - The ordinary top-level jobs, where a = L is the usual case at high SNR, bit-exact under the trace monitor, which checks the candidate list of every job with flips > 0.
+
+Review of the wide gather revision
+----------------------------------
+
+The uplink missed its 1,600-cycle target at E = 8,192 with the coded-bit interleaver, because the row gather ended about 500 cycles after the last LLR beat. The revision keeps the gather's order and, once every LLR of the job is in the buffer and N is at least 512, reads sixteen columns of a row a cycle through both ports of each buffer bank and writes them through a sixteen-lane channel memory port (Lumut-SCL microarchitecture, LLR buffer and rate recovery). One reviewer had the requirements, the plan and the microarchitecture, and checked a sixteen-lane version of the cycle model at every legal repetition, puncture and shorten pair with N ≥ 512 (16,382 cases) for distinct banks on each port, distinct positions, at most two channel memory rows, one kind of write per group and descending t. Those held, and so did the wide tail against today's at every pair, rows that straddle the switch, N = 256, back-to-back jobs and a reset in mid-job. The findings below were settled in the plan before the RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 8 30 18
+
+   * - Finding
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Port A written after a read error
+     - E = 8,192, ilv = 1, the last burst returns SLVERR and its last beat puts four LLRs in one bank. If the loaded count went to all ones at the error while the fetch still wrote that beat, the wide gather would read port A of a bank that is being written.
+     - moderate
+     - None needed. The fetch raises the all-ones count only when no read is outstanding and both of its write stages are empty (write_idle), so no write of the job follows it. The LLR buffer's checker asserts that no bank is written and read through port A in the same cycle.
+     - test_ul_jobs[ilv_read_error_last_beat] and [ilv_read_error_mid_span] pass with the LLR buffer checker bound, and the rate recovery unit testbench's buffer model refuses a port-A read in any cycle in which the fetch may still write.
+   * - Memory enable of port A
+     - IHP_MACRO = 1, the first wide group. A read that raises A_REN and A_ADDR but leaves A_MEN on the write enable reads nothing, and lanes 8 to 15 take an old or unknown A_DOUT. The behavioral array would not show it.
+     - moderate
+     - Each stacked macro's A_MEN follows its write or its port-A read, and the macro select of the read is registered for A_DOUT, as for port B.
+     - dv/unit/ram_wrappers (``2p_read_a``) on our models of the macros, for every two-port shape and every macro of a stacked 1,152-entry bank. ``make gl-top-lmt_ul`` (outside CI) runs the firmware example (E = 1,600, ilv = 1, N = 1,024) through the macros of the ``make synth`` netlist.
+   * - Revisit spacing of a position
+     - E = 1,600, N = 1,024: a copy at t comes 94 cycles after its copy at t + N, and at E = 8,192, N = 512 only 32 cycles, not the N/8 that the microarchitecture gave.
+     - minor
+     - The microarchitecture gives N/16 in wide groups, still at least 32 at N ≥ 512. The channel memory checker asserts four cycles at least, which holds.
+     - The channel memory checker in every test. The combining needs no spacing beyond one cycle (Channel memory).
+   * - Worst E
+     - The last beat at E = 8,192 takes four cycles, so E = 8,190 and 8,191 end their gather up to 3 cycles later (259 and 260 cycles after the last beat in the cycle model, against 257).
+     - minor
+     - The figures are quoted at the worst E of the cycle model. About 1,543 cycles in all, 57 under the target.
+     - test_ul_perf[perf_ilv_largest_e_slowest_k] and [perf_ilv_largest_e_k370], and test_ul_jobs[ilv_unaligned_first_copy] at E = 7,801, each within 1,600 cycles. The cycle model's ``--tails --load fetch`` gives the gather's end at each E.

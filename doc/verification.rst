@@ -36,9 +36,9 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
    * - dv/unit/code_ctor
      - N, the rate-matching mode and the frozen map through both of its read ports for every N in each mode, near the puncture and shorten boundary (E = N - 1, N, N + 1), K near N, the downlink aggregation levels, punctured codes with the frozen prefix, table reuse and a reset in mid-build. On the downlink each job's column-table request and initial syndrome are checked, and the columns it is granted against nrCRCEncode. test_crc_cols checks lmt_crc_cols alone against the model: columns, check flags, payload indices and the initial syndrome for every K from 36 to 164, same-K grants in the request cycle, a K change held back by three users while the old copy stays readable, and a grant and a release in one cycle. Two schedule builders on the same frozen map, one with special leaves and one with bit leaves, must give the model's leaf_schedule exactly, one leaf a cycle after the first, for every case of the sweep, which covers every leaf class and both root leaves at N = 32 (K = 31 and 32).
    * - dv/unit/rate_recovery
-     - Channel LLRs for puncturing, shortening and repetition up to E = 8,192 at every N, saturation of repeated LLRs, unaligned buffer bases, shared channel halves and a reset in mid-job. With ilv = 1, jobs at E = 8,192, 7,801, small and random E against the 38.212 section 5.4.1.3 layout (no bank address of 1,152 or more), the combining order (six copies of which the last is -31 give 124 with the interleaver and 96 without) and a reset in mid-gather. Reads that follow the loaded count in every mode, and the cycles from the last beat to the prepared job for the uplink target codes, checked against the figures of the microarchitecture (``tail_after_last_beat``).
+     - Channel LLRs for puncturing, shortening and repetition up to E = 8,192 at every N, saturation of repeated LLRs, unaligned buffer bases, shared channel halves and a reset in mid-job. With ilv = 1, jobs at E = 8,192, 7,801, small and random E against the 38.212 section 5.4.1.3 layout (no bank address of 1,152 or more), the combining order (six copies of which the last is -31 give 124 with the interleaver and 96 without) and a reset in mid-gather. Reads that follow the loaded count in every mode, and the cycles from the last beat to the prepared job for the uplink target codes, checked against the figures of the microarchitecture (``tail_after_last_beat``). The bench is built twice, as lmt_ul builds the unit (``GATHER_WIDE = 1``) and as lmt_dl does. In the first, ``wide_gather`` runs ilv = 1 jobs at N = 512 and 1,024 up to E = 8,192 and at N = 256 with sixteen-lane writes and reads through both ports of the modelled buffer, which refuses a port-A read in any cycle in which the fetch may still write. The case requires a wide start in the middle of a row and a cut of the last N LLRs inside a group of sixteen columns.
    * - dv/unit/ch_mem
-     - lmt_rate_recovery writing lmt_ch_mem, with the LLR buffer modeled in Python as in dv/unit/rate_recovery. Every half is read back through the decoder port in the cycle its job is handed over, all rows probed within that cycle, and again when it is released, against the model's recovered channel LLRs. The cases are every N in each mode, puncturing walks that start at an unaligned index, repetition at N = 32 up to E = 8,192, the repetition walk wrapping at N inside a group of eight, ilv = 1 jobs, random jobs with shared halves, and decoder reads of random rows of a held half in every cycle while combining writes the other half. It is built at N_MAX = 1024, and at N_MAX = 64 (one row a half) for the cases whose codes fit. The checkers of both units are bound in.
+     - lmt_rate_recovery writing lmt_ch_mem, with the LLR buffer modeled in Python as in dv/unit/rate_recovery. Every half is read back through the decoder port in the cycle its job is handed over, all rows probed within that cycle, and again when it is released, against the model's recovered channel LLRs. The cases are every N in each mode, puncturing walks that start at an unaligned index, repetition at N = 32 up to E = 8,192, the repetition walk wrapping at N inside a group of eight, ilv = 1 jobs, random jobs with shared halves, and decoder reads of random rows of a held half in every cycle while combining writes the other half. It is built at N_MAX = 1024, and at N_MAX = 64 (one row a half) for the cases whose codes fit. The checkers of both units are bound in. test_ch_mem_lanes drives lmt_ch_mem alone at eight and sixteen write lanes (N_MAX = 1024 and 64): writes across two rows with the lanes in random order, combining writes that reach both saturation limits, every split of all lanes between the two rows, reads two cycles after a write, lanes in the sub-block order of the gather, and random traffic beside decoder reads of the other half.
    * - dv/unit/crc_result
      - The CRC unit and the result writer together: syndromes, failed marks, early termination, the final choice and PM gap at L = 1 on real codes and at L = 1, 2, 4 and 8 on synthetic decisions of leaves with up to 32 information bits, whose paths move between the slots in use at that list size. The traceback runs through random parent maps, and through the forking leaves of real special-leaf schedules, where the time from the end of decode to the last beat is also measured. It is built once per variant, without the interleaved CRC at N_MAX = 1,024 (N = 32 to 1,024) and with it at N_MAX = 512 (N = 128 to 512). The testbench plays code construction and the column table: frozen-map words from the information set of each job, with noise in the upper half of the word at N = 32, and on the downlink the payload index of each rank from the model's CRC interleaver, with noise past K. A released frozen-map half or column table reads as noise, and a table for another K is granted only after every job has released the old one.
    * - dv/unit/crc_column
@@ -58,7 +58,7 @@ Unit testbenches are kept for the units that are hardest to reach from the top l
    * - dv/unit/dl_frontend, dv/unit/ul_frontend
      - Bring-up of each front end around a stand-in core: registers, error paths and resets. On the downlink also the duplicate table, the LLR reuse rule of every job token and a summary that waits for room in the result queue, and on the uplink the ring walk, halts and restart, the triangle layout of ilv = 1 and the last-beat mask.
    * - dv/unit/ram_wrappers
-     - The behavioral and the SG13G2 macro paths of the RAM wrappers against each other on random traffic, using the project's own models of the macros. A list of array shapes, with and without ``MACRO_ALWAYS``, is linted with Verilator and slang in both forms, and the macros each shape maps to are compared with the expected ones.
+     - The behavioral and the SG13G2 macro paths of the RAM wrappers against each other on random traffic, using the project's own models of the macros. A list of array shapes, with and without ``MACRO_ALWAYS``, is linted with Verilator and slang in both forms, and the macros each shape maps to are compared with the expected ones. ``2p_read_a`` repeats the random traffic with the port-A read (``A_READ = 1``) on every two-port shape, including the three stacked macros of a 1,152-entry uplink bank, and requires reads of every macro of a stacked bank, a write to the address that rd_a_data holds, and both ports reading in one cycle. Without ``A_READ`` rd_a_data must stay 0.
 
 Core testbench
 --------------
@@ -216,6 +216,10 @@ The monitor reads these signals below each core instance. All but the PM unit's 
      - Jobs of different K back to back at L = 1 and 8 (K = 370 then 120, CRC-6 after CRC-11, K rising and falling, ilv = 0 and 1), each at an SNR where the model passes the CRC. Every job's LLR fetch must start before the record write of the job ahead of it, so each job is validated while the one ahead decodes.
    * - test_ul_jobs[ilv_decode]
      - ilv = 1 at E = 8,192, 7,801, small E and E = 3,000 with six copies a position, against the model.
+   * - test_ul_jobs[ilv_n512_largest_e], [ilv_n256_largest_e], [ilv_unaligned_first_copy]
+     - ilv = 1 at E = 8,192 with N = 512 (K = 64) and N = 256 (K = 32, and K = 25 with CRC-6), and at N = 1,024 with E = 5,000 and 7,801, where the last N LLRs of a repetition start inside a group of sixteen columns (K = 330 and 361). Every record against the model, and every job at N = 1,024 and 512 within 1,600 cycles of its last LLR beat.
+   * - test_ul_jobs[ilv_large_jobs_back_to_back], [ilv_read_error_mid_span], [ilv_read_error_last_beat]
+     - Two large ilv = 1 jobs back to back (E = 8,192 and 6,000), so that the second job's fetch waits for the first job to release the LLR buffer, and an E = 8,192 job whose LLR read gets SLVERR in mid-span or on the span's last beat (whose eight LLRs fall four into one bank) followed by a good job. Records and status words against the specification and the model, and the latency target for a job that finds the core idle.
    * - test_ul_jobs[ilv_combining_order]
      - The combining order of ilv = 1 at E = 8,192 and N = 1,024, eight copies a position, with (K = 361, CRC-11, L = 8). At ten positions six copies of 31 against the codeword and two copies of 31 with it sum to 65 or to 124 against it, depending on which come first. With the six last in t the job decodes in the specified order, and with the six first it fails its CRC. The test requires the model to give the opposite status for each job in ascending order, so the order decides both records.
    * - test_ul_jobs[interleaver_reference]
@@ -461,7 +465,7 @@ Targets
    * - lmt_ul, N = 1024, L = 8, idle core, last LLR beat to result write response, for (K, E) = (120, 1,600, ilv = 1), (370, 1,600) and (512, 1,060) (test_ul_perf[perf_target], which also reports the three jobs back to back)
      - 1,600 cycles each
      - make perf
-   * - lmt_ul, the same at the largest E with the interleaver: E = 8,192, CRC-11, ilv = 1, L = 8, LLRs of magnitude 10 with Gaussian noise of standard deviation 3, one job at a time in a ring of 4 on a memory that answers 2 cycles after each request, at K = 370 (test_ul_perf[perf_ilv_largest_e_k370]) and at K = 361, the slowest decode of K = 65 to 370 at that E (test_ul_perf[perf_ilv_largest_e_slowest_k]). Both are strict expected failures, which a record that differs from the model or a missing figure still fails
+   * - lmt_ul, the same at the largest E with the interleaver: E = 8,192, CRC-11, ilv = 1, L = 8, LLRs of magnitude 10 with Gaussian noise of standard deviation 3, one job at a time in a ring of 4 on a memory that answers 2 cycles after each request, at K = 370 (test_ul_perf[perf_ilv_largest_e_k370]) and at K = 361, the slowest decode of K = 65 to 370 at that E (test_ul_perf[perf_ilv_largest_e_slowest_k]). A record that differs from the model or a missing figure fails as well
      - 1,600 cycles each
      - make perf
    * - Fixed-point model against floating-point CA-SCL at L = 8, BLER 1e-2

@@ -222,8 +222,7 @@ Area and cycles:
 - The channel memory is the largest array outside the macros (1.55 mm² in lmt_dl, 2.70 mm² in lmt_ul, `make synth`), because a root step reads 1,024 bits a cycle, which keeps it in flip-flops.
 - The downlink column table is in registers, 0.75 mm² with its walk (`make synth`), because the CRC unit reads eight columns a cycle.
 - The path LLR banks leave 62 % of the even banks' macro bits and 75 % of lmt_dl's odd banks' empty, because 64 words is the shallowest SG13G2 macro.
-- With ilv = 1, rate recovery ends about T²/32 cycles after the last beat (82, 121 and 550 cycles at E = 1,060, 1,600 and 8,192, `make test-unit`), because a triangle row is gathered only once it is complete.
-- lmt_ul misses the 1,600-cycle target at N = 1,024 and L = 8 with ilv = 1 and large E, because of that tail. At E = 8,192 the job takes 1,770 cycles at K = 370 and 1,780 at K = 361, the slowest decode below the segmentation limit, with decodes of 1,206 and 1,215 cycles (test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k], `make perf`, both strict expected failures). At the top the tail is shorter than the unit testbench's 550, because the fetch writes a beat over as many cycles as it puts LLRs in one bank (1,128 cycles for the 1,024 beats), so the gather falls behind less. The cycle model dv/unit/rate_recovery/gather_schedule.py, which no make target runs, ends today's walk 497 cycles after the loaded count covers the last beat (`--tails --load fetch`), and the count follows that beat by 6 cycles. The gather thus ends 503 cycles after the last beat, the rest of the job takes 1,780 − 1,215 − 503 = 62 cycles, and the target needs the gather to end within 323 cycles of the last beat at K = 361, or 317 on the model's count. The model holds every schedule to one read per LLR buffer bank a cycle, a channel memory write of eight LLRs in at most two rows, and the specified combining order (copies of a position in descending t). On its count no schedule over today's banks ends before 214. A list schedule that each cycle takes any loaded LLRs whose copy N further on is done ends at 271, or at 225 with a write-or-add choice per lane instead of per write, and either would meet the target (271 gives about 1,554 cycles). Chaining aligned blocks of eight LLRs ends at 312, too close to the limit to count on, and today's walk at 16 columns a cycle from two macros behind each bank (32 LLR buffer macros instead of 24) ends at 161. None of these is built. The list schedule tracks every loaded LLR of the job, and both it and the block chain bring a position back in the next cycle, while the rate recovery checker asserts at least N/8 cycles, so each is an architecture change that needs its own review.
+- With ilv = 1, rate recovery gathers a triangle row only once the row is complete, so up to about 260 cycles of gathering remain after the last LLR beat at E = 8,192, even at sixteen columns a cycle (257 in the cycle model dv/unit/rate_recovery/gather_schedule.py, which no make target runs, and 47, 67 and 284 cycles at E = 1,060, 1,600 and 8,192 in the rate recovery unit testbench, whose loads come eight a cycle, `make test-unit`). At N = 256 the gather stays at eight columns a cycle, which ends 497 cycles after the last beat at E = 8,192 in the cycle model, but the target binds only N = 1,024.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles, because the fill positions are written first.
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode.
 - The schedule builder starts only after the information scan, about K/8 cycles later than it could.

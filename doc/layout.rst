@@ -63,8 +63,8 @@ The tops' ``make synth`` keeps the cut and switches the recovery and removal che
      - lmt_axi_mgr, AXI_ADDR_W = 32, AXI_ID_W = 4
      - AXI4 manager of lmt_ul with lmt_ul_fetch, lmt_ul_writeback and the write-back queue
    * - llr_buffer_ul
-     - lmt_llr_buffer, DEPTH = 1152, IHP_MACRO = 1
-     - lmt_ul LLR buffer, 24 two-port 512 x 8 macros
+     - lmt_llr_buffer, DEPTH = 1152, IHP_MACRO = 1, READ_A = 1
+     - lmt_ul LLR buffer, 24 two-port 512 x 8 macros, read through both ports
    * - reset_sync
      - lmt_reset_sync
      - reset synchronizer of both tops
@@ -90,8 +90,8 @@ The tops' ``make synth`` keeps the cut and switches the recovery and removal che
      - lmt_tree_seq, N_MAX = 1024, IHP_MACRO = 1, SPECIAL_LEAVES = 1
      - tree sequencer and schedule builder, leaf schedule in two two-port 1024 x 32 macros
    * - rate_recovery
-     - lmt_rate_recovery, N_MAX = 1024
-     - rate recovery with lmt_ilv_geom
+     - lmt_rate_recovery, N_MAX = 1024, GATHER_WIDE = 1
+     - rate recovery with lmt_ilv_geom and the sixteen-lane gather
    * - pe_array
      - lmt_pe_array
      - PE array (no clock)
@@ -105,10 +105,10 @@ The tops' ``make synth`` keeps the cut and switches the recovery and removal che
      - lmt_leaf_fold
      - capture control, join tree and running totals of the leaf reduction
    * - ch_pack
-     - lmt_ch_pack, N_MAX = 1024
+     - lmt_ch_pack, N_MAX = 1024, WR_LANES = 16
      - packing and read-modify-write control of the channel memory
    * - ch_slice
-     - lmt_ch_slice, N_MAX = 1024
+     - lmt_ch_slice, N_MAX = 1024, WR_LANES = 16
      - eight columns of every row of the channel memory (eight instances)
    * - llr_ctrl
      - lmt_llr_ctrl, N_MAX = 1024, RAM_ADDR_W = 6
@@ -1645,11 +1645,11 @@ psum_slot passes at N_MAX = 512, on the 1,200 µm core set by its 4,750 pins. It
      - 688
      - this revision
    * - ch_pack
-     - 4,505
-     - this revision, with the reset of its two flags
+     - 8,614
+     - this revision, sixteen write lanes (4,505 at eight)
    * - ch_slice
-     - 26,793
-     - this revision
+     - 32,763
+     - this revision, sixteen write lanes (26,793 at eight)
    * - llr_ctrl
      - 15,093
      - this revision

@@ -227,7 +227,7 @@ class Bench:
                 self.errors.append(f"cycle {self.cycle}: job {job.seq} read port A at N = {job.n_size}")
             if requests[0][0] != (1 << BANKS) - 1:
                 self.errors.append(f"cycle {self.cycle}: port A read without all eight port B reads")
-        if job.ilv:
+        if job.ilv and self.wide:
             self.watch_gather(job)
         self.read_request = (job, requests)
 

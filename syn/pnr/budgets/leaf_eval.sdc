@@ -3,16 +3,16 @@
 # Maximum delays are slow-corner figures. The build reads this one file at both corners, so each
 # minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and
 # the later hold requirement at the outputs.
-set_input_delay -max 1.534 -clock clk [get_ports {cls[*]}]
+set_input_delay -max 1.375 -clock clk [get_ports {cls[*]}]
 set_input_delay -min 0.172 -clock clk [get_ports {cls[*]}]
-set_output_delay -max 2.625 -clock clk [get_ports {out[*]}]
+set_output_delay -max 2.162 -clock clk [get_ports {out[*]}]
 set_output_delay -min 0.074 -clock clk [get_ports {out[*]}]
-set_input_delay -max 3.691 -clock clk [get_ports {red[*]}]
+set_input_delay -max 3.822 -clock clk [get_ports {red[*]}]
 set_input_delay -min 0.167 -clock clk [get_ports {red[*]}]
-set_input_delay -max 1.558 -clock clk [get_ports {size_log2[*]}]
+set_input_delay -max 1.395 -clock clk [get_ports {size_log2[*]}]
 set_input_delay -min 0.174 -clock clk [get_ports {size_log2[*]}]
 set_input_delay -max 1.397 -clock clk [get_ports {step}]
 set_input_delay -min 0.228 -clock clk [get_ports {step}]
-set_input_delay -max 3.487 -clock clk [get_ports {word[*]}]
+set_input_delay -max 3.250 -clock clk [get_ports {word[*]}]
 set_input_delay -min 0.272 -clock clk [get_ports {word[*]}]
 # ports without a timed path in lmt_ul, left at the constraints' default: 0

@@ -3,16 +3,16 @@
 # Maximum delays are slow-corner figures. The build reads this one file at both corners, so each
 # minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and
 # the later hold requirement at the outputs.
-set_input_delay -max 5.448 -clock clk [get_ports {addr[*]}]
-set_input_delay -min 0.461 -clock clk [get_ports {addr[*]}]
-set_output_delay -max 5.144 -clock clk [get_ports {rdata[*]}]
+set_input_delay -max 5.411 -clock clk [get_ports {addr[*]}]
+set_input_delay -min 0.418 -clock clk [get_ports {addr[*]}]
+set_output_delay -max 5.068 -clock clk [get_ports {rdata[*]}]
 set_output_delay -min 0.127 -clock clk [get_ports {rdata[*]}]
-set_input_delay -max 4.831 -clock clk [get_ports {req}]
-set_input_delay -min 0.498 -clock clk [get_ports {req}]
-set_input_delay -max 10.058 -clock clk [get_ports {wdata[*]}]
-set_input_delay -min 0.605 -clock clk [get_ports {wdata[*]}]
-set_input_delay -max 4.342 -clock clk [get_ports {we}]
-set_input_delay -min 0.526 -clock clk [get_ports {we}]
-set_input_delay -max 4.569 -clock clk [get_ports {wmask[*]}]
-set_input_delay -min 0.406 -clock clk [get_ports {wmask[*]}]
+set_input_delay -max 4.792 -clock clk [get_ports {req}]
+set_input_delay -min 0.426 -clock clk [get_ports {req}]
+set_input_delay -max 10.131 -clock clk [get_ports {wdata[*]}]
+set_input_delay -min 0.589 -clock clk [get_ports {wdata[*]}]
+set_input_delay -max 4.237 -clock clk [get_ports {we}]
+set_input_delay -min 0.579 -clock clk [get_ports {we}]
+set_input_delay -max 4.637 -clock clk [get_ports {wmask[*]}]
+set_input_delay -min 0.461 -clock clk [get_ports {wmask[*]}]
 # ports without a timed path in lmt_ul, left at the constraints' default: 0

@@ -3,16 +3,16 @@
 # Maximum delays are slow-corner figures. The build reads this one file at both corners, so each
 # minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and
 # the later hold requirement at the outputs.
-set_input_delay -max 5.512 -clock clk [get_ports {addr[*]}]
-set_input_delay -min 0.476 -clock clk [get_ports {addr[*]}]
-set_output_delay -max 5.138 -clock clk [get_ports {rdata[*]}]
-set_output_delay -min 0.157 -clock clk [get_ports {rdata[*]}]
-set_input_delay -max 4.872 -clock clk [get_ports {req}]
-set_input_delay -min 0.431 -clock clk [get_ports {req}]
-set_input_delay -max 10.088 -clock clk [get_ports {wdata[*]}]
-set_input_delay -min 0.605 -clock clk [get_ports {wdata[*]}]
-set_input_delay -max 4.303 -clock clk [get_ports {we}]
-set_input_delay -min 0.591 -clock clk [get_ports {we}]
-set_input_delay -max 4.562 -clock clk [get_ports {wmask[*]}]
-set_input_delay -min 0.494 -clock clk [get_ports {wmask[*]}]
+set_input_delay -max 5.509 -clock clk [get_ports {addr[*]}]
+set_input_delay -min 0.418 -clock clk [get_ports {addr[*]}]
+set_output_delay -max 5.099 -clock clk [get_ports {rdata[*]}]
+set_output_delay -min 0.160 -clock clk [get_ports {rdata[*]}]
+set_input_delay -max 4.788 -clock clk [get_ports {req}]
+set_input_delay -min 0.446 -clock clk [get_ports {req}]
+set_input_delay -max 10.127 -clock clk [get_ports {wdata[*]}]
+set_input_delay -min 0.609 -clock clk [get_ports {wdata[*]}]
+set_input_delay -max 4.200 -clock clk [get_ports {we}]
+set_input_delay -min 0.577 -clock clk [get_ports {we}]
+set_input_delay -max 4.616 -clock clk [get_ports {wmask[*]}]
+set_input_delay -min 0.484 -clock clk [get_ports {wmask[*]}]
 # ports without a timed path in lmt_ul, left at the constraints' default: 0

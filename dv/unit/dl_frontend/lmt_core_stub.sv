@@ -6,7 +6,8 @@ module lmt_core
 #(
   parameter int N_MAX = 1024,
   parameter bit IHP_MACRO = 1'b0,
-  parameter bit CRC_ILV = 1'b0
+  parameter bit CRC_ILV = 1'b0,
+  parameter bit GATHER_WIDE = 1'b0
 ) (
   input logic clk,
   input logic rst_n,
@@ -20,6 +21,9 @@ module lmt_core
   output logic [BUF_BANKS-1:0] core_buf_rd_en,
   output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_addr,
   input logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_llr,
+  output logic [BUF_BANKS-1:0] core_buf_rd_a_en,
+  output logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] core_buf_rd_a_addr,
+  input logic [BUF_BANKS-1:0][LLR_CH_W-1:0] buf_core_rd_a_llr,
 
   output logic core_fe_llr_req,
   output logic [JOB_ID_W-1:0] core_fe_llr_req_id,
@@ -160,5 +164,12 @@ module lmt_core
     core_fe_res_hdr.attempt = FLIPS_W'(32'(magnitude) % (32'(job_q.flips) + 32'd1));
     core_fe_res_data = {16'(beat_q), 16'(sum_q), 16'(job_q.e), 16'(first_q)};
   end
+
+  // the stand-in reads through port B only
+  assign core_buf_rd_a_en = '0;
+  assign core_buf_rd_a_addr = '0;
+
+  logic unused_rd_a;
+  assign unused_rd_a = ^{GATHER_WIDE, buf_core_rd_a_llr};
 
 endmodule

@@ -233,7 +233,10 @@ module ul_frontend_tb
       .wr_llr(fe_buf_wr_llr),
       .rd_en(core_buf_rd_en),
       .rd_addr(core_buf_rd_addr),
-      .rd_llr(buf_core_rd_llr)
+      .rd_llr(buf_core_rd_llr),
+      .rd_a_en('0),
+      .rd_a_addr('0),
+      .rd_a_llr()
   );
 
 endmodule

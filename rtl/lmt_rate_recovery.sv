@@ -433,14 +433,17 @@ module lmt_rate_recovery
     end
   end
 
-  // gather counters, starting at the last LLR in the bottom row
+  // Gather counters, starting at the last LLR in the bottom row. A job
+  // without the interleaver has no triangle, and it starts them at zero,
+  // because the upper lanes' enables derive from them and would otherwise stay
+  // unknown in a gate-level simulation.
   always_ff @(posedge clk) begin
     if (job_start) begin
-      gather_row_q   <= geom.row_last;
-      gather_col_q   <= COL_W'(geom.col_last);
+      gather_row_q   <= job_q.job.bit_ilv ? geom.row_last : '0;
+      gather_col_q   <= job_q.job.bit_ilv ? COL_W'(geom.col_last) : '0;
       gather_index_q <= job_q.job.e - 1'b1;
       gather_circ_q  <= POS_W'(job_q.job.e - 1'b1) + (job_puncture ? POS_W'(job_fill_count) : '0);
-      gather_need_q  <= geom.first_need;
+      gather_need_q  <= job_q.job.bit_ilv ? geom.first_need : '0;
     end else if (walk_go && walk_gather_q) begin
       gather_index_q <= gather_index_q - E_W'(gather_count);
       gather_circ_q  <= gather_circ_q - POS_W'(gather_count);

@@ -1199,7 +1199,7 @@ The tables give every unit of both tops before and after the storage revision, w
 
 Code construction with the downlink column table comes to 1.18 mm² in lmt_dl and 0.76 mm² in lmt_ul. The column table is 0.75 mm², of which 6,384 bits of columns and payload indices are registers, because the CRC unit reads eight columns a cycle. The 32 path LLR macros take 1.62 mm² in either top, against 4.2 mm² of registers for lmt_dl's banks before. The totals, 14.0 mm² for lmt_dl and 15.8 mm² for lmt_ul, compare with the 14 to 15 mm² and 16 to 18 mm² the plan expected. lmt_ul comes out lower, because code construction fell from 9.23 to 0.76 mm², more than the 8.1 mm² of tables that the expectation removed.
 
-On this revision, after those splits and the later ones of the channel memory (``lmt_ch_pack``, ``lmt_ch_slice``), the path LLR memory (``lmt_llr_ctrl``, ``lmt_llr_slice``), the column table (``lmt_crc_cols_ctrl``), the PM unit's control (``lmt_pm_ctrl``) and the core's job count (``lmt_core_idle``), ``make synth`` of release 1.0 came to 12.48 mm² for the one-core lmt_dl (732,445 cells, 43,313 flip-flops) and 13.80 mm² for lmt_ul (796,759 cells, 47,074 flip-flops). The path LLR memory with the channel memory fell to 4.32 and 5.49 mm², the channel memory in it being 1.55 and 2.70 mm², and the PM unit to 1.00 and 0.99 mm². The other units stayed within 0.01 mm² of the after column. The wide gather of this revision gives lmt_ul's channel memory sixteen write lanes, and ``make synth`` now gives 14.64 mm² for lmt_ul (865,574 cells, 47,743 flip-flops), with 6.26 mm² for the path LLR memory and the channel memory and 3.46 mm² for the channel memory alone.
+On this revision, after those splits and the later ones of the channel memory (``lmt_ch_pack``, ``lmt_ch_slice``), the path LLR memory (``lmt_llr_ctrl``, ``lmt_llr_slice``), the column table (``lmt_crc_cols_ctrl``), the PM unit's control (``lmt_pm_ctrl``) and the core's job count (``lmt_core_idle``), ``make synth`` of release 1.0 came to 12.48 mm² for the one-core lmt_dl (732,445 cells, 43,313 flip-flops) and 13.80 mm² for lmt_ul (796,759 cells, 47,074 flip-flops). The path LLR memory with the channel memory fell to 4.32 and 5.49 mm², the channel memory in it being 1.55 and 2.70 mm², and the PM unit to 1.00 and 0.99 mm². The other units stayed within 0.01 mm² of the after column. The wide gather of this revision gives lmt_ul's channel memory sixteen write lanes, and ``make synth`` now gives 14.63 mm² for lmt_ul (865,297 cells, 47,743 flip-flops), with 6.25 mm² for the path LLR memory and the channel memory and 3.46 mm² for the channel memory alone.
 
 Partial sums
 ~~~~~~~~~~~~

@@ -184,10 +184,10 @@ A blind search pays for the retry in time and in false alarms, because most of i
 |---|---|---|
 | full-size synthesis of the two-core lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,381,604 cells, 80,159 flip-flops, 123 macros of 7.10 mm², 22.75 mm², against about 23 to 24 mm² that the architecture expects. Each core is about 10.29 mm² | none |
 | the one-core lmt_dl of release 1.0, the same (`make synth` before the two-core revision) | 732,445 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm² | none |
-| the same for lmt_ul | 865,574 cells, 47,743 flip-flops, 78 macros of 4.68 mm², 14.64 mm², against about 16 to 18 mm² that the architecture expects. The channel memory takes 3.46 mm² of it with its sixteen write lanes | none |
+| the same for lmt_ul | 865,297 cells, 47,743 flip-flops, 78 macros of 4.68 mm², 14.63 mm², against about 16 to 18 mm² that the architecture expects. The channel memory takes 3.46 mm² of it with its sixteen write lanes | none |
 | largest units of one core, lmt_dl / lmt_ul (`make synth` of release 1.0, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.46 / +5.97 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
-| lmt_ul, the same (`make synth`) | +5.48 / +5.48 / +7.43 / +7.13 ns, no failing endpoint, no input-to-output path | no negative slack |
+| lmt_ul, the same (`make synth`) | +5.42 / +5.42 / +7.43 / +7.13 ns, no failing endpoint, no input-to-output path | no negative slack |
 | layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, then `make pnr-recheck-<build>` on the committed files, each build in Layout, Results) | 27 of 49 on this revision's constraints and port budgets. psum_slot misses slow setup by 0.080 ns, and the others have no route on this revision (Known issues) | all 49 |
 | synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | on the 19 routed netlists of this revision that have a control output (Layout, Results), none unknown. flip_list and psum_ptr have a reset but no control output. The other builds were checked on earlier revisions' netlists | all |
 | the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs, lmt_dl: 9, none unknown, on the netlists of this revision (lmt_dl 2.2 minutes and 13.3 GB in Icarus, lmt_ul 1.3 minutes and 7.7 GB) | all known |

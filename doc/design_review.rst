@@ -46,7 +46,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - For (K = 512, E = 1,060) the plan added a late row gather, combine steps, a read pass per leaf, the traceback and the write, about 1,650 to 1,740 cycles against 1,600.
      - serious
      - Rows are gathered as soon as they are complete, the partial-sum network updates all ancestors in a leaf's last cycle, the PM unit takes leaf sums and minima from the producing PE step, and the budget is written line by line.
-     - test_ul_perf[perf_target] (make perf) measures 811, 1,270 and 1,400 cycles for (K = 120, E = 1,600, ilv = 1), (370, 1,600) and (512, 1,060) at L = 8 on an idle core, against 1,600, and fails above it. The line-by-line budget is in the architecture document.
+     - test_ul_perf[perf_target] (make perf) measures 767, 1,270 and 1,400 cycles for (K = 120, E = 1,600, ilv = 1), (370, 1,600) and (512, 1,060) at L = 8 on an idle core, against 1,600, and fails above it. The line-by-line budget is in the architecture document.
    * - PM update and sort in one stage
      - A 10-bit saturating add plus six compare-exchange levels is about 60 gate levels, 9 to 18 ns against a 15.6 ns clock.
      - serious
@@ -91,7 +91,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - With prefetch, the latency of a job depends on the job before it, so the target was undefined.
      - minor
      - The target is for a job that finds the core idle, and the back-to-back figure is reported separately.
-     - test_ul_perf[perf_target] measures the three target jobs on an idle core and back to back (811, 1,735 and 2,935 cycles back to back at L = 8).
+     - test_ul_perf[perf_target] measures the three target jobs on an idle core and back to back (767, 1,735 and 2,935 cycles back to back at L = 8).
    * - Slot log missing from the memory plan
      - The memory table left out the slot log that traceback reads.
      - minor
@@ -151,7 +151,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - The plan's number-format table still combined repeated LLRs in transmission order, while the specification combines them in descending index for ilv = 1. The plan also counted one triangle row of gathering after the last beat, but at E = 1,600 the last beat completes rows 0 to 3, about 29 cycles of gathering by itself.
      - minor
      - The plan now follows the specification (see the rows on the combining order of gathered rows and the row gather behind the fetch).
-     - test_ul_perf[perf_target] (make perf) measures the job (K = 120, E = 1,600, ilv = 1) at L = 8 on an idle core at 811 cycles against 1,600, with the revised channel memory as before it.
+     - test_ul_perf[perf_target] (make perf) measures the job (K = 120, E = 1,600, ilv = 1) at L = 8 on an idle core at 767 cycles against 1,600.
    * - Uplink running column handed over between jobs
      - Job n (K = 370) is decoding when job n+1 (K = 120) is validated. If code construction restarted one shared running column at x^119 mod g for the new job, job n's later columns would be wrong and a correct codeword would fail its CRC.
      - serious

@@ -123,9 +123,9 @@ Both tops decode bit-exactly against the model in every record, at list sizes 1,
 | lmt_dl at two cores (the default), 36-candidate search mix, L = 8, special leaves, first beat to summary, early_stop = 1 / 0 (`make perf`) | 5,226 / 5,574, with 18 candidates on each core in both runs | 32,000 |
 | lmt_dl at one core, the same (`make perf`) | 10,001 / 10,845 (decoder idle 82, schedule waits 4) | 32,000 |
 | two-core figure against the one-core figure of the same run, early_stop = 1 / 0 (`make perf`) | 52.3 % / 51.4 % | at most 60 % |
-| lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) (`make perf`) | 811 / 1,270 / 1,400 | 1,600 |
-| lmt_ul, the same jobs back to back (`make perf`) | 811 / 1,735 / 2,935 | reported only |
-| lmt_ul, idle core, L = 8, last LLR beat to result write response at the largest E with the interleaver, E = 8,192, ilv = 1, CRC-11, at K = 370 and at K = 361, the slowest decode below the segmentation limit (test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k], `make perf`) | 1,770 / 1,780 (decode 1,206 / 1,215), missed (Known issues) | 1,600 |
+| lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) (`make perf`) | 767 / 1,270 / 1,400 | 1,600 |
+| lmt_ul, the same jobs back to back (`make perf`) | 767 / 1,735 / 2,935 | reported only |
+| lmt_ul, idle core, L = 8, last LLR beat to result write response at the largest E with the interleaver, E = 8,192, ilv = 1, CRC-11, at K = 370 and at K = 361, the slowest decode below the segmentation limit (test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k], `make perf`) | 1,530 / 1,540 (decode 1,206 / 1,215) | 1,600 |
 | lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` (480 of 583 drops with the next candidate prepared, all 480 at 8 cycles, in the coverage data of `bash .ci/run`). test_dl_drop (`make test`) also reaches it with a decision queued in the PM unit (39 prepared drops, all at 8 cycles) and with the result queue full (57, all at 8 cycles) | 8 cycles (specification) |
 | lmt_ul, the target job (K, E) = (512, 1,060) at L = 8 with flips = 8, passing at its first decode on an idle core, last LLR beat to result write response (test_ul_perf[perf_retry], `make perf`) | 1,400, as with flips = 0 | 1,600 |
 | lmt_ul, the same job failing every attempt with flips = 8 (N = 1,024, L = 8, nine decodes) (`make perf`) | 12,088, of which 11,952 decode cycles (1,328 an attempt) | reported only |

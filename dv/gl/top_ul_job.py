@@ -8,12 +8,13 @@ from ul_env import mother_length, start_env
 
 @cocotb.test()
 async def one_job_list_size_8(dut):
-    """The first stated target job (K = 120, E = 1,600, CRC-11) at L = 8 on an idle core."""
+    """The firmware example (K = 120, E = 1,600, CRC-11, ilv = 1) at L = 8 on an idle core, whose
+    row gather reads both ports of the LLR buffer macros once the job is loaded."""
     # A netlist keeps none of the core's internal signals, so the core trace
     # is left out and the record, status word and cycle count are checked.
     env, generator = await start_env(dut, 21, watchdog_cycles=600_000, trace=False)
     k_size, e_size, crc_length = TARGET_JOBS[0]
-    work = job(generator, k_size, e_size, crc_length=crc_length, ebn0_db=4.0, list_size=8)
+    work = job(generator, k_size, e_size, crc_length=crc_length, ilv=True, ebn0_db=4.0, list_size=8)
     assert mother_length(k_size, e_size) == 1024
 
     # The job takes about 1,000 cycles in RTL. A netlist that never finishes

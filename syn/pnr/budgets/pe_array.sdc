@@ -3,13 +3,13 @@
 # Maximum delays are slow-corner figures. The build reads this one file at both corners, so each
 # minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and
 # the later hold requirement at the outputs.
-set_input_delay -max 6.080 -clock clk [get_ports {mem_pe_llr_a[*]}]
-set_input_delay -min 0.272 -clock clk [get_ports {mem_pe_llr_a[*]}]
-set_input_delay -max 6.074 -clock clk [get_ports {mem_pe_llr_b[*]}]
+set_input_delay -max 6.114 -clock clk [get_ports {mem_pe_llr_a[*]}]
+set_input_delay -min 0.266 -clock clk [get_ports {mem_pe_llr_a[*]}]
+set_input_delay -max 6.091 -clock clk [get_ports {mem_pe_llr_b[*]}]
 set_input_delay -min 0.266 -clock clk [get_ports {mem_pe_llr_b[*]}]
-set_output_delay -max 1.428 -clock clk [get_ports {pe_dp_llr[*]}]
-set_output_delay -min -0.626 -clock clk [get_ports {pe_dp_llr[*]}]
-set_input_delay -max 4.678 -clock clk [get_ports {psum_pe_beta[*]}]
+set_output_delay -max 1.425 -clock clk [get_ports {pe_dp_llr[*]}]
+set_output_delay -min -0.712 -clock clk [get_ports {pe_dp_llr[*]}]
+set_input_delay -max 4.677 -clock clk [get_ports {psum_pe_beta[*]}]
 set_input_delay -min 0.315 -clock clk [get_ports {psum_pe_beta[*]}]
 set_input_delay -max 0.275 -clock clk [get_ports {seq_dp_step_g_s1}]
 set_input_delay -min 0.117 -clock clk [get_ports {seq_dp_step_g_s1}]

@@ -3,7 +3,7 @@
 # Maximum delays are slow-corner figures. The build reads this one file at both corners, so each
 # minimum delay is the more demanding of the slow and fast corners: the earlier input arrival and
 # the later hold requirement at the outputs.
-set_input_delay -max 0.371 -clock clk [get_ports {in_alt[*]}]
+set_input_delay -max 0.390 -clock clk [get_ports {in_alt[*]}]
 set_input_delay -min 0.106 -clock clk [get_ports {in_alt[*]}]
 set_input_delay -max 0.380 -clock clk [get_ports {in_kept[*]}]
 set_input_delay -min 0.106 -clock clk [get_ports {in_kept[*]}]
@@ -17,10 +17,10 @@ set_output_delay -max 0.923 -clock clk [get_ports {out_child[*]}]
 set_output_delay -min 0.149 -clock clk [get_ports {out_child[*]}]
 set_output_delay -max 0.381 -clock clk [get_ports {set_cand}]
 set_output_delay -min 0.088 -clock clk [get_ports {set_cand}]
-set_output_delay -max 7.582 -clock clk [get_ports {set_child[*]}]
+set_output_delay -max 7.517 -clock clk [get_ports {set_child[*]}]
 set_output_delay -min 0.135 -clock clk [get_ports {set_child[*]}]
-set_output_delay -max 0.564 -clock clk [get_ports {set_gap[*]}]
+set_output_delay -max 0.557 -clock clk [get_ports {set_gap[*]}]
 set_output_delay -min 0.098 -clock clk [get_ports {set_gap[*]}]
 set_output_delay -max 4.280 -clock clk [get_ports {set_rank[*]}]
-set_output_delay -min 0.222 -clock clk [get_ports {set_rank[*]}]
+set_output_delay -min 0.221 -clock clk [get_ports {set_rank[*]}]
 # ports without a timed path in lmt_ul, left at the constraints' default: 2

@@ -558,7 +558,7 @@ Both checks run outside CI, in Icarus, on the PDK's cell models without timing (
 Results
 -------
 
-A build counts as signed off on this revision when it was routed on this revision's RTL and then timed with ``make pnr-recheck-<build>`` on the committed constraints and port budget files, which were written from this revision's ``make synth`` netlists. Every build below was routed on its own copy of the tree, three at a time with three cores each, and rechecked after the last budget files were written. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner. A "none" means the unit has no reset, and reset_sync keeps the cut at its asynchronous input.
+A build counts as signed off on this revision when it was routed on this revision's RTL and then timed with ``make pnr-recheck-<build>`` on the committed constraints and port budget files. The lmt_ul files were written from this revision's ``make synth`` netlist of lmt_ul. lmt_dl was not synthesized again, and its files are those of the previous revision's netlist. This revision changes lmt_dl's logic only in rate recovery, whose gather counters now start at zero for a job without the interleaver (every lmt_dl job), on register inputs that no port delay times. The other modules that it changes are, at lmt_dl's parameters, the logic they had: Yosys proofs show it for lmt_ram_2p without the port-A read and for the channel memory's modules at eight lanes (at N_MAX = 1,024), and rate recovery without the wide gather synthesizes to the same cells, type by type. Every build below was routed on its own copy of the tree, three at a time with three cores each, and rechecked after the last budget files were written. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner. A "none" means the unit has no reset, and reset_sync keeps the cut at its asynchronous input.
 
 .. list-table:: Builds that pass on this revision's constraints and port budgets (``make pnr-<build>``, then ``make pnr-recheck-<build>``, slack in ns)
    :header-rows: 1
@@ -619,14 +619,6 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +7.560 / +0.211
      - +14.870 / +0.230
      - 12
-   * - llr_buffer_dl
-     - 3,038 and 16 macros
-     - 48.6 %
-     - +5.615 / +0.446
-     - none / none
-     - +7.334 / +0.284
-     - none / none
-     - 8
    * - csr_ul
      - 1,499
      - 56.1 %
@@ -635,14 +627,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +7.745 / +0.192
      - +14.177 / +0.426
      - 8
-   * - axi_mgr
-     - 21,457
-     - 46.0 %
-     - +3.857 / +0.354
-     - +11.843 / +0.898
-     - +7.170 / +0.025
-     - +13.764 / +0.417
-     - 51
+   * - llr_buffer_ul
+     - 6,273
+     - 27.4 %
+     - +3.362 / +0.108
+     - none / none
+     - +7.378 / +0.165
+     - none / none
+     - 25
    * - reset_sync
      - 9
      - 1.7 %
@@ -691,30 +683,22 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +8.720 / +0.191
      - none / none
      - 3
-   * - tree_seq
-     - 9,460 and 2 macros
-     - 37.0 %
-     - +2.565 / +0.462
-     - +10.784 / +0.807
-     - +2.900 / +0.062
-     - +13.332 / +0.389
-     - 18
-   * - llr_bank_even
-     - 1,287 and 2 macros
-     - 5.9 %
-     - +2.576 / +0.409
-     - none / none
-     - +4.887 / +0.415
-     - none / none
-     - 7
-   * - llr_bank_odd_ul
-     - 1,258 and 2 macros
-     - 5.8 %
-     - +2.683 / +0.229
-     - none / none
-     - +4.976 / +0.398
-     - none / none
-     - 10
+   * - leaf_fold
+     - 20,392
+     - 45.9 %
+     - +0.553 / +0.461
+     - +13.784 / +1.294
+     - +6.497 / +0.191
+     - +14.482 / +0.617
+     - 104
+   * - llr_ctrl
+     - 16,128
+     - 40.9 %
+     - +3.041 / +0.474
+     - +11.461 / +0.501
+     - +6.205 / +0.159
+     - +13.608 / +0.250
+     - 111
    * - llr_bank_odd_dl
      - 1,264 and 2 macros
      - 5.9 %
@@ -723,54 +707,6 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +4.636 / +0.405
      - none / none
      - 18
-   * - pm_ctrl
-     - 2,020
-     - 53.9 %
-     - +1.383 / +0.297
-     - +13.619 / +0.443
-     - +2.429 / +0.194
-     - +14.434 / +0.270
-     - 13
-   * - leaf_eval
-     - 1,785
-     - 44.8 %
-     - +5.353 / +0.703
-     - none / none
-     - +7.757 / +0.429
-     - none / none
-     - 4
-   * - child_sort
-     - 4,594
-     - 43.2 %
-     - +1.638 / +0.458
-     - +14.485 / +0.593
-     - +9.790 / +0.190
-     - +14.769 / +0.331
-     - 9
-   * - survivor_sel
-     - 10,567
-     - 44.2 %
-     - +4.209 / +0.461
-     - +14.444 / +0.631
-     - +7.396 / +0.098
-     - +14.742 / +0.356
-     - 31
-   * - flip_list
-     - 2,056
-     - 43.8 %
-     - +11.613 / +0.418
-     - +12.325 / +0.731
-     - +12.876 / +0.195
-     - +13.910 / +0.394
-     - 4
-   * - crc_unit
-     - 24,066
-     - 46.6 %
-     - +4.913 / +0.462
-     - +13.361 / +1.010
-     - +10.590 / +0.191
-     - +14.356 / +0.448
-     - 79
    * - crc_unit_dl
      - 24,202
      - 46.7 %
@@ -779,6 +715,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +8.601 / +0.191
      - +14.205 / +0.440
      - 82
+   * - result_writer
+     - 34,602
+     - 44.3 %
+     - +3.373 / +0.463
+     - +11.327 / +1.985
+     - +6.792 / +0.036
+     - +13.524 / +0.861
+     - 161
    * - result_writer_dl
      - 25,680
      - 36.8 %
@@ -789,17 +733,18 @@ A build counts as signed off on this revision when it was routed on this revisio
      - 56
 
 
-27 of the 49 builds pass in this way. reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner and 0.276 ns after it at the fast corner, inside the 0.19 to 0.70 ns that the unit builds assume. The worst path of its final report gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8. Hold repair also put a delay cell (sg13g2_dlygate4sd3_1, 0.59 ns at the slow corner) between the synchronizer's two flip-flops, because the flow's 0.2 ns hold margin is more than that path's own 0.13 ns. That costs the first stage about 0.6 ns of its 15.6 ns to settle.
+20 of the 49 builds pass in this way. llr_buffer_ul, leaf_fold, llr_ctrl and result_writer were routed on this revision. The others were routed on the previous one, and neither their RTL nor their budget files have changed since. reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner and 0.276 ns after it at the fast corner, inside the 0.19 to 0.70 ns that the unit builds assume. The worst path of its final report gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8. Hold repair also put a delay cell (sg13g2_dlygate4sd3_1, 0.59 ns at the slow corner) between the synchronizer's two flip-flops, because the flow's 0.2 ns hold margin is more than that path's own 0.13 ns. That costs the first stage about 0.6 ns of its 15.6 ns to settle.
 
-``make gl-reset-<build>`` finds every control output known on the routed netlists of tree_seq (18 outputs), pm_ctrl (18), axi_mgr (17), result_writer_dl (15), llr_ingest (11), csr_ul (11), crc_unit (6), crc_unit_dl (6), core_dispatch (5), search_order (5), search_rec (5), crc_cols_ctrl (4), code_ctor (4), survivor_sel (3), search_issue (2), llr_port (1), core_idle (1), child_sort (1) and reset_sync (1). flip_list has a reset but, like psum_ptr, no control output.
+``make gl-reset-<build>`` finds every control output known on the routed netlists of result_writer_dl (15 outputs), result_writer (15), llr_ingest (11), csr_ul (11), crc_unit_dl (6), core_dispatch (5), search_order (5), search_rec (5), llr_ctrl (5), crc_cols_ctrl (4), code_ctor (4), leaf_fold (3), search_issue (2), llr_port (1), core_idle (1) and reset_sync (1).
 
-Three builds of this revision do not pass:
+Eleven builds passed on the previous revision but are not signed off on this one. Their routed databases were not kept, so ``make pnr-recheck`` cannot time them again, and each needs a new route. Ten of them take their budgets from lmt_ul, whose files this revision wrote again: axi_mgr, tree_seq, llr_bank_even, llr_bank_odd_ul, pm_ctrl, leaf_eval, child_sort, survivor_sel, flip_list and crc_unit. Their logic has not changed. tree_seq ties off the new port-A read ports of its RAM wrappers, and the wrapper without that read is proven equal to the old one. Against the files they passed on, the new maximum delays are at most 0.38 ns tighter, except 2.21 ns at an axi_mgr port, and the new minimum delays at most 0.11 ns more demanding. The eleventh, llr_buffer_dl, has three new ports (the port-A read), which lmt_dl ties off.
+
+Other builds of this revision that do not pass:
 
 - psum_slot at N_MAX = 1,024, with its rebuilt combine (Lumut-SCL microarchitecture, Partial sums) and the 0.3 ns setup margin, routes with 0 DRC violations but misses slow setup by 0.058 ns on its own budget and by 0.080 ns in ``make pnr-recheck-psum_slot`` on the committed one, at one endpoint, from commit_parent_ptr[0] to row[975] (25,747 cells at 5.3 % of the 2,300 µm core, +0.482 ns slow hold, +6.585 / +0.199 ns fast, 98 minutes). This is its third attempt at 1,024. The best figure is still that of the previous logic on the budget before the two-corner one, +0.088 ns, which the current budget turns into −0.160 ns. Before placement the rebuilt combine has +9.865 ns on its worst path into the row registers, against +9.036 ns before, so the miss comes from the hold delay cells that the repair stacks on the combine chain for inputs whose budget gives them an earliest arrival of about 0.1 ns against about 1 ns of clock tree at the capturing flip-flops.
 - csr_dl has not been routed on this revision. Its last run, started before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers. Its 0.4 ns hold margin then applied to every endpoint, and after clock tree synthesis 5,203 of its register-to-register endpoints have less than 0.4 ns of fast hold slack, against 290 under 0.2 ns. The build now aims at 0.4 ns at the macro's pins only. Run from synthesis to global routing on the committed budget (the flow of ``make pnr-csr_dl`` stopped after its ``grt`` step), both repairs end without a hold violation, with 739 hold buffers in 40,866 instances. On global-route parasitics it has +0.268 / +0.456 ns slow and +5.783 / +0.153 ns fast setup / hold, and at least +0.305 ns of fast hold at every pin of the macro. Detailed routing has not been run.
-- result_writer was routed on this revision, but its detailed router was still working on about 38,600 violations of its first iterations when these results were written, so it has no figure.
 
-The other 19 builds have no route on this revision's files: search_cand, search_dup, llr_buffer_ul, code_ctor_dl, rate_recovery, pe_array, leaf_group, leaf_fold, ch_pack, ch_slice, llr_ctrl, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit, path_mgr. Their rows in the tables that follow are of earlier revisions and budgets.
+The other 16 builds have no route on this revision's files: search_cand, search_dup, code_ctor_dl, rate_recovery, pe_array, leaf_group, ch_pack, ch_slice, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit, path_mgr. rate_recovery, ch_pack and ch_slice contain the wide gather. Their rows in the tables that follow are of earlier revisions and budgets.
 
 The tables that follow give the figures of earlier revisions, routed on budget files whose minimum delays were slow-corner figures. Those routed databases were not kept, so each of those builds needs a new route on the committed files.
 

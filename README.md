@@ -188,8 +188,8 @@ A blind search pays for the retry in time and in false alarms, because most of i
 | largest units of one core, lmt_dl / lmt_ul (`make synth` of release 1.0, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.46 / +5.97 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +5.42 / +5.42 / +7.43 / +7.13 ns, no failing endpoint, no input-to-output path | no negative slack |
-| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, then `make pnr-recheck-<build>` on the committed files, each build in Layout, Results) | 20 of 49 on this revision's constraints and port budgets. psum_slot misses slow setup by 0.080 ns, 11 builds passed on the previous revision and need a new route, and the others have no route on this revision (Known issues) | all 49 |
-| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | on the 16 routed netlists of the passing builds that have a control output (Layout, Results), none unknown. flip_list and psum_ptr have a reset but no control output. The other builds were checked on earlier revisions' netlists | all |
+| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, then `make pnr-recheck-<build>` on the committed files, each build in Layout, Results) | 21 of 49 on this revision's constraints and port budgets. psum_slot misses slow setup by 0.080 ns, 11 builds passed on the previous revision and need a new route, and the others have no route on this revision (Known issues) | all 49 |
+| synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | on the 17 routed netlists of the passing builds that have a control output (Layout, Results), none unknown. flip_list and psum_ptr have a reset but no control output. The other builds were checked on earlier revisions' netlists | all |
 | the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs on this revision's netlist, lmt_dl: 9 on the previous revision's (lmt_dl was not synthesized again, Known issues), none unknown (lmt_dl 2.2 minutes and 13.3 GB in Icarus, lmt_ul 1.3 minutes and 7.7 GB on the previous revision) | all known |
 | the firmware example at L = 8 (K = 120, E = 1,600, CRC-11, ilv = 1, N = 1024), whose gather reads the LLR buffer macros through both ports, on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly on this revision's netlist, 767 cycles from the last LLR beat to the result's write response, as in RTL (5.2 minutes to run) | passes |
 | one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the previous revision's two-core netlist, 1,673 cycles as in the RTL run (2,031 at one core), 1.3 minutes to compile and 5.3 to run, 13.3 GB peak | passes |
@@ -200,7 +200,7 @@ In `make synth` the worst paths start at the result queue macro in lmt_dl (regis
 
 Layout and timing:
 
-- Layout (`make pnr`): on this revision's constraints and port budgets, 20 of the 49 builds are routed and pass with recovery and removal timed (Layout, Results). Eleven builds that passed on the previous revision need a new route, because their routed databases were not kept and their budget files changed (axi_mgr, tree_seq, llr_bank_even, llr_bank_odd_ul, pm_ctrl, leaf_eval, child_sort, survivor_sel, flip_list and crc_unit) or their RTL gained ports (llr_buffer_dl). psum_slot misses, csr_dl has no finished route, and 16 builds have no route on this revision: search_cand, search_dup, code_ctor_dl, rate_recovery, pe_array, leaf_group, ch_pack, ch_slice, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit and path_mgr. rate_recovery, ch_pack and ch_slice contain the wide gather, so its layout is not signed off.
+- Layout (`make pnr`): on this revision's constraints and port budgets, 21 of the 49 builds are routed and pass with recovery and removal timed (Layout, Results). Eleven builds that passed on the previous revision need a new route, because their routed databases were not kept and their budget files changed (axi_mgr, tree_seq, llr_bank_even, llr_bank_odd_ul, pm_ctrl, leaf_eval, child_sort, survivor_sel, flip_list and crc_unit) or their RTL gained ports (llr_buffer_dl). psum_slot misses, csr_dl has no finished route, and 15 builds have no route on this revision: search_cand, search_dup, code_ctor_dl, rate_recovery, pe_array, leaf_group, ch_slice, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit and path_mgr. rate_recovery and ch_slice contain the wide gather, so its layout is not signed off (ch_pack, the channel memory's packing stage with sixteen lanes, and llr_buffer_ul with the port-A read pass).
 - lmt_dl was not synthesized again on this revision, so its port budgets and its gate-level checks are of the previous revision's `make synth` netlist. This revision changes lmt_dl's logic only in rate recovery, whose gather counters now start at zero for every lmt_dl job, and proofs or equal cell counts show the other changed modules unchanged at lmt_dl's parameters (Layout, Results), but no make synth of lmt_dl checks it.
 - A unit build takes the synchronized reset as arriving 0.19 to 0.70 ns after the edge at its own clk port, and the reset_sync build checks that window from the edge at its clk port. The two meet only if the top clocks both ports at the same time, and reset_sync passes the minimum at the fast corner only through its own 0.10 ns clock tree. Its hold repair also puts a 0.59 ns delay cell between the synchronizer's two flip-flops.
 - lmt_ul's partial-sum slot has no passing layout. psum_slot at lmt_ul's N_MAX = 1,024 (9,363 pins on a 2,300 µm core), with its rebuilt combine and a 0.3 ns setup margin for the repair, misses slow setup by 0.080 ns at one endpoint on the committed budget (`make pnr-recheck-psum_slot`, commit_parent_ptr[0] to row[975], 98 minutes). This was its third attempt at 1,024, and the best figure remains +0.088 ns of the previous logic on the budget before this one. The slot at lmt_dl's 512 passed on release 1.1.

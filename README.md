@@ -248,7 +248,7 @@ Proofs and mutants:
 - The sorters and the merge network are proved apart, because a proof of both together did not finish, and the merge proof assumes ordered inputs.
 - The survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers.
 - The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf.
-- `bash .ci/run` of this revision took 37 minutes on eight cores beside three layout builds, the `make synth` of lmt_ul and its gate-level checks (32 of them in the test stage, with 57 % ccache hits: 735 passed, formal and mutants passed). Its coverage stage failed on five exclusions whose lines had moved with the change. They were moved with their code, and `make coverage-report` on the same run's data then gave 949 of 949 lines, 1,680 of 1,680 branches and 159 of 159 cover points. The ten-minute aim holds only on a quiet machine, where the previous revision's run took 590 s.
+- `bash .ci/run` of this revision took 37 minutes on eight cores beside three layout builds, the `make synth` of lmt_ul and its gate-level checks (32 of them in the test stage, with 57 % ccache hits: 735 passed, formal and mutants passed). Its coverage stage failed on five exclusions whose lines had moved with the change. They were moved with their code, and `make coverage-report` on the same run's data then gave 949 of 949 lines, 1,680 of 1,680 branches and 159 of 159 cover points. A second run on the final tree, alone on the machine, passed every stage in 788 s (519 in the test stage), so the ten-minute aim is missed by about three minutes even on a quiet machine.
 - At a load average of about 40 on eight cores llr_ptr reached its 600 s timeout in a serial `make formal`, so a busy CI machine can fail the formal stage on time alone.
 - The eqy proof of mutant M17 holds only with lmt_search_rec driving the search start, so it must be run again after a change to that module.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).

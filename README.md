@@ -2,7 +2,7 @@
 
 Lumut-SCL is a CRC-aided successive-cancellation list decoder for 5G NR polar codes, written in SystemVerilog for IHP SG13G2 at 64 MHz. The code is a run-time property of each job: list size 1, 2, 4 or 8, mother code length 32 to 1024 and any 3GPP TS 38.212 rate-matching mode (puncturing, shortening, repetition). Two variants share one decoder core. lmt_dl serves a UE modem and decodes a whole downlink control search space from one descriptor. lmt_ul serves a base-station receiver and walks a ring of uplink control jobs in memory. A fixed-point Python model is the bit-exact reference for every decision, metric and result.
 
-This is release 1.2, which the VERSION register reports as 0x00010002. Its new feature is SCL bit-flip retry in the decoder core, so both tops and both core counts of lmt_dl have it. A job that fails its CRC is decoded again from the start, up to `flips` times (0 to 8, set per search in lmt_dl and per descriptor in lmt_ul), and each retry keeps the other survivors at one of the fork steps where the first decode was least sure. With `flips = 0` the block is release 1.1 bit for bit and cycle for cycle, apart from the repaired search-cycle count of a downlink search that decodes nothing. The second decoder core of release 1.1 is the default in lmt_dl (`CORES = 2`), and the one-core lmt_dl of release 1.0 stays a tested configuration. Every feature is built and tested at the top level, and no data corruption or hang is known. lmt_ul misses its 1,600-cycle target for N = 1024 jobs with the coded-bit interleaver at large E, and the layout on the current port budgets is not complete. Known issues lists both.
+This is release 1.2, which the VERSION register reports as 0x00010002. Its new feature is SCL bit-flip retry in the decoder core, so both tops and both core counts of lmt_dl have it. A job that fails its CRC is decoded again from the start, up to `flips` times (0 to 8, set per search in lmt_dl and per descriptor in lmt_ul), and each retry keeps the other survivors at one of the fork steps where the first decode was least sure. With `flips = 0` the block decodes as release 1.1 bit for bit. Its cycle counts are those of release 1.1, except that lmt_ul's jobs with the coded-bit interleaver at N ≥ 512 finish sooner with the wide row gather, and that a downlink search that decodes nothing reports its search cycles as the interface specification defines them. The second decoder core of release 1.1 is the default in lmt_dl (`CORES = 2`), and the one-core lmt_dl of release 1.0 stays a tested configuration. Every feature is built and tested at the top level, and no data corruption or hang is known. The layout on the current port budgets is not complete, which Known issues lists.
 
 ```
   lmt_dl                                       lmt_ul

@@ -246,11 +246,7 @@ it at the slow corner with the SDC's port delays. The network takes 76,790 µm²
 (6,968 cells, 425 flip-flops, the extra ones holding the network between the
 stages) with +10.76 ns of worst register-to-register slack. Its worst path is
 the rank output (+4.76 ns against the SDC's output budget), because the ranks
-come through the last two levels. The all-pairs rank count that the network
-replaced took 101,226 µm² (9,727 cells, 276 flip-flops) with +12.32 ns. That
-figure came from the same flow steps run directly on the revision before the
-network, before the target existed, and the module is gone, so no make target
-reproduces it.
+come through the last two levels.
 
 The second fork step of an SPC or R1 leaf starts from the survivor set in c3
 rather than from the ordered list in c4: each survivor takes its parent's
@@ -482,7 +478,8 @@ both core counts have it. We call each decode of a job an attempt. Attempt 0 is
 the ordinary decode and notes where its choices were close, and attempt t
 decodes the job again with the choice reversed at the t-th closest of those
 steps. The job token carries ``flips`` (0 to 8), which bounds the retries. With
-``flips`` = 0 every unit behaves exactly as in release 1.1, cycle for cycle.
+``flips`` = 0 no job is retried, and the retry logic changes no decision and no
+cycle count.
 The rules that the model shares are in `Retry candidates and attempts`_.
 
 Candidate list
@@ -950,10 +947,7 @@ addresses and the pointers are. In ``make synth-unit UNIT=lmt_llr_mem
 UNIT_PARAMS='N_MAX 1024 IHP_MACRO 1'`` the controller comes to 12,958 cells and
 the four slices to 22,067 to 22,100 each, not counting buffers (the
 ``sg13g2_buf`` cells of each module in the flow's ``synth_stat.txt``), 101,259
-in all. With buffers the parts come to 118,805 cells. The single module gave
-101,986 cells less buffers and 213,075 with them in the same target on the
-revision before the split, because the flow's ABC script buffers its wide
-selects much more heavily.
+in all. With buffers the parts come to 118,805 cells.
 
 Memories
 ~~~~~~~~
@@ -1308,13 +1302,6 @@ run reports -1.11 ns on the port-to-port path from ``seq_dp_step_stage_s1`` to
 register form at N_MAX = 1,024 was not synthesized, since it holds twice the
 bits of the 512 case, which is already larger than the macros.
 
-Before the rebuild, with one flat array of partial sums and message rows in
-registers, ``lmt_psum`` at N_MAX = 1,024 came to 4.61 mm². That figure came
-from the flow's synthesis step run directly on the module alone, on a revision
-before ``make synth-unit`` existed. The flat module is gone, so no make target
-reproduces it, and a later run of the old module on its own revision was
-stopped after 1 h 49 min, still in the flow's logic mapping.
-
 Traceback and payload
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -1624,16 +1611,12 @@ hard decision of its LLR α. All additions saturate at 1023.
   first on bit i1, whose alternative flips i1 and adds ``|α[i1]|``, the second
   on bit i2, whose alternative flips i2 and adds ``|α[i2]|``.
 
-The first plan forked an SPC leaf once, on i2 alone. We ran the model's BLER
-comparison with that rule and with more fork steps, outside ``make bler`` at
-2,000 and 4,000 frames a point against floating-point CA-SCL at L = 8. The
-single fork lost up to 0.33 dB at (K = 64, E = 432) and 0.30 dB at
-(K = 120, E = 1,600), at or past the 0.3 dB limit. A second fork step brought the loss to
-about 0.1 dB, a third gained only 0.02 to 0.03 dB more, and R1 leaves gained
-nothing from more steps. The model now has only the two-step rule, so no make
-target reproduces these runs. The second step costs one more fork step per SPC
-leaf, and the PM unit finds the three smallest magnitudes of a leaf with
-comparator trees. The full comparison at 10,000 frames a point (``make bler``)
+An SPC leaf forks twice because a single fork on i2 alone loses about as
+much as the 0.3 dB limit allows against floating-point CA-SCL at L = 8. The
+model has only the two-step rule, so ``make bler`` measures no other. The
+second step costs one more fork step per SPC leaf, and the PM unit finds the
+three smallest magnitudes of a leaf with comparator trees. The full
+comparison at 10,000 frames a point (``make bler``)
 gives a loss of +0.11 dB at (64, 432), +0.04 dB at (140, 240) and +0.13 dB at
 (120, 1,600) with special leaves.
 
@@ -1714,13 +1697,11 @@ the job would have stopped. Every syndrome bit of the downlink CRC is checked
 once it is final, so with early_stop = 1 a downlink job that fails its CRC
 always ends as early-terminated, and exactly those jobs do.
 
-We first removed failed paths at each check, as the plan had it. A run of the
-model with that rule on the search mix at L = 8 with noise-only LLRs returned a
-hit for 35 of the 36 candidates. Every fork on a CRC bit leaves one child whose
-bit agrees with its syndrome, so the list refills with paths that pass every
-check and the CRC no longer detects errors. The model no longer removes paths,
-so no make target reproduces that run. Marking instead of removing keeps the
-false-alarm rate of plain CA-SCL and still stops a candidate that cannot pass.
+We mark failed paths rather than remove them. Every fork on a CRC bit leaves
+one child whose bit agrees with its syndrome, so a list that dropped failed
+paths would refill with paths that pass every check, and on noise the CRC would
+stop detecting errors. Marking keeps the false-alarm rate of plain CA-SCL and
+still stops a candidate that cannot pass.
 It also means the number of valid paths never falls within a codeword.
 
 Final choice and PM gap

@@ -161,7 +161,7 @@ The architecture was reviewed before any design work by reviewers who had only t
      - An R1 leaf of 32 information bits at K = 164 needs 32 columns of 24 bits within its fork steps, which one 64-bit macro word a cycle cannot give.
      - minor
      - The table stays in eight register banks by rank, so the CRC unit reads eight columns a cycle as before.
-     - test_dl_tables[edge_k_early_stop_list_size_1] and [edge_k_early_stop_list_size_8] decode K = 164 candidates whose codes have 32-bit SPC and R1 leaves (the test asserts that they occur) bit-exactly under the trace monitor. make perf gave 10,007 and 10,855 cycles for the search mix (early_stop = 1 / 0) on the revision before and gives 10,001 and 10,845 now, and 811, 1,284 and 1,428 cycles for the uplink target jobs before against 811, 1,270 and 1,400 now, so the revision added no cycles.
+     - test_dl_tables[edge_k_early_stop_list_size_1] and [edge_k_early_stop_list_size_8] decode K = 164 candidates whose codes have 32-bit SPC and R1 leaves (the test asserts that they occur) bit-exactly under the trace monitor. make perf gave 10,007 and 10,855 cycles for the search mix (early_stop = 1 / 0) on the revision before and 10,001 and 10,845 on the revision itself, and 811, 1,284 and 1,428 cycles for the uplink target jobs before against 811, 1,270 and 1,400, so the revision added no cycles.
    * - Two downlink table copies over the area budget
      - Two copies of 164 columns of 30 bits, with the payload indices, cost about 1.4 mm² of registers before the frozen map and the logic.
      - minor
@@ -236,7 +236,7 @@ One reviewer worked cases through the retry design and where it meets list manag
 Review of the wide gather revision
 ----------------------------------
 
-The uplink missed its 1,600-cycle target at E = 8,192 with the coded-bit interleaver, because the row gather ended about 500 cycles after the last LLR beat. The revision keeps the gather's order and, once every LLR of the job is in the buffer and N is at least 512, reads sixteen columns of a row a cycle through both ports of each buffer bank and writes them through a sixteen-lane channel memory port (Lumut-SCL microarchitecture, LLR buffer and rate recovery). One reviewer had the requirements, the plan and the microarchitecture, and checked a sixteen-lane version of the cycle model at every legal repetition, puncture and shorten pair with N ≥ 512 (16,382 cases) for distinct banks on each port, distinct positions, at most two channel memory rows, one kind of write per group and descending t. Those held, and so did the wide tail against today's at every pair, rows that straddle the switch, N = 256, back-to-back jobs and a reset in mid-job. The findings below were settled in the plan before the RTL was written.
+The uplink missed its 1,600-cycle target at E = 8,192 with the coded-bit interleaver, because the row gather ended about 500 cycles after the last LLR beat. The revision keeps the gather's order and, once every LLR of the job is in the buffer and N is at least 512, reads sixteen columns of a row a cycle through both ports of each buffer bank and writes them through a sixteen-lane channel memory port (Lumut-SCL microarchitecture, Uplink intake). One reviewer had the requirements, the plan and the microarchitecture, and checked a sixteen-lane version of the cycle model at every legal repetition, puncture and shorten pair with N ≥ 512 (16,382 cases) for distinct banks on each port, distinct positions, at most two channel memory rows, one kind of write per group and descending t. Those held, and so did the wide tail against today's at every pair, rows that straddle the switch, N = 256, back-to-back jobs and a reset in mid-job. The findings below were settled in the plan before the RTL was written.
 
 .. list-table::
    :header-rows: 1

@@ -939,8 +939,8 @@ candidate with ``flips`` = 3 that fails in attempts 0 and 1 and matches in
 attempt 2 gives a hit record with attempt 2 and the cycles of three decodes. An
 uplink job that fails every attempt reports status 0x01 with the payload of its
 last attempt. A job that passes in attempt 0 gives the same record, cycle count
-included, whatever its ``flips``. With ``flips`` = 0 both variants decode and
-time every job exactly as release 1.1, bit for bit and cycle for cycle.
+included, whatever its ``flips``. With ``flips`` = 0 no job is retried, and
+every record and cycle count is that of the first decode.
 
 Note that a retry takes about as long as a first decode. In a blind search most
 candidates fail, so ``flips`` > 0 makes a search up to ``flips`` + 1 times

@@ -405,7 +405,7 @@ The unit testbenches carry the retry as well. dv/unit/survivor_sel and dv/unit/l
 Performance and BLER
 ~~~~~~~~~~~~~~~~~~~~
 
-The 32,000-cycle target of the search mix and the 1,600-cycle target of the uplink jobs stay, measured at ``flips`` = 0, and every figure of ``make perf`` at ``flips`` = 0 must equal the release 1.1 figure in the README. ``make perf`` adds three measurements. The job (K = 512, E = 1,060) at L = 8 with ``flips`` = 8, passing in attempt 0 on an idle core, must still meet 1,600 cycles. The same job failing every attempt with ``flips`` = 8 is reported with its cycle count and the cost of each retry (the row on the retry cost in the design review), both in test_ul_perf[perf_retry], and the search mix at two cores with ``flips`` = 2 is reported for early_stop = 1 and 0 (test_dl_perf), both without a target. ``make bler`` adds the model's gain at BLER 1e-2 with ``flips`` = 8 against ``flips`` = 0 at L = 1 and L = 8 for the three (K, E) pairs, on the same noise and without a target (test_bler.py, test_retry_gain), and the false hits of the 36-candidate search mix on noise alone at L = 8 with ``early_stop`` = 1, with ``flips`` = 0 and 8, reported with a one-sided 95 % bound and the decodes a candidate (test_search_mix_false_alarms).
+The 32,000-cycle target of the search mix and the 1,600-cycle target of the uplink jobs are measured at ``flips`` = 0, where the retry must add no cycle to any figure of ``make perf``. ``make perf`` adds three measurements. The job (K = 512, E = 1,060) at L = 8 with ``flips`` = 8, passing in attempt 0 on an idle core, must still meet 1,600 cycles. The same job failing every attempt with ``flips`` = 8 is reported with its cycle count and the cost of each retry (the row on the retry cost in the design review), both in test_ul_perf[perf_retry], and the search mix at two cores with ``flips`` = 2 is reported for early_stop = 1 and 0 (test_dl_perf), both without a target. ``make bler`` adds the model's gain at BLER 1e-2 with ``flips`` = 8 against ``flips`` = 0 at L = 1 and L = 8 for the three (K, E) pairs, on the same noise and without a target (test_bler.py, test_retry_gain), and the false hits of the 36-candidate search mix on noise alone at L = 8 with ``early_stop`` = 1, with ``flips`` = 0 and 8, reported with a one-sided 95 % bound and the decodes a candidate (test_search_mix_false_alarms).
 
 Formal
 ~~~~~~
@@ -586,11 +586,11 @@ Two limits apply. A proof of both sorters and the merge together did not finish 
 Mutants
 -------
 
-The mutant table (Mutants) lists 41 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines, and four with seed 5 from the two files of the two-core revision alone (lmt_core_dispatch and lmt_llr_port), which all fell in the core router. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 35 to its own copy of the tree and runs the test named in its row, and CI runs it. 33 are killed, each as its row says, and two survive because they are equivalent to the RTL, which ``make mutant-proofs`` proves outside CI on a mutant copy of the module alone. Both are proved with eqy. M36 is proved by SAT at both sizes of N_MAX. M17 is proved unbounded by abc pdr with lmt_search_rec driving the search start as in lmt_search_ctrl, and the same target shows, with checks that must find a difference, that the mutant differs when those inputs are free and that a dispatch is reachable. So M17's proof must be run again after a change to lmt_search_rec.
+The mutant table (Mutants) lists 47 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines, four with seed 5 from the two files of the two-core revision alone (lmt_core_dispatch and lmt_llr_port), which all fell in the core router, and six with seed 6 from the lines of the bit-flip retry. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 41 to its own copy of the tree and runs the test named in its row, and CI runs it. 39 are killed, each as its row says, and two survive because they are equivalent to the RTL, which ``make mutant-proofs`` proves outside CI on a mutant copy of the module alone. Both are proved with eqy. M36 is proved by SAT at both sizes of N_MAX. M17 is proved unbounded by abc pdr with lmt_search_rec driving the search start as in lmt_search_ctrl, and the same target shows, with checks that must find a difference, that the mutant differs when those inputs are free and that a dispatch is reachable. So M17's proof must be run again after a change to lmt_search_rec.
 
 The Verilator builds run from the tree's root on relative source paths, so a mutant copy generates the same C++ as the tree and ccache serves every object that the mutant leaves unchanged. In CI the mutant stage runs on the coverage builds of the tops, which the test stage left in ccache. The runner starts the rows of earlier survivors and the longest test families first, an order estimated from earlier runs.
 
-The runner finds a row's line by its text. When the text is no longer at the row's line number, it takes the nearest line with the same text and says only that the line moved. It gives no warning when the text occurs more than once in the file. The old texts of M04, M23, M24, M26 and M34 do, so after an edit above them these rows must be checked by hand against the line they were drawn on.
+The runner finds a row's line by its text and its occurrence column. When the line is no longer at the row's line number, it says only that the line moved. It fails before any run when the text occurs a different number of times than the occurrence column says, and such a row is then checked by hand against the line it was drawn on.
 
 Planted bugs
 ------------
@@ -770,14 +770,14 @@ Results
    :header-rows: 1
    :widths: 40 30 30
 
-   * - coverage report of ``bash .ci/run``, 191 top-level cases, 76 points excluded
+   * - coverage report of ``bash .ci/run``, 239 top-level cases, 77 points excluded
      - Lines
      - Branches
    * - Less the exclusions
-     - 905 of 905 (100 %)
-     - 1,606 of 1,606 (100 %)
+     - 949 of 949 (100 %)
+     - 1,680 of 1,680 (100 %)
 
-These are the figures of the test stage of one ``bash .ci/run`` with eight workers, on the two-core revision before the traceback's pair walk got its reset, counted from the first reset release. That revision still had a route FIFO of 14. All 535 cases of ``make test`` passed but the one expected failure of the time (test_dl_cores[route_fifo_full]), every line and branch point that is not excluded was hit, all 128 cover points that were listed and not excluded were hit, no excluded point was hit, and each of the 30 lines of dv/coverage_exclusions.txt matches at least one point. The first report of that run failed on the cover point of a full route FIFO, which no test reached at 14, and on the check of ``CORES`` at time 0 in lmt_dl, and both were then excluded with their reasons. The check of ``CORES`` stays excluded. The route FIFO is now 12 deep, test_dl_cores[route_fifo_full] fills it and passes, and ``c_route_full`` is no longer excluded. The one-core and two-core builds of lmt_dl are merged, so a point of lmt_dl counts when either reaches it. Only test_ul_cover[halt_flushes_rejected_jobs] reaches the arm of the uplink writeback that drops the record of a job that never reached the core when the engine halts (lmt_ul_writeback line 256).
+These are the figures of the test stage of ``bash .ci/run`` on this revision with eight workers, counted from the first reset release. Every line and branch point that is not excluded was hit, all 159 cover points that are listed and not excluded were hit, no excluded point was hit, and each of the 31 lines of dv/coverage_exclusions.txt matches at least one point. The one-core and two-core builds of lmt_dl are merged, so a point of lmt_dl counts when either reaches it. Only test_ul_cover[halt_flushes_rejected_jobs] reaches the arm of the uplink writeback that drops the record of a job that never reached the core when the engine halts (lmt_ul_writeback line 256).
 
 Invariants
 ----------
@@ -828,32 +828,9 @@ Running
 CI time
 -------
 
-``bash .ci/run`` on a clean clone of this revision (``CI=true``, no HOME), run under ``taskset -c 6,7`` so that it had two cores, one of which it shared with layout runs that filled the other six, took 1,285 s, inside the half hour that CI aims at.
+``bash .ci/run`` of this revision, alone on a machine with eight cores, passed every stage in 788 s, 519 s of it in the test stage with elab beside it, where 735 tests ran (the top-level cases on the coverage builds). The run misses the ten-minute aim by about three minutes and stays inside the half hour that CI aims at once every unit runs at the top level. Beside three layout builds, a synthesis and gate-level runs the same stages took 37 minutes.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Stage
-     - Seconds
-     - Note
-   * - lint
-     - 18
-     -
-   * - test, with elab beside it
-     - 1,001
-     - 496 tests (126 model, 211 unit, 159 top-level), the top-level cases on the coverage builds
-   * - formal
-     - 69
-     - two proofs at a time
-   * - coverage report
-     - 1
-     - the data of the test stage
-   * - mutants
-     - 195
-     - 29 killed, M17 and M36 equivalent, on the coverage builds of the tops
-
-Because the test stage runs the top-level cases once, on the coverage builds, the coverage stage only reports their data, and the mutant stage reuses those builds from ccache. The test stage keeps both cores busy throughout, so the time left is simulation. Each Verilator build writes its wall and processor seconds to ``build_seconds.txt`` in its folder. The model's C++ is compiled at -O1, which in one comparison on the 512 core built faster than -O2 and simulated as fast, where -O0 simulated several times slower. The revision before the public signal list (below), with every signal of the testbench builds public, took 3,668 s under ``taskset -c 6,7`` with layout runs on the other six cores, 2,976 s of it in the test stage, and the revision that introduced the list took 1,017 s, 697 s of it in the test stage for 482 tests.
+Because the test stage runs the top-level cases once, on the coverage builds, the coverage stage only reports their data, and the mutant stage reuses those builds from ccache. The test stage keeps every core busy throughout, so the time left is simulation. Each Verilator build writes its wall and processor seconds to ``build_seconds.txt`` in its folder. The model's C++ is compiled at -O1, which in one comparison on the 512 core built faster than -O2 and simulated as fast, where -O0 simulated several times slower.
 
 Public signals
 ~~~~~~~~~~~~~~

@@ -7,7 +7,7 @@ All simulation runs under Verilator with assertions enabled (``--assert``) on fi
 
 The random initial state of a top-level case or a unit run comes from one of two seeds, 1 or 2 (``+verilator+seed``). The rule is fixed: a case runs under seed 1 when the CRC-32 of its name (as ``zlib.crc32`` computes it) is even and under seed 2 when it is odd, which puts about half of the cases of each module under each seed without running any case twice. ``LMT_INIT_SEED=n`` runs every case under seed n instead, for example to run the whole suite under the other seed.
 
-Verilator runs an asynchronous reset only at an edge, so a reset that starts low in the random initial state would never take effect. Both top-level environments therefore drive rst_n high at time 0 and low from 1 ps, and start clk low at 2 ps, and under Verilator the stages of the reset synchronizer start deasserted, which gives the synchronized reset an edge whatever the initial state. The in-reset checks of the checkers wait for the first rising edge in reset, because Verilator's first evaluation of the random initial state can show them a falling clock edge before any flip-flop has been cleared. Every top-level case except the soak cases has been run under seeds 3 to 8 (``LMT_INIT_SEED=n make test-top JOBS=2``). Every lmt_dl case passed under every seed, and every lmt_ul case under seeds 5, 6 and 7. With the current checkers, every lmt_ul case (69, the soak cases left out) has been run again under seeds 3, 4 and 8 with ``LMT_INIT_SEED=n`` and passed.
+Verilator runs an asynchronous reset only at an edge, so a reset that starts low in the random initial state would never take effect. Both top-level environments therefore drive rst_n high at time 0 and low from 1 ps, and start clk low at 2 ps, and under Verilator the stages of the reset synchronizer start deasserted, which gives the synchronized reset an edge whatever the initial state. The in-reset checks of the checkers wait for the first rising edge in reset, because Verilator's first evaluation of the random initial state can show them a falling clock edge before any flip-flop has been cleared. Every top-level case except the soak cases has been run under seeds 3 to 8 (``LMT_INIT_SEED=n make test-top JOBS=2``). Every lmt_dl case passed under every seed, and every lmt_ul case under seeds 5, 6 and 7. With the current checkers, every lmt_ul case (69, the soak cases left out) has been run again under seeds 3, 4 and 8 with ``LMT_INIT_SEED=n`` and passed. The five lmt_ul cases written later for the wide gather of ilv = 1 jobs (test_ul_stress[reset_after_last_llr_beat], [wide_and_narrow_gathers_alternating], [wide_gathers_on_a_wrapping_ring], [halt_and_enable_around_wide_gathers] and test_ul_jobs[ilv_read_errors_near_end]) have been run under seeds 3 to 8 and passed.
 
 Model self-tests
 ----------------
@@ -220,6 +220,8 @@ The monitor reads these signals below each core instance. All but the PM unit's 
      - ilv = 1 at E = 8,192 with N = 512 (K = 64) and N = 256 (K = 32, and K = 25 with CRC-6), and at N = 1,024 with E = 5,000 and 7,801, where the last N LLRs of a repetition start inside a group of sixteen columns (K = 330 and 361). Every record against the model, and every job at N = 1,024 and 512 within 1,600 cycles of its last LLR beat.
    * - test_ul_jobs[ilv_large_jobs_back_to_back], [ilv_read_error_mid_span], [ilv_read_error_last_beat]
      - Two large ilv = 1 jobs back to back (E = 8,192 and 6,000), so that the second job's fetch waits for the first job to release the LLR buffer, and an E = 8,192 job whose LLR read gets SLVERR in mid-span or on the span's last beat (whose eight LLRs fall four into one bank) followed by a good job. Records and status words against the specification and the model, and the latency target for a job that finds the core idle.
+   * - test_ul_jobs[ilv_read_errors_near_end]
+     - LLR read errors near the end of ilv = 1 spans at E near 8,192, each failing job followed at once by good ilv = 1 jobs: DECERR on the second-to-last beat at N = 512, SLVERR on the first beat of the last burst at N = 1,024 with E = 8,191, and DECERR on the last sixteen beats at N = 1,024 under random memory timing, followed by jobs at N = 256 and 1,024. Each failing job must write word 0 alone with status 0x20 and its status word, and the ring must not halt.
    * - test_ul_jobs[ilv_combining_order]
      - The combining order of ilv = 1 at E = 8,192 and N = 1,024, eight copies a position, with (K = 361, CRC-11, L = 8). At ten positions six copies of 31 against the codeword and two copies of 31 with it sum to 65 or to 124 against it, depending on which come first. With the six last in t the job decodes in the specified order, and with the six first it fails its CRC. The test requires the model to give the opposite status for each job in ascending order, so the order decides both records.
    * - test_ul_jobs[interleaver_reference]
@@ -286,6 +288,14 @@ The monitor reads these signals below each core instance. All but the PM unit's 
      - Resets at random points of random traffic under random memory timing, each followed by a STATUS read and a RING_BASE write in the first cycle after reset and a new ring of random size.
    * - test_ul_stress[short_jobs_alternating_codes]
      - 48 short jobs (N = 32 and 64, CRC-6 and CRC-11) whose code repeats or changes in runs, at random list sizes and ilv, with fast reads and write responses 20 to 90 cycles late, so that decoded jobs wait for write-back while tables are reused and rebuilt.
+   * - test_ul_stress[reset_after_last_llr_beat]
+     - Resets of an ilv = 1 job at N = 1,024 or 512 and E of 8,000 to 8,192 while its last LLR beat is on the bus (so the beat is never taken), half a cycle after the edge that took that beat, and 30, 150 and 400 cycles after it, always before its result write. After each reset a STATUS read and the ring set-up are presented in the first cycle after rst_n rises, and one ilv = 1 job of the other N must decode against the model.
+   * - test_ul_stress[wide_and_narrow_gathers_alternating]
+     - Fifteen back-to-back jobs whose N runs through 1,024, 256, 512 and 32 with ilv 0 and 1 and E from 31 to 8,192 (punctured, shortened and repeated), so that every wide gather is followed at once by a narrow one and the reverse. The first group runs on a fast memory, and the second with read latency up to 60 cycles, gaps on R and B, stalls on AR, AW and W, and reordered and interleaved read data.
+   * - test_ul_stress[wide_gathers_on_a_wrapping_ring]
+     - Seven jobs, most of them ilv = 1 at N = 512 and 1,024 with E up to 8,192, on a ring of three that crosses a 4 KB page and wraps twice. LLR spans start one, 15 and 257 beats before a page, and two large jobs whose LLR address is not 8-byte aligned must get status 0x10 without an LLR read.
+   * - test_ul_stress[halt_and_enable_around_wide_gathers]
+     - ENABLE cleared half a cycle after the last LLR beat of an ilv = 1 job at N = 1,024 and E = 8,192. The jobs whose descriptor read had started must complete, and no other may be fetched until ENABLE is set again. Then a result write error halts the engine on such a job while an N = 512 ilv = 1 job is fetched behind it, RESTART is written during the drain, and both jobs are decoded and written back again.
    * - test_dl_cores[same_span_on_both_cores]
      - Two candidates on one span behind 0 to 7 candidates of their own spans, which carry another RNTI's DCI. Some pair must land on both cores, and then neither token may reuse LLRs, both cores decode the same DCI and the second hit must carry DUP.
    * - test_dl_cores[same_span_twice_on_one_core]

@@ -11,7 +11,7 @@ from py3gpp import nrPolarDecode, nrRateRecoverPolar
 from lmt_model import channel, construct, decoder, encode, ratemat
 
 import build
-from axi4_mem import LLR_ID, SLVERR
+from axi4_mem import DECERR, LLR_ID, SLVERR
 from core_trace import print_report
 from regs import REGS
 from ul_env import LEAVES, MemoryTiming, make_job, mode, mother_length, start_env
@@ -744,6 +744,65 @@ async def ilv_read_error_last_beat(dut):
                         "apply to it")
 
 
+# (K, E, L, ilv) of a failing and a good job, and the beats of the failing span that get the error
+def second_last_beat(window):
+    return {"start": window.llr_end - 16, "end": window.llr_end - 8}
+
+
+def first_beat_of_last_burst(window):
+    return {"match": lambda burst, beat, address, end=window.llr_end: burst.end == end and beat == 0}
+
+
+def last_sixteen_beats(window):
+    return {"start": window.llr_end - 128, "end": window.llr_end}
+
+
+NEAR_END_ERRORS = [
+    ((64, 8192, 4), DECERR, second_last_beat, [(361, 8192, 8)]),
+    ((330, 8191, 2), SLVERR, first_beat_of_last_burst, [(64, 7990, 8)]),
+    ((361, 8192, 1), DECERR, last_sixteen_beats, [(32, 4000, 4), (200, 3000, 2)]),
+]
+
+
+@cocotb.test()
+async def ilv_read_errors_near_end(dut):
+    """LLR read errors on beats near the end of ilv = 1 spans at N = 512 and 1,024 and E near 8,192, each job
+    followed at once by good ilv = 1 jobs. The failing job writes word 0 alone with status 0x20 and its status
+    word, and the ring goes on without a halt. The last group runs under random memory timing."""
+    env, generator = await start_env(dut, 46, ring_size=8, timing=MemoryTiming(), watchdog_cycles=300_000)
+    failing_jobs = []
+    for index, ((k_size, e_size, list_size), response, beats, good_specs) in enumerate(NEAR_END_ERRORS):
+        if index == len(NEAR_END_ERRORS) - 1:
+            env.memory.timing = MemoryTiming(read_latency=(1, 30), write_latency=(1, 30), ar_stall=20, aw_stall=30,
+                                             w_stall=30, r_gap=25, b_gap=30, reorder=True, interleave=True)
+        failing = large_ilv_job(generator, k_size, e_size)
+        failing.descriptor.list_size = list_size
+        goods = [large_ilv_job(generator, k, e) for k, e, _ in good_specs]
+        for work, (_, _, good_list) in zip(goods, good_specs):
+            work.descriptor.list_size = good_list
+        env.place(failing)
+        for work in goods:
+            env.place(work)
+        rule = env.memory.inject("read", response, per_beat=True, ids=[LLR_ID], **beats(failing.window))
+        env.mark_read_error(failing)
+        await env.doorbell()
+        await env.finish()
+        log_figures(env, [failing] + goods)
+        assert rule.hits >= 1, f"{failing.label()}: no LLR burst got the error"
+        failing_jobs.append(failing)
+
+        reads = env.llr_reads(failing)
+        final = max(reads, key=lambda burst: burst.end)
+        cocotb.log.info(f"{failing.label()}: {len(reads)} LLR bursts of {sum(burst.beats for burst in reads)} beats, "
+                        f"last burst {final} with responses {final.responses}")
+        assert failing.expectation().to_words() == [0x20]
+        for work in goods:
+            assert work.expectation().status == 0x00, f"{work.label()}: the model fails the CRC"
+    status = await env.status()
+    assert not status["halted"], f"STATUS {status['raw']:#010x} halted on an LLR read error"
+    assert await env.error_bits() == 0
+
+
 CASES = [
     "firmware_example",
     "code_range",
@@ -782,7 +841,7 @@ PERF_REPORTS = {"perf_target_l1": "target_l1", "perf_target_l8": "target_l8", "p
 
 CASES += ["column_handover_l1", "column_handover_l8"]
 CASES += ["ilv_n512_largest_e", "ilv_n256_largest_e", "ilv_unaligned_first_copy", "ilv_large_jobs_back_to_back",
-          "ilv_read_error_mid_span", "ilv_read_error_last_beat"]
+          "ilv_read_error_mid_span", "ilv_read_error_last_beat", "ilv_read_errors_near_end"]
 
 
 @pytest.mark.parametrize("case", CASES)

@@ -6,13 +6,15 @@ import numpy as np
 import pytest
 
 import cocotb
+from cocotb.triggers import FallingEdge
 
+from axi4_mem import LLR_ID, SLVERR
 from axil import OKAY
 from axil import SLVERR as AXIL_SLVERR
 from regs import REGS
 from top_cases import marked, run_case
 from top_env import VERSION
-from ul_env import CAPS, MemoryTiming, make_job, mode, mother_length, start_env
+from ul_env import CAPS, MemoryTiming, make_job, mode, mother_length, start_env, wait_status
 
 TOP = "lmt_ul"
 BUILD = "tb_ul_stress"
@@ -337,6 +339,210 @@ async def short_jobs_alternating_codes(dut):
     await env.finish()
 
 
+# wide gathers: ilv = 1 at N = 512 and 1,024 near the largest E
+async def last_llr_beat(env, work, taken):
+    """Returns at the falling edge of the cycle in which the job's last LLR beat is on the bus with rready high,
+    or, with taken, at the falling edge after the rising edge that took it."""
+    end = work.window.llr_end
+    while True:
+        await FallingEdge(env.clock)
+        final = [burst for burst in env.memory.read_log[-8:] if burst.ident == LLR_ID and burst.end == end]
+        if taken:
+            if final and final[-1].done_cycle is not None:
+                return
+            continue
+        beat = env.memory.r_beat
+        if beat is not None and beat.ident == LLR_ID and beat.end == end and beat.sent == beat.beats - 1 \
+                and int(env.dut.m_axi_rready.value):
+            return
+
+
+async def ring_in_first_cycle(env, jobs, size):
+    """After env.reset(settle=False): the jobs are in memory, and the ring set-up and doorbell go out as fast as
+    the register port takes them, the first write and a STATUS read presented in the first cycle after rst_n
+    rises. Returns that cycle."""
+    env.ring_size = size
+    env.producer = env.consumer = 0
+    for work in jobs:
+        env.place(work)
+    rise = env.cycle
+    read = cocotb.start_soon(env.axil.read(REGS.LMT_STATUS, delay=0, ready_delay=0))
+    for offset, value in ((REGS.LMT_UL_RING_BASE, env.ring_base), (REGS.LMT_UL_RING_SIZE, size),
+                          (REGS.LMT_UL_CTRL, REGS.LMT_UL_CTRL_ENABLE), (REGS.LMT_UL_PROD_IDX, env.producer)):
+        response = await env.axil.write(offset, value, delay=0, ready_delay=0)
+        if response != OKAY:
+            env._error(f"write of {value:#x} to {offset:#05x} after reset answered {response}")
+    data, response = await read
+    if (data, response) != (0, OKAY):
+        env._error(f"STATUS {data:#x} ({response}) in the first cycle after reset")
+    return rise
+
+
+def wide_job(generator, k_size, e_size, list_size, ilv=True, **options):
+    options.setdefault("ebn0_db", 1.0)
+    crc_length = 6 if k_size - 6 <= 19 else 11
+    return make_job(generator, k_size, e_size, crc_length=crc_length, ilv=ilv, list_size=list_size, **options)
+
+
+# (K, E, L) of the job cut by the reset, when, and (K, E, L) of the job started at once after it, of the other
+# N. "presented" resets while the last LLR beat is on the bus, so it is never taken, "taken" half a cycle after the
+# edge that took it, and a number that many cycles after that edge.
+RESET_POINTS = [
+    ((361, 8192, 8), "presented", (64, 8185, 2)),
+    ((64, 8192, 4), "taken", (361, 8192, 2)),
+    ((361, 8190, 2), 30, (64, 4100, 1)),
+    ((64, 8000, 8), 150, (300, 5000, 1)),
+    ((330, 8192, 4), 400, (40, 2000, 1)),
+]
+
+
+@cocotb.test()
+async def reset_after_last_llr_beat(dut):
+    """Resets of an ilv = 1 job at N = 1,024 or 512 and E near 8,192 in the cycle of its last LLR beat and
+    between that beat and its result, each followed by a ring of one large ilv = 1 job of the other N that is set
+    up from the first cycle after reset."""
+    env, generator = await start_env(dut, 311, ring_size=4, timing=MemoryTiming(), watchdog_cycles=200_000)
+    for (k_size, e_size, list_size), when, after in RESET_POINTS:
+        victim = wide_job(generator, k_size, e_size, list_size)
+        n_size = mother_length(k_size, e_size)
+        await env.submit([victim])
+        await last_llr_beat(env, victim, taken=when != "presented")
+        if isinstance(when, int):
+            await env.cycles(when)
+        written = env.result_writes(victim)
+        assert not written, f"{victim.label()}: result written before the reset ({when}): {written[0]}"
+        final = max(env.llr_reads(victim), key=lambda burst: burst.end)
+        await env.reset(settle=False)
+        if when == "presented" and final.done_cycle is not None:
+            env._error(f"{victim.label()}: the last LLR beat was taken at {final.done_cycle} under reset")
+
+        follower = wide_job(generator, *after, ebn0_db=2.0)
+        assert {n_size, mother_length(*after[:2])} == {512, 1024}, follower.label()
+        rise = await ring_in_first_cycle(env, [follower], 4)
+        await env.finish()
+        fetch = min(burst.accept_cycle for burst in env.descriptor_reads(follower) if burst.accept_cycle >= rise)
+        cocotb.log.info(f"reset of {victim.label()} N {n_size} at '{when}' after its last LLR beat; "
+                        f"{follower.label()} fetched {fetch - rise} cycles after rst_n rose, status "
+                        f"{follower.expectation().status:#04x}")
+    counts = env.trace.counts
+    assert counts["cut by a reset"] + counts["followed"] >= len(RESET_POINTS), counts
+
+
+# N = 1,024, 256, 512 and 32 in turn, ilv 0 and 1, E from the smallest to 8,192
+ALTERNATING_GROUPS = [
+    [(361, 8192, 1, 4), (32, 300, 0, 2), (64, 8192, 1, 4), (18, 32, 1, 1), (500, 900, 1, 2), (31, 32, 0, 8),
+     (100, 400, 1, 2)],
+    [(32, 5000, 1, 1), (120, 1600, 0, 4), (25, 300, 1, 2), (50, 7000, 1, 8), (25, 31, 0, 2), (330, 8191, 1, 1),
+     (40, 4100, 0, 4), (200, 5000, 1, 2)],
+]
+
+
+@cocotb.test()
+async def wide_and_narrow_gathers_alternating(dut):
+    """Back-to-back jobs whose N cycles through 1,024, 256, 512 and 32 with ilv 0 and 1, so a wide gather is
+    followed at once by a narrow one and the reverse. The first group runs on a fast memory, the second with
+    random read latency, R and B gaps and AR, AW and W stalls."""
+    env, generator = await start_env(dut, 312, ring_size=8, timing=MemoryTiming(), watchdog_cycles=400_000)
+    timings = [MemoryTiming(),
+               MemoryTiming(read_latency=(1, 60), write_latency=(1, 60), ar_stall=20, aw_stall=40, w_stall=40,
+                            r_gap=30, b_gap=40, reorder=True, interleave=True)]
+    jobs = []
+    for timing, group in zip(timings, ALTERNATING_GROUPS):
+        env.memory.timing = timing
+        batch = [wide_job(generator, k_size, e_size, list_size, ilv=bool(ilv), ebn0_db=float(generator.uniform(0, 4)))
+                 for k_size, e_size, ilv, list_size in group]
+        jobs += batch
+        await submit(env, batch)
+        await env.wait_consumed(timeout=200_000)
+    lengths = [mother_length(work.descriptor.k_size, work.descriptor.e_size) for work in jobs]
+    cocotb.log.info(f"mother lengths in ring order: {lengths}")
+    log_jobs(jobs)
+    await env.finish()
+
+
+async def wait_room(env):
+    while env.pending() >= env.ring_size - 1:
+        await env.doorbell()
+        await env.poll()
+        await env.cycles(48)
+
+
+@cocotb.test()
+async def wide_gathers_on_a_wrapping_ring(dut):
+    """Large ilv = 1 jobs on a ring of three across a 4 KB page, LLR spans starting one, fifteen and 257 beats
+    before a page, and jobs at N = 512 and 1,024 whose LLR address is not 8-byte aligned, which must be rejected
+    with status 0x10 and no LLR read."""
+    env, generator = await start_env(dut, 313, ring_size=3, timing=MemoryTiming(read_latency=(1, 6), r_gap=10),
+                                     watchdog_cycles=300_000)
+    await env.enable(False)
+    await env.setup_ring(3, base=0x0004_0FC0)
+    plan = [((361, 8192, 2), {"llr_page_offset": 8}), ((64, 8192, 4), {"misalign": 3}),
+            ((60, 6000, 2), {"llr_page_offset": 120}), ((361, 8192, 1), {"misalign": 7}),
+            ((300, 5000, 4), {"llr_page_offset": 2056}), ((18, 32, 1), {}), ((361, 8192, 4), {"llr_page_offset": 8})]
+    jobs = []
+    for (k_size, e_size, list_size), placement in plan:
+        work = wide_job(generator, k_size, e_size, list_size, ebn0_db=2.0)
+        await wait_room(env)
+        misalign = placement.pop("misalign", 0)
+        if misalign:
+            placement["llr_address"] = env._llr_address(e_size) + misalign
+        env.place(work, **placement)
+        await env.doorbell()
+        jobs.append(work)
+    await env.finish()
+    log_jobs(jobs)
+    for work in jobs:
+        if work.descriptor.llr_address % 8:
+            assert work.expectation().status == 0x10, work.label()
+            assert not env.llr_reads(work), f"{work.label()}: LLRs read for a rejected descriptor"
+
+
+@cocotb.test()
+async def halt_and_enable_around_wide_gathers(dut):
+    """ENABLE cleared half a cycle after the last LLR beat of an ilv = 1 job at N = 1,024, E = 8,192, with a
+    large job behind it: jobs whose descriptor read had started complete, no other is fetched until ENABLE is
+    set again. Then a result write error on such a job with an N = 512 ilv = 1 job gathering behind it, and
+    RESTART during the drain, so both are decoded again."""
+    env, generator = await start_env(dut, 314, ring_size=4, timing=MemoryTiming(), watchdog_cycles=300_000)
+
+    # enable cleared at the last beat
+    jobs = [wide_job(generator, 361, 8192, 4), wide_job(generator, 64, 4000, 2), wide_job(generator, 18, 32, 1)]
+    await env.submit(jobs)
+    await last_llr_beat(env, jobs[0], taken=True)
+    await env.enable(False)
+    status = await wait_status(env, lambda status: not status["busy"], "idle with ENABLE clear", timeout=40_000)
+    fetched = [work for work in jobs if env.descriptor_reads(work)]
+    done = [work for work in jobs if work.checked]
+    cocotb.log.info(f"ENABLE cleared: {len(fetched)} job(s) fetched, {len(done)} done, STATUS {status['raw']:#x}")
+    assert done == fetched, f"{len(fetched)} job(s) fetched but {len(done)} done with ENABLE clear"
+    assert not status["enabled"] and not status["halted"], f"STATUS {status['raw']:#010x}"
+    await env.cycles(200)
+    assert len([work for work in jobs if env.descriptor_reads(work)]) == len(fetched), \
+        "a descriptor was fetched with ENABLE clear"
+    await env.enable(True)
+    await env.finish()
+
+    # result write error, drain and restart
+    failing, behind = wide_job(generator, 361, 8192, 2), wide_job(generator, 64, 6000, 2)
+    env.place(failing)
+    env.place(behind)
+    start = failing.window.result_start
+    rule = env.memory.inject("write", SLVERR, start=start, end=start + 8, count=1)
+    await env.doorbell()
+    status = await wait_status(env, lambda status: status["halted"], "halt", timeout=40_000)
+    gathered = [burst.done_cycle for burst in env.llr_reads(behind)]
+    cocotb.log.info(f"halt at ring index {status['index']}, cause {status['cause']}, busy {status['busy']}, "
+                    f"{len(gathered)} LLR burst(s) of the job behind read by then")
+    assert status["cause"] == 2 and status["index"] == failing.ring_index, f"STATUS {status['raw']:#010x}"
+    assert rule.hits == 1
+    if not status["busy"]:
+        cocotb.log.warning("the drain had ended before RESTART")
+    await env.restart()
+    await env.finish()
+    assert len(env.descriptor_reads(failing)) == 2 and len(env.descriptor_reads(behind)) >= 2
+    assert await env.error_bits() == REGS.LMT_UL_ERR_HALT
+
+
 # soak, outside CI
 async def soak(dut, seed, count):
     env, generator = await start_env(dut, seed, timing=MemoryTiming.random(), axil_gaps=int(seed % 3) * 20,
@@ -393,6 +599,10 @@ CASES = [
     "enable_toggled_in_traffic",
     "resets_in_traffic",
     "short_jobs_alternating_codes",
+    "reset_after_last_llr_beat",
+    "wide_and_narrow_gathers_alternating",
+    "wide_gathers_on_a_wrapping_ring",
+    "halt_and_enable_around_wide_gathers",
 ]
 
 SOAK_CASES = ["soak_seed_2001", "soak_seed_2002", "soak_seed_2003"]

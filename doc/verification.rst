@@ -240,6 +240,8 @@ The monitor reads these signals below each core instance. All but the PM unit's 
      - Reset mid-fetch and mid-job with the memory model reset alongside.
    * - test_ul_control[reset_mid_ilv_list_size_8]
      - Reset in the LLR fetch and in the write-back of ilv = 1 jobs at L = 8, with a STATUS read and a doorbell in the first cycle after reset.
+   * - test_ul_control[reset_mid_wide_gather]
+     - Reset 100 cycles after the last LLR beat of an E = 8,192, ilv = 1 job at N = 1,024, while the wide gather still reads the buffer and before the buffer is released, then a new ring whose first job refills the banks through port A.
    * - test_dl_cover[reset_in_busy_states], test_ul_cover[reset_in_busy_states]
      - A reset in the busy state of every unit, taken from the unit's own state (for example the result writer out of its idle state), each followed by a STATUS read in the first cycle after reset. A new search or ring decodes at the end.
    * - test_dl_cover[table_reuse_with_full_result_queue]

@@ -641,6 +641,46 @@ async def reset_mid_ilv_list_size_8(dut):
         await env.finish()
 
 
+@cocotb.test()
+async def reset_mid_wide_gather(dut):
+    """Reset 100 cycles after the last LLR beat of an E = 8,192, ilv = 1 job at N = 1,024, while rate recovery
+    gathers sixteen columns a cycle through both ports of the LLR buffer (about 260 cycles after that beat), then
+    a new ring whose first job is the same size and refills the banks through port A."""
+    env, generator = await start_env(dut, 44, timing=MemoryTiming(), watchdog_cycles=600_000)
+    largest = job(generator, 361, 8192, ilv=True, list_size=8)
+    beats = (8192 + 7) // 8
+
+    def loaded(jobs):
+        reads = env.llr_reads(jobs[0])
+        return sum(burst.beats for burst in reads if burst.done_cycle is not None) >= beats
+
+    # buffer releases, and cycles that read all eight banks, seen from the core
+    released = []
+    full_reads = []
+
+    async def watch_core():
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.u_core.core_fe_llr_done.value):
+                released.append(env.cycle)
+            if int(dut.u_core.core_buf_rd_en.value) == 0xFF:
+                full_reads.append(env.cycle)
+
+    watcher = cocotb.start_soon(watch_core())
+    await env.submit([largest])
+    await env.wait_for(lambda: loaded([largest]), what="last LLR beat", step=1, timeout=60_000)
+    last_beat = env.cycle
+    await env.cycles(100)
+    watcher.cancel()
+    assert not released, f"the LLR buffer was released at cycle {released[0]}, before the reset"
+    assert any(cycle > last_beat + 90 for cycle in full_reads), "no gather read in the cycles before the reset"
+    await env.reset(settle=False)
+    await expect_read(env, REGS.LMT_UL_CONS_IDX, 0, what="CONS_IDX after a reset in the wide gather")
+    await env.setup_ring(8)
+    await env.submit([job(generator, 361, 8192, ilv=True, list_size=8), job(generator, 120, 1600, ilv=True)])
+    await env.finish()
+
+
 CASES = [
     "register_map",
     "access_in_first_cycle_after_reset",
@@ -662,6 +702,7 @@ CASES = [
     "enable_cleared",
     "reset_mid_traffic",
     "reset_mid_ilv_list_size_8",
+    "reset_mid_wide_gather",
 ]
 
 

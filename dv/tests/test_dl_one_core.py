@@ -54,6 +54,9 @@ CASES = {
     "slow_packet_search_cycles": "test_dl_probe",
     "invalid_header_waits_and_closes": "test_dl_probe",
     "invalid_header_other_ends": "test_dl_probe",
+    "behind_closed_search_cycles": "test_dl_probe",
+    "decoding_search_cycles": "test_dl_probe",
+    "result_queue_full_search_cycles": "test_dl_probe",
 }
 PERF = {"perf_search_mix_target"}
 

@@ -5,6 +5,7 @@ import pytest
 
 import cocotb
 from cocotb.triggers import FallingEdge, RisingEdge, with_timeout
+from lmt_model import retry_cases
 from lmt_model import search as search_model
 
 from axil import OKAY, SLVERR, AxilManager
@@ -20,6 +21,7 @@ BUILD = "tb_dl_probe"
 MODULE = __name__.rsplit(".", 1)[-1]
 
 RNTI = 0x2B5D
+OTHER_RNTI = 0x1C3A
 HIGH_SNR = 8.0
 UNMAPPED = 0x030
 SD_ID_FIELDS = REGS.LMT_DL_SD_ID_TAG_MASK | REGS.LMT_DL_SD_ID_RNTI_MASK
@@ -1085,6 +1087,403 @@ async def invalid_header_other_ends(dut):
     await env.expect_error_bits(REGS.LMT_DL_ERR_OVERFLOW)
 
 
+# search cycles of the remaining kinds of search
+# a hit's result is returned this many cycles before its record is queued
+HIT_RETURN = 8
+
+
+def fill_search(generator, tag, spans, beats, k_size=64, hit_indices=(), config=None):
+    """A search of K k_size over a packet of beats beats of noise, with a clean DCI on each candidate of
+    hit_indices."""
+    return make_search(generator, tag=tag, rnti=RNTI, k_size=k_size, spans=spans, transmissions=hits(*hit_indices),
+                       length=8 * beats, config=config)
+
+
+def summary_word1(case):
+    """Summary word 1 of the model's records for case."""
+    return search_model.run(case.descriptor, case.packet_llrs(), leaves=LEAVES)[-1].to_words()[1]
+
+
+@cocotb.test()
+async def no_decode_kinds_search_cycles(dut):
+    """Searches alone in the block that decode nothing for the reasons the other cases leave out: header faults
+    (K 165, a candidate count of 0 and of 65) and candidates with E past 8,192, with a span past the LLR buffer
+    or, with an E below K, past a one-beat packet. Packets of 1, 1,024 and 1,025 beats at full rate and short
+    ones with tvalid gaps. Search cycles run from the first beat to the cycle after the last beat."""
+    env = DlEnv(dut, seed=84, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(84)
+    log = PortLog(env)
+
+    # nothing is decoded and nothing is ahead: L + 1 - F
+    invalid_headers = [
+        ({"k_size": 165}, 1, 0),
+        ({"k_size": 165}, 9, 60),
+        ({"candidate_count": 0}, 3, 0),
+        ({"candidate_count": 65}, 1025, 0),
+    ]
+    invalid_candidates = [
+        ([(8193, 0)], 1, 0),
+        ([(16383, 0), (216, 8100)], 1024, 0),
+        ([(8192, 1), (40, 0)], 20, 50),
+        # invalid and past the packet, so counted as invalid only, beside a span past the packet
+        ([(216, 8000), (108, 0)], 1, 0),
+        ([(216, 8000), (120, 0)], 14, 60),
+    ]
+    searches = [(fault, [(108, 0)], beats, gap_percent) for fault, beats, gap_percent in invalid_headers]
+    searches += [({}, spans, beats, gap_percent) for spans, beats, gap_percent in invalid_candidates]
+    for tag, (fault, spans, beats, gap_percent) in enumerate(searches, start=1):
+        case = fill_search(generator, tag, spans, beats)
+        for name, value in fault.items():
+            setattr(case.descriptor, name, value)
+        entry, first, last = await lone_search(env, log, case, gap_percent)
+        if gap_percent:
+            assert last - first + 1 > beats, f"{beats} beats with gaps took {last - first + 1} cycles"
+        word1 = summary_word1(case)
+        if case.descriptor.header_valid():
+            assert get_field(word1, REGS.LMT_DL_SUM_INVALID_MASK) + get_field(word1, REGS.LMT_DL_SUM_SPAN_ERR_MASK) \
+                == len(spans), f"search {tag}: the model decodes a candidate"
+            flags = 0
+        else:
+            flags = REGS.LMT_DL_REC_HEADER_INVALID
+        flags |= REGS.LMT_DL_REC_OVERFLOW if beats > 1024 else 0
+        check_summary_words(entry, flags, word1)
+        check_search_cycles(entry, search_cycles(first, last + 1))
+    log.stop()
+    await env.finish()
+    await env.expect_error_bits(REGS.LMT_DL_ERR_OVERFLOW)
+
+
+@cocotb.test()
+async def behind_closed_search_cycles(dut):
+    """Searches that decode nothing behind a search that decodes nothing either: behind a search without a packet
+    that their own one-beat packet closes, behind one that the timeout closes just before their packet, and
+    behind a search with an invalid header whose 300-beat packet runs just before theirs. The search behind
+    counts to the later of the cycle after its last beat and the cycle after the summary ahead."""
+    env = DlEnv(dut, seed=86, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(86)
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 0)
+    log, clearer = await watch_summaries(env)
+
+    # Each search ahead is done from its close or from the cycle after its last beat. The search behind is done
+    # from L + 1 and the oldest from Q + 1, the cycle after the summary ahead is queued: max(L, Q) + 1 - F.
+    async def run_behind(entry, gap_percent=0):
+        env.stream.gap_percent = gap_percent
+        env.send_packet(entry.case, entry)
+        await env.wait_idle()
+        env.stream.gap_percent = 0
+        ahead_summary = summaries_queued(log, len(env.done))[-2]
+        first, last = log.first_beats[-1], log.last_beats[-1]
+        check_summary_words(entry, entry.expected[-1][0] & REGS.LMT_DL_REC_HEADER_INVALID, summary_word1(entry.case))
+        check_search_cycles(entry, search_cycles(first, max(last, ahead_summary) + 1))
+        return ahead_summary, last
+
+    # closed by the one-beat packet of an invalid-header search behind it, in the cycle the packet is presented
+    lost = await env.submit(small_search(generator, 1), packet=False)
+    entry = await env.submit(invalid_header_search(generator, 2, 1, rnti=RNTI))
+    await env.cycles(60)
+    ahead_summary, last = await run_behind(entry)
+    submit = log.submits()[-2]
+    bind = log.presented[-1]
+    assert bind < log.close_cycle(submit + 1, TIMEOUT_UNIT), "the packet came after the timeout"
+    assert ahead_summary > last, f"summary ahead in {ahead_summary}, last beat in {last}"
+    check_summary_words(lost, REGS.LMT_DL_REC_MISSING, 2)
+    check_search_cycles(lost, search_cycles(submit, bind))
+
+    # closed by the timeout, and the one-beat packet behind presented two cycles later
+    lost = await env.submit(small_search(generator, 3), packet=False)
+    submit = log.submits()[-1]
+    entry = await env.submit(fill_search(generator, 4, [(40, 0), (108, 0)], 1))
+    close = log.close_cycle(submit + 1, TIMEOUT_UNIT)
+    while env.cycle < close + 2:
+        await RisingEdge(dut.clk)
+    await run_behind(entry)
+    assert log.presented[-1] > close, f"the packet was presented in {log.presented[-1]}, the close is in {close}"
+    check_search_cycles(lost, search_cycles(submit, close))
+
+    # an invalid header with a 300-beat packet ahead, and a one-beat packet and a 20-beat one with gaps behind
+    for tag, beats, gap_percent in ((5, 1, 0), (7, 20, 50)):
+        ahead = await env.submit(invalid_header_search(generator, tag, 300, rnti=RNTI))
+        entry = await env.submit(fill_search(generator, tag + 1, [(40, 0), (216, 8000)], beats))
+        env.send_packet(ahead.case, ahead)
+        await run_behind(entry, gap_percent)
+        check_search_cycles(ahead, search_cycles(log.first_beats[-2], log.last_beats[-2] + 1))
+
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+    await env.expect_error_bits(REGS.LMT_DL_ERR_MISSING)
+
+
+@cocotb.test()
+async def timeout_rewritten_and_paused_search_cycles(dut):
+    """Searches without a packet closed by the timeout: PKT_TIMEOUT lowered from 255 to 0 after 600 counted
+    cycles closes the search in the next counted cycle, PKT_TIMEOUT raised from 0 to 3 after 100 makes it count
+    to 1,024, and an orphan packet with tvalid gaps pauses the count while it is presented or in progress.
+    Search cycles run from the submit to the close."""
+    env = DlEnv(dut, seed=87, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(87)
+    log = PortLog(env)
+
+    def timeout_writes():
+        return [cycle for address, cycle in log.writes if address == REGS.LMT_DL_PKT_TIMEOUT]
+
+    # a write accepted in cycle W applies from W + 1
+    for tag, (before, after, at) in enumerate(((0xFF, 0, 600), (0, 3, 100)), start=1):
+        await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, before)
+        entry = await env.submit(small_search(generator, tag), packet=False)
+        submit = log.submits()[-1]
+        while env.cycle < submit + at:
+            await RisingEdge(dut.clk)
+        await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, after)
+        await env.wait_idle()
+        written = timeout_writes()[-1]
+        reached = written - submit
+        assert reached < (before + 1) * TIMEOUT_UNIT, f"the write came after {reached} counted cycles"
+        limit = (after + 1) * TIMEOUT_UNIT
+        close = written + 1 if limit <= reached else log.close_cycle(submit + 1, limit)
+        check_search_cycles(entry, search_cycles(submit, close))
+
+    # an orphan packet of 150 beats with gaps, presented 60 cycles into the count
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 0)
+    entry = await env.submit(small_search(generator, 3), packet=False)
+    submit = log.submits()[-1]
+    await env.cycles(60)
+    env.stream.gap_percent = 50
+    orphan = env.stream.send_nowait(Packet(llrs=[5] * 1200, tag=0x99))
+    await env.wait_idle()
+    env.stream.gap_percent = 0
+    close = log.close_cycle(submit + 1, TIMEOUT_UNIT)
+    assert submit < log.presented[-1] and orphan.last_cycle < close, \
+        f"orphan packet {log.presented[-1]}..{orphan.last_cycle} outside the count from {submit} to {close}"
+    assert orphan.last_cycle - log.presented[-1] + 1 > 150, "the orphan packet came without gaps"
+    check_search_cycles(entry, search_cycles(submit, close))
+
+    log.stop()
+    await env.finish()
+    assert await env.read_value(REGS.LMT_DL_DROP_COUNT) == 1
+    await env.expect_error_bits(REGS.LMT_DL_ERR_MISSING | REGS.LMT_DL_ERR_ORPHAN)
+
+
+async def watch_records(env):
+    """A port log with HIT and SUMMARY raising irq, cleared after every rise."""
+    log = PortLog(env)
+    bits = REGS.LMT_DL_IRQ_HIT | REGS.LMT_DL_IRQ_SUMMARY
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, bits)
+    clearer = cocotb.start_soon(clear_irq(env, log, bits))
+    return log, clearer
+
+
+def records_queued(env, log, entry):
+    """Cycle in which each record of entry was queued, with HIT and SUMMARY enabled, and whether irq rose for it,
+    which makes that cycle exact. The records of every search done so far must account for every rise."""
+    cycles = sorted([(cycle, True) for cycle in log.irq_rises] + [(cycle, False) for cycle in log.merged])
+    total = sum(len(done.observed) for done in env.done)
+    assert len(cycles) == total, f"irq rose for {len(cycles)} records, expected {total}: {cycles}"
+    index = env.done.index(entry)
+    start = sum(len(done.observed) for done in env.done[:index])
+    return cycles[start:start + len(entry.observed)]
+
+
+async def records_search(env, log, case, gap_percent=0):
+    """Runs one search alone. Returns the entry, the cycles of its first and last beat and the cycles of its
+    records."""
+    marks = len(log.first_beats), len(log.last_beats)
+    await env.configure(case.descriptor.config)
+    env.stream.gap_percent = gap_percent
+    entry = await env.search(case)
+    await env.wait_idle()
+    env.stream.gap_percent = 0
+    return entry, log.first_beats[marks[0]], log.last_beats[marks[1]], records_queued(env, log, entry)
+
+
+def check_all_hit_cycles(entry, first, last, records, ahead=None):
+    """Every candidate decoded gives a hit, so the search is done from the later of L + 1 and the last hit's
+    return, H - 8, and the oldest from the cycle after the summary ahead, Q + 1."""
+    tag = entry.case.descriptor.tag
+    summary = entry.expected[-1]
+    decoded = get_field(summary[3], REGS.LMT_DL_SUM_DECODED_MASK)
+    assert decoded and decoded == get_field(summary[1], REGS.LMT_DL_SUM_HITS_MASK), \
+        f"search {tag}: {decoded} decoded, not all of them hits"
+    hit, exact = records[-2]
+    assert exact, f"search {tag}: the last hit raised no irq of its own"
+    done = max(last + 1, hit - HIT_RETURN)
+    if ahead is not None:
+        done = max(done, ahead + 1)
+    cocotb.log.info(f"search {tag}: first beat {first}, last beat {last}, last hit queued {hit}, summary ahead "
+                    f"{ahead}, done from {done}")
+    check_search_cycles(entry, search_cycles(first, done))
+    return hit
+
+
+@cocotb.test()
+async def decoding_search_cycles(dut):
+    """Searches in which every candidate decoded gives a hit: one candidate, three at L = 8 with early_stop beside
+    an invalid candidate and a span past the packet, the same with tvalid gaps, a 1,024-beat packet whose last
+    span ends with it, a candidate that passes at its first retry, a search behind one that ends with a long
+    decode without a hit, and a 1,030-beat packet whose hits all come before its last beat. A hit's result is
+    returned 8 cycles before its record is queued, so search cycles run to the latest of the cycle after the last
+    beat, 8 cycles before the last hit and the cycle after the summary ahead. Searches that also decode a
+    candidate without a hit (a hit and then noise at L = 4, noise ended early at L = 8, another RNTI's DCI between
+    two hits at L = 1) count to between that cycle and the one in which their summary is queued."""
+    env = DlEnv(dut, seed=88, watchdog_cycles=200_000)
+    await env.start()
+    generator = np.random.default_rng(88)
+    log, clearer = await watch_records(env)
+
+    wide = search_model.Config(list_size=8, early_stop=True)
+    mixed = aggregation_spans((1, 2, 4)) + [(40, 0), (216, 700)]
+    searches = [
+        (fill_search(generator, 1, [(108, 0)], 14, hit_indices=(0,)), 0),
+        (fill_search(generator, 2, mixed, 756 // 8 + 1, hit_indices=(0, 1, 2), config=wide), 0),
+        (fill_search(generator, 3, mixed, 756 // 8 + 1, hit_indices=(0, 1, 2), config=wide), 60),
+        (fill_search(generator, 4, [(108, 0), (1728, 6464)], 1024, hit_indices=(0, 1),
+                     config=search_model.Config(list_size=2)), 0),
+    ]
+    # every hit's result comes after the last beat
+    for case, gap_percent in searches:
+        entry, first, last, records = await records_search(env, log, case, gap_percent)
+        hit = check_all_hit_cycles(entry, first, last, records)
+        assert hit - HIT_RETURN > last + 1, f"search {case.descriptor.tag}: last hit in {hit}, last beat in {last}"
+
+    # fails at attempt 0 and passes at attempt 1
+    retry = retry_cases.find("dl", 64, 108, 24, 1, False, 1, retry_cases.FIRST_RETRY, 2.0, seed=5, rnti=RNTI,
+                             leaves=LEAVES, correct=True)
+    case = fill_search(generator, 5, [(108, 0)], 14, config=search_model.Config(flips=1))
+    case.llrs[:108] = [int(value) for value in retry.llr]
+    entry, first, last, records = await records_search(env, log, case)
+    assert get_field(entry.observed[0][1], REGS.LMT_DL_HIT_ATTEMPT_MASK) == 1, "the hit did not come at attempt 1"
+    check_all_hit_cycles(entry, first, last, records)
+
+    # behind a search whose last candidate decodes noise at L = 8, with the packet behind sent at once
+    ahead_case = fill_search(generator, 6, aggregation_spans((1, 4)), 540 // 8 + 1, hit_indices=(0,),
+                             config=search_model.Config(list_size=8))
+    case = fill_search(generator, 7, aggregation_spans((1, 2)), 324 // 8 + 1, hit_indices=(0, 1))
+    await env.configure(ahead_case.descriptor.config)
+    ahead = await env.search(ahead_case)
+    await env.configure(case.descriptor.config)
+    entry = await env.search(case)
+    await env.wait_idle()
+    ahead_summary, exact = records_queued(env, log, ahead)[-1]
+    assert exact, "the summary ahead raised no irq of its own"
+    assert log.presented[-1] < log.first_beats[-1], "the packet behind did not wait for the LLR buffer"
+    check_all_hit_cycles(entry, log.first_beats[-1], log.last_beats[-1], records_queued(env, log, entry),
+                         ahead_summary)
+
+    # every hit before the last beat of a packet past 1,024 beats: L + 1 - F
+    case = fill_search(generator, 8, aggregation_spans((1, 2)), 1030, hit_indices=(0, 1))
+    entry, first, last, records = await records_search(env, log, case)
+    assert records[-2][0] < last, f"last hit in {records[-2][0]}, last beat in {last}"
+    check_all_hit_cycles(entry, first, last, records)
+
+    # A candidate decoded without a hit returns its result unseen, so the search is done between the bound of
+    # its hits and its own summary, S: max(L + 1, H - 8) - F to S - F.
+    searches = [
+        fill_search(generator, 11, aggregation_spans((1, 2)), 324 // 8 + 1, hit_indices=(0,),
+                    config=search_model.Config(list_size=4)),
+        fill_search(generator, 12, aggregation_spans((2, 4)), 648 // 8 + 1,
+                    config=search_model.Config(list_size=8, early_stop=True)),
+        make_search(generator, tag=13, rnti=RNTI, k_size=64, spans=aggregation_spans((1, 1, 2)),
+                    transmissions=hits(0, 2) + [Transmission(1, OTHER_RNTI, HIGH_SNR)]),
+    ]
+    for case in searches:
+        entry, first, last, records = await records_search(env, log, case)
+        tag = case.descriptor.tag
+        summary = entry.expected[-1]
+        decoded = get_field(summary[3], REGS.LMT_DL_SUM_DECODED_MASK)
+        assert decoded > get_field(summary[1], REGS.LMT_DL_SUM_HITS_MASK), f"search {tag}: every decode is a hit"
+        if case.descriptor.config.early_stop:
+            assert get_field(summary[3], REGS.LMT_DL_SUM_EARLY_MASK), f"search {tag}: no candidate ended early"
+        queued, exact = records[-1]
+        assert exact, f"search {tag}: the summary raised no irq of its own"
+        least = max([last + 1] + [cycle - HIT_RETURN for cycle, _ in records[:-1]])
+        observed = entry.observed[-1][2]
+        cocotb.log.info(f"search {tag}: search cycles {observed}, bounds {least - first}..{queued - first}")
+        assert least - first <= observed <= queued - first, \
+            f"search {tag}: search cycles {observed} outside {least - first}..{queued - first}"
+
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+    await env.expect_error_bits(REGS.LMT_DL_ERR_OVERFLOW)
+
+
+@cocotb.test()
+async def result_queue_full_search_cycles(dut):
+    """The result queue fills while the reader waits. A search that decodes nothing behind a search whose summary
+    waits for room counts to the cycle after that summary is queued. A search whose only hit takes the last free
+    entry and whose summary then waits for 300 cycles counts to 8 cycles before its hit was queued, and a search
+    closed by the timeout while the queue is full counts to its close."""
+    env = DlEnv(dut, seed=90, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(90)
+    log = PortLog(env)
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, REGS.LMT_DL_IRQ_SUMMARY)
+    clearer = cocotb.start_soon(clear_irq(env, log, REGS.LMT_DL_IRQ_HIT | REGS.LMT_DL_IRQ_SUMMARY))
+    env.pause_reader()
+
+    # sixteen hits fill the queue, so the summary ahead is queued only after the first pop, in Q: Q + 1 - F
+    clean = [Transmission(index, RNTI, None) for index in range(16)]
+    await env.search(make_search(generator, tag=1, rnti=RNTI, k_size=64, spans=aggregation_spans((1,) * 16),
+                                 transmissions=clean))
+    entry = await env.search(fill_search(generator, 2, [(40, 0)], 1))
+    await wait_results(env, 16)
+    await env.cycles(300)
+    assert (await env.status())["results"] == 16
+    env.resume_reader()
+    await env.wait_idle()
+    ahead_summary = summaries_queued(log, 2)[0]
+    last = log.last_beats[-1]
+    assert ahead_summary > last + 300, f"summary ahead in {ahead_summary}, last beat behind in {last}"
+    check_search_cycles(entry, search_cycles(log.first_beats[-1], ahead_summary + 1))
+
+    # fourteen hits and a summary, then the search's own hit as the sixteenth record: max(L + 1, H - 8) - F
+    env.pause_reader()
+    clean = [Transmission(index, RNTI, None) for index in range(14)]
+    await env.search(make_search(generator, tag=3, rnti=RNTI, k_size=64, spans=aggregation_spans((1,) * 14),
+                                 transmissions=clean))
+    await wait_results(env, 15)
+    await env.write_ok(REGS.LMT_IRQ_STATUS, REGS.LMT_DL_IRQ_HIT | REGS.LMT_DL_IRQ_SUMMARY)
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, REGS.LMT_DL_IRQ_HIT | REGS.LMT_DL_IRQ_SUMMARY)
+    marks = len(log.irq_rises), len(log.first_beats), len(log.last_beats)
+    entry = await env.search(small_search(generator, 4, levels=(2,)))
+    await wait_results(env, 16)
+    await env.cycles(300)
+    assert (await env.status())["results"] == 16
+    env.resume_reader()
+    await env.wait_idle()
+    assert not log.merged, f"two records raised irq once, by cycle {log.merged}"
+    hit, summary = log.irq_rises[marks[0]:]
+    first, last = log.first_beats[marks[1]], log.last_beats[marks[2]]
+    assert summary > hit + 300, f"hit queued in {hit}, summary in {summary}"
+    done = max(last + 1, hit - HIT_RETURN)
+    cocotb.log.info(f"search 4: first beat {first}, last beat {last}, hit queued {hit}, summary {summary}")
+    check_search_cycles(entry, search_cycles(first, done))
+
+    # a search without a packet closed by the timeout while fifteen hits and a summary fill the queue: 256
+    await env.write_ok(REGS.LMT_IRQ_ENABLE, REGS.LMT_DL_IRQ_SUMMARY)
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 0)
+    env.pause_reader()
+    clean = [Transmission(index, RNTI, None) for index in range(15)]
+    await env.search(make_search(generator, tag=5, rnti=RNTI, k_size=64, spans=aggregation_spans((1,) * 15),
+                                 transmissions=clean))
+    await wait_results(env, 16)
+    entry = await env.submit(small_search(generator, 6), packet=False)
+    submit = log.submits()[-1]
+    await env.cycles(300)
+    assert (await env.status())["results"] == 16
+    env.resume_reader()
+    await env.wait_idle()
+    check_search_cycles(entry, search_cycles(submit, log.close_cycle(submit + 1, TIMEOUT_UNIT)))
+
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+    await env.expect_error_bits(REGS.LMT_DL_ERR_MISSING)
+
+
 CASES = [
     "first_register_transfer_after_reset",
     "low_address_bits_and_prot",
@@ -1110,6 +1509,11 @@ CASES = [
     "slow_packet_search_cycles",
     "invalid_header_waits_and_closes",
     "invalid_header_other_ends",
+    "no_decode_kinds_search_cycles",
+    "behind_closed_search_cycles",
+    "timeout_rewritten_and_paused_search_cycles",
+    "decoding_search_cycles",
+    "result_queue_full_search_cycles",
 ]
 
 # failing cases stay in the suite, each with its reason

@@ -284,6 +284,12 @@ Registers
      - 0
      - [13:0] E, [28:16] LLR offset of candidate c
 
+A register write of ``lmt_dl`` acts at the end of the cycle in which it is
+accepted. Its new value or cleared bits apply from the next cycle, and the old
+ones still apply in the cycle of the write. In the same way a submitted search
+is in the job queue, and a popped record has left the result queue, from the
+cycle after the write.
+
 Submitting a search
 ~~~~~~~~~~~~~~~~~~~
 
@@ -584,6 +590,12 @@ Interrupts (lmt_dl)
 ``IRQ_STATUS.HIT`` and ``SUMMARY`` are set when such a record is queued, and
 ``ERROR`` when any ``ERR`` bit goes from 0 to 1. Each stays set until software
 writes 1 to it.
+
+A record is queued in the cycle in which its last word is written into the
+result queue. An ``IRQ_STATUS`` bit is set at the end of the cycle of its
+event. So from the cycle after a record is queued, ``STATUS`` counts the
+record, its ``IRQ_STATUS`` bit reads 1 and, with the bit enabled, ``irq`` is
+high, and after a summary its search has left the job queue.
 
 The uplink variant, lmt_ul
 --------------------------

@@ -551,20 +551,7 @@ Summary record
      - Span errors
    * - 2
      - [31:0]
-     - Search cycles, from the acceptance of the first beat of the packet (or
-       the submit, when the search was closed without one) to the first cycle
-       in which the search is the oldest in the job queue and is done,
-       counted as the difference of the two cycles. A search is done when its
-       packet has ended and every candidate that it decodes has returned its
-       result, or when it was closed without a packet. A candidate that gives a
-       hit has returned its result 8 cycles before its record is queued into a
-       result queue with room, and one that gives none in the cycle in which
-       the decoder hands its result over. A packet has ended from
-       the cycle after the acceptance of its last beat, and a closed search is
-       done from the cycle in which it is closed (a search that counts 256
-       cycles straight after its submit and is closed shows 256). Waits for
-       room in the result queue after that cycle are not counted. A 32-bit
-       count that wraps.
+     - Search cycles, a 32-bit count that wraps, see `Search cycles`_
    * - 3
      - [6:0]
      - Candidates decoded
@@ -583,6 +570,39 @@ invalid and whose span also ends past the packet counts as invalid only. The
 summary of a search with an invalid header carries the candidate count, the
 ``HEADER_INVALID`` flag and, when they apply, ``OVERFLOW`` or ``MISSING``, and
 its counts are 0.
+
+Search cycles
+~~~~~~~~~~~~~
+
+The search cycles of a summary run from the cycle in which the first beat of
+the packet is accepted, or from the submit when the search was closed without a
+packet, to the first cycle in which the search is the oldest in the job queue
+and is done. The field holds the difference of the two cycles. A search is the
+oldest from the cycle after the summary of the search ahead of it is queued. It
+is done once its packet has ended and every candidate that it decodes has
+returned its result, or once it was closed without a packet. A packet has ended
+from the cycle after the acceptance of its last beat. A closed search is done
+from the cycle in which it is closed, so a search that counts 256 cycles
+straight after its submit and is closed shows 256.
+
+A candidate that gives no hit returns its result in the cycle in which the
+decoder hands over the last part of it. A candidate that gives a hit returns
+its result in the cycle after that, and from the next cycle its record is
+written into the result queue, one word a cycle, so the record is queued 8
+cycles after the return when the queue has room. A record that finds the queue
+full waits until the cycle after a ``RES_POP`` and is queued 7 cycles later.
+Its hit has still returned in the cycle after the hand-over, so that wait is
+not counted, and neither is a wait for room after the search is done.
+
+While a hit record waits or is being written, the decoder cannot hand over the
+next result, so a wait for room before the search is done is counted. A result
+that the decoder has finished by then is handed over from the cycle after the
+record ahead of it is queued, one cycle for every 64 payload bits or part of
+them (one cycle up to A = 64, three at A = 140), whether it gives a hit or not.
+For example, at K = 64, when the record of a hit is queued in cycle q after a
+wait for room and the next candidate in dispatch order has finished its decode
+by then, that candidate returns its result in cycle q + 1 when it gives no hit
+and in cycle q + 2 when it gives one.
 
 Summary bound
 ~~~~~~~~~~~~~

@@ -206,6 +206,10 @@ The monitor reads these signals below each core instance. All but the PM unit's 
      - ``PKT_TIMEOUT`` written while a search counts. Lowered from 0xFF to 0 at a count of about 600, the search must be summarized within 66 cycles of the write. Raised from 0 to 3 at a count of 100, it must wait 1,024 cycles. A normal search follows each.
    * - test_dl_control[random_traffic]
      - Random searches, gaps and reader stalls.
+   * - test_dl_probe[waiting_hit_search_cycles]
+     - Searches submitted behind sixteen records with the reader stopped, so that the first hit record waits for room: two hits at K = 64, a hit and a candidate without one at K = 64, and two hits at K = 164 (A = 140). After one pop the waiting record must be queued 8 cycles later, and the search cycles must end with the next candidate's result, handed over from the cycle after that record: 1 cycle later for a candidate without a hit, 2 for a hit at K = 64 and 4 at K = 164. The second hit's own wait for room must not be counted.
+   * - test_dl_probe[timeout_written_at_limit_search_cycles]
+     - ``PKT_TIMEOUT`` written in the cycle in which a search without a packet reaches its limit, and in the cycle before, raised from 0 to 3 and lowered from 3 to 0. Raised in that cycle, the old limit must close the search in it, and the search waiting behind must count to 1,024. Lowered in that cycle, the search must be closed in the next one. Search cycles are checked exactly from the stream and register handshakes and ``irq``.
    * - test_ul_jobs[firmware_example], [code_range], [crc6_jobs], [saturated_llrs]
      - The firmware example, every reachable N and mode, CRC-6 jobs, saturated LLRs.
    * - test_ul_jobs[random_memory], [interleaved_read_data], [placement_and_pages]

@@ -1484,6 +1484,152 @@ async def result_queue_full_search_cycles(dut):
     await env.expect_error_bits(REGS.LMT_DL_ERR_MISSING)
 
 
+async def pop_by_hand(env, log):
+    """Reads the head record, pops it and scores it, with the reader paused. Returns the cycle in which the pop
+    was accepted."""
+    words = await env.read_record()
+    await env.write_ok(REGS.LMT_DL_RES_POP, 1)
+    env._check(words)
+    return [cycle for address, cycle in log.writes if address == REGS.LMT_DL_RES_POP][-1]
+
+
+async def queued_after(env, log, cycle, timeout=200):
+    """Cycle in which the first record after cycle was queued, from the first rise of irq after it."""
+    for _ in range(timeout):
+        rises = [rise for rise in log.irq_rises if rise > cycle]
+        if rises:
+            return rises[0]
+        await RisingEdge(env.dut.clk)
+    raise AssertionError(f"no record queued within {timeout} cycles of cycle {cycle}")
+
+
+@cocotb.test()
+async def waiting_hit_search_cycles(dut):
+    """Hits whose records wait for room in a full result queue. Each search is submitted behind sixteen records
+    and held for 1,500 cycles, so its first hit record waits and its next candidate has finished its decode.
+    One pop makes room, the first record is queued 8 cycles after the pop, and the next result is handed over
+    in the cycle after that. At K = 64 a second hit returns 2 cycles after the first record is queued although
+    its own record then waits for the next pop, and a candidate without a hit returns 1 cycle after it. At
+    K = 164 (A = 140) the second hit returns 4 cycles after it."""
+    env = DlEnv(dut, seed=91, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(91)
+    log, clearer = await watch_records(env)
+    env.pause_reader()
+
+    # fifteen hits and a summary fill the queue
+    clean = [Transmission(index, RNTI, None) for index in range(15)]
+    await env.search(make_search(generator, tag=1, rnti=RNTI, k_size=64, spans=aggregation_spans((1,) * 15),
+                                 transmissions=clean))
+    await wait_results(env, 16)
+
+    # the next candidate in dispatch order returns max(L + 1, q + handover) - F
+    searches = [
+        (make_search(generator, tag=2, rnti=RNTI, k_size=64, spans=aggregation_spans((1, 1)),
+                     transmissions=[Transmission(0, RNTI, None), Transmission(1, RNTI, None)]), 2, 2),
+        (make_search(generator, tag=3, rnti=RNTI, k_size=64, spans=aggregation_spans((1, 1)),
+                     transmissions=[Transmission(0, RNTI, None)]), 1, 1),
+        (make_search(generator, tag=4, rnti=RNTI, k_size=164, spans=aggregation_spans((2, 2)),
+                     transmissions=[Transmission(0, RNTI, None), Transmission(1, RNTI, None)]), 4, 2),
+    ]
+    checks = []
+    for case, handover, hit_count in searches:
+        tag = case.descriptor.tag
+        entry = await env.search(case)
+        entry.bound_check = False
+        assert len(entry.expected) == hit_count + 1, f"search {tag}: the model gives {len(entry.expected) - 1} hits"
+        assert get_field(entry.expected[-1][3], REGS.LMT_DL_SUM_DECODED_MASK) == 2
+        while entry.packet.last_cycle is None:
+            await RisingEdge(dut.clk)
+        await env.cycles(1500)
+        assert (await env.status())["results"] == 16, f"search {tag}: the result queue is not full"
+        assert not int(dut.irq.value), f"search {tag}: irq still high before the pop"
+
+        # one pop lets the first hit record in, and the next result follows it
+        pop = await pop_by_hand(env, log)
+        queued = await queued_after(env, log, pop)
+        assert queued == pop + 8, f"search {tag}: pop in cycle {pop}, waiting record queued in {queued}"
+        done = max(entry.packet.last_cycle + 1, queued + handover)
+        cocotb.log.info(f"search {tag}: first beat {entry.packet.first_cycle}, last beat {entry.packet.last_cycle}, "
+                        f"pop {pop}, first hit queued {queued}, done from {done}")
+        checks.append((entry, done))
+
+        # the second hit waits for another pop, and the summary for one more
+        await env.cycles(300)
+        assert (await env.status())["results"] == 16, f"search {tag}: a record was queued without room"
+        for _ in range(hit_count):
+            await pop_by_hand(env, log)
+        while (await env.status())["results"] < 16:
+            await env.cycles(8)
+
+    env.resume_reader()
+    await env.wait_idle()
+    for entry, done in checks:
+        check_search_cycles(entry, search_cycles(entry.packet.first_cycle, done))
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+
+
+@cocotb.test()
+async def timeout_written_at_limit_search_cycles(dut):
+    """PKT_TIMEOUT written in the cycle in which a search without a packet reaches its limit, and in the cycle
+    before. Raised from 0 to 3 in the cycle that reaches 256, the old limit closes the search in that cycle and
+    the search behind it counts to 1,024. Raised one cycle earlier, the search counts to 1,024. Lowered from 3 to
+    0 in the cycle that reaches 256, the search is closed in the next cycle, and lowered one cycle earlier, it
+    is closed on reaching 256. Search cycles run from the submit to the close."""
+    env = DlEnv(dut, seed=92, watchdog_cycles=100_000)
+    await env.start()
+    generator = np.random.default_rng(92)
+    log, clearer = await watch_summaries(env)
+
+    def timeout_writes():
+        return [cycle for address, cycle in log.writes if address == REGS.LMT_DL_PKT_TIMEOUT]
+
+    async def write_timeout_in(cycle, value):
+        while env.cycle < cycle - 1:
+            await RisingEdge(dut.clk)
+        assert env.cycle == cycle - 1, f"cycle {cycle - 1} passed before the write was presented"
+        await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, value)
+        assert timeout_writes()[-1] == cycle, f"PKT_TIMEOUT write accepted in {timeout_writes()[-1]}, not {cycle}"
+
+    # raised in the cycle that reaches the old limit, with a second search waiting behind
+    await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, 0)
+    first = await env.submit(small_search(generator, 1), packet=False)
+    first_submit = log.submits()[-1]
+    second = await env.submit(small_search(generator, 2), packet=False)
+    second_submit = log.submits()[-1]
+    reach = log.close_cycle(first_submit + 1, TIMEOUT_UNIT)
+    assert reach == first_submit + TIMEOUT_UNIT and second_submit < reach
+    await write_timeout_in(reach, 3)
+    await env.wait_idle()
+    first_summary = summaries_queued(log, 2)[0]
+    second_close = log.close_cycle(reach + 1, 4 * TIMEOUT_UNIT)
+    check_missing_bound(1, first_summary, reach, 0)
+    check_search_cycles(first, search_cycles(first_submit, reach))
+    check_search_cycles(second, search_cycles(second_submit, max(second_close, first_summary + 1)))
+
+    # (search tag, value before, value after, cycle of the write after the submit, close after the submit)
+    cases = [(3, 0, 3, TIMEOUT_UNIT - 1, 4 * TIMEOUT_UNIT),
+             (4, 3, 0, TIMEOUT_UNIT, TIMEOUT_UNIT + 1),
+             (5, 3, 0, TIMEOUT_UNIT - 1, TIMEOUT_UNIT)]
+    for tag, before, after, at, closed in cases:
+        await env.write_ok(REGS.LMT_DL_PKT_TIMEOUT, before)
+        entry = await env.submit(small_search(generator, tag), packet=False)
+        submit = log.submits()[-1]
+        await write_timeout_in(submit + at, after)
+        await env.wait_idle()
+        close = submit + closed
+        assert not log.stream_busy & set(range(submit, close + 1)), f"search {tag}: a packet paused the count"
+        check_missing_bound(tag, summaries_queued(log, tag)[-1], close, 0)
+        check_search_cycles(entry, search_cycles(submit, close))
+
+    await env.finish()
+    clearer.cancel()
+    log.stop()
+    await env.expect_error_bits(REGS.LMT_DL_ERR_MISSING)
+
+
 CASES = [
     "first_register_transfer_after_reset",
     "low_address_bits_and_prot",
@@ -1514,6 +1660,8 @@ CASES = [
     "timeout_rewritten_and_paused_search_cycles",
     "decoding_search_cycles",
     "result_queue_full_search_cycles",
+    "waiting_hit_search_cycles",
+    "timeout_written_at_limit_search_cycles",
 ]
 
 # failing cases stay in the suite, each with its reason

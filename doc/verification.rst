@@ -329,7 +329,7 @@ The monitor reads these signals below each core instance. All but the PM unit's 
    * - test_dl_cores[random_seed_701], [random_seed_702]
      - Ten random two-core searches each (below), under AXI4-Lite gaps that also hold back rready, stream gaps, and the reader stopped for 1,000 to 6,000 cycles after about a quarter of the searches. Both cores must take tokens.
    * - test_dl_one_core
-     - The build with ``CORES = 1``. CAPS must show one core and the build must contain exactly one core instance, and 24 cases of the two-core modules run unchanged on it: test_dl_search[smoke] and [perf_search_mix_target], both cases of test_dl_drop, test_dl_control[reset_mid_search_list_size_8], test_dl_cover[reset_in_busy_states] and 18 test_dl_probe cases (the first register transfer after reset, low address bits and protection, interrupt masks, a first candidate that never reuses, the pausing timeout, a missing packet behind a decoding search and most search-cycle cases). Two search-cycle cases in which no decoder takes part, [no_decode_kinds_search_cycles] and [timeout_rewritten_and_paused_search_cycles], run at two cores only, to keep the CI time down.
+     - The build with ``CORES = 1``. CAPS must show one core and the build must contain exactly one core instance, and 25 cases of the two-core modules run unchanged on it: test_dl_search[smoke] and [perf_search_mix_target], both cases of test_dl_drop, test_dl_control[reset_mid_search_list_size_8], test_dl_cover[reset_in_busy_states] and 19 test_dl_probe cases (the first register transfer after reset, low address bits and protection, interrupt masks, a first candidate that never reuses, the pausing timeout, a missing packet behind a decoding search and most search-cycle cases). Three search-cycle cases in which no decoder takes part, [no_decode_kinds_search_cycles], [timeout_rewritten_and_paused_search_cycles] and [timeout_written_at_limit_search_cycles], run at two cores only, to keep the CI time down.
    * - test_dl_perf
      - Marked ``perf``. The 36-candidate search mix at L = 8 on a one-core and on a two-core build, with early_stop = 1 and then 0 on the same stimulus (see Targets). It prints each core's tokens and busy cycles beside the figures.
 

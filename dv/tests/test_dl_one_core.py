@@ -57,6 +57,7 @@ CASES = {
     "behind_closed_search_cycles": "test_dl_probe",
     "decoding_search_cycles": "test_dl_probe",
     "result_queue_full_search_cycles": "test_dl_probe",
+    "waiting_hit_search_cycles": "test_dl_probe",
 }
 PERF = {"perf_search_mix_target"}
 

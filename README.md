@@ -241,7 +241,7 @@ Verification:
 - Verilator's lint-only mode does not report inferred latches, so only the simulation builds of the tests and `make elab` catch them.
 - The drain after a halt on a write error fetches and decodes up to nine jobs before it drops them, so the specification bounds it in jobs but not in cycles. Its bound in jobs and its other rules are asserted in every lmt_ul simulation and checked at the ports by test_ul_probe, but the nine-job bound is argued from the queue sizes, not proved, and only one case reaches it.
 - The 64-cycle summary bound of a search closed for a missing packet is not checked where the timeout ends after the summary of a search ahead that held the LLR buffer, because the cycle in which that search freed the buffer is not seen at the ports.
-- The scoreboard checks search cycles exactly only for searches that decode nothing. For a search that decodes, the end of its last result is not seen at the ports, so the scoreboard checks that the count lies between the later of the last beat and the summary ahead and the cycle in which its own summary was queued. test_dl_probe checks it exactly where every result is in before the last beat, where every candidate decoded gives a hit (whose result is returned 8 cycles before its record is queued) and for searches closed without a packet. Where a candidate is decoded without a hit, it checks the count from the later of the last beat and 8 cycles before the last hit up to the queuing of the summary.
+- The scoreboard checks search cycles exactly only for searches that decode nothing. For a search that decodes, the end of its last result is not seen at the ports, so the scoreboard checks that the count lies between the later of the last beat and the summary ahead and the cycle in which its own summary was queued. test_dl_probe checks it exactly where every result is in before the last beat, where every candidate decoded gives a hit whose record finds room (its result is returned 8 cycles before the record is queued), where the last result is handed over right after a hit record that waited for room, and for searches closed without a packet. Where a candidate is decoded without a hit, it checks the count from the later of the last beat and 8 cycles before the last hit up to the queuing of the summary. A last hit whose own record waits for room, with no waiting record ahead of it, returns its result at a time that the ports do not show, so no case checks that count exactly.
 
 Proofs and mutants:
 

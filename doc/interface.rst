@@ -342,27 +342,26 @@ Missing packets
 
 Packets arrive in the order of their searches. When a packet binds to a search
 behind an older search that has no packet yet, each such older search is closed
-with a summary whose missing-packet flag is set, in queue order. They are closed
-in the cycle in which the packet's first beat is first presented. A
-search that is the oldest one still waiting for its packet (a search closed
-as missing no longer waits, even before its summary) counts the cycles in which the
-LLR buffer is free and no packet is presented or in progress. A packet is
+with a summary whose missing-packet flag is set, in queue order. They are
+closed in the cycle in which the packet's first beat is first presented. A
+search that is the oldest one still waiting for its packet (a search closed as
+missing no longer waits, even before its summary) counts the cycles in which
+the LLR buffer is free and no packet is presented or in progress. A packet is
 presented or in progress from the cycle in which its first beat is first
 presented up to and including the cycle in which its last beat is accepted. The
 count pauses in other cycles and restarts from zero for each search. In the
 counted cycle in which it reaches (``PKT_TIMEOUT.T`` + 1) x 256 the search is
 closed with a missing-packet summary.
 
-A write to ``PKT_TIMEOUT`` during a count applies to that count from the cycle
-after the write is accepted. When the new (T + 1) x 256 is at or below the
-count already reached, the search is closed in the next counted cycle, and a
-higher value extends the wait. A search that reaches the old limit in the cycle
-in which the write is accepted is closed in that cycle by the old limit, and
-a search behind it that still waits counts to the new one from the next cycle.
-For example, with T = 0 a search whose submit is accepted in cycle s reaches
-256 in cycle s + 256 when nothing pauses its count.
-A write of T = 3 accepted in cycle s + 255 makes it count to 1,024, and the
-same write accepted in cycle s + 256 leaves it closed in that cycle.
+A write to ``PKT_TIMEOUT`` during a count applies to that count. When the new
+(T + 1) x 256 is at or below the count already reached, the search is closed in
+the next counted cycle, and a higher value extends the wait. A search that
+reaches the old limit in the cycle in which the write is accepted is closed in
+that cycle by the old limit, and a search behind it that still waits counts to
+the new one from the next cycle. For example, with T = 0 a search whose submit
+is accepted in cycle s reaches 256 in cycle s + 256 when nothing pauses its
+count. A write of T = 3 accepted in cycle s + 255 makes it count to 1,024, and
+the same write accepted in cycle s + 256 leaves it closed in that cycle.
 
 A search closed in either way sets ``ERR.MISSING`` and decodes nothing. Its
 summary still counts the invalid candidates of a descriptor whose header is
@@ -628,7 +627,7 @@ A record is queued in the cycle in which its last word is written into the
 result queue. An ``IRQ_STATUS`` bit is set at the end of the cycle of its
 event. So from the cycle after a record is queued, ``STATUS`` counts the
 record, its ``IRQ_STATUS`` bit reads 1 and, with the bit enabled, ``irq`` is
-high, and after a summary its search has left the job queue.
+high.
 
 The uplink variant, lmt_ul
 --------------------------

@@ -6,8 +6,8 @@ build/mutants/, never to the product, to show that the named test notices it.
 
 The lines were drawn with ``shuf`` by syn/mutants/draw.py, half in control logic (state machines,
 handshakes, counters and enables, and every ``if`` condition) and half in the datapath, from the statement
-lines of every module in rtl/ except the packages, the generated tables and the bound checkers. Seed 5 drew only from lmt_core_dispatch.sv and lmt_llr_port.sv, which were added after the earlier draws. Seed 6 drew only from the lines that the bit-flip retry revision added or changed since commit d796514, each against the test of that revision. The script
-feeds ``shuf --random-source`` a byte stream made from SHA-256 of a fixed seed (1, 2, 3, 4, 5, 6), so the same RTL
+lines of every module in rtl/ except the packages, the generated tables and the bound checkers. Seed 5 drew only from lmt_core_dispatch.sv and lmt_llr_port.sv, which were added after the earlier draws. Seed 6 drew only from the lines that the bit-flip retry revision added or changed since commit d796514, each against the test of that revision. Seed 7 drew only from the lines that the wide row gather revision added or changed since commit f481626, each against the test of that revision that exercises its file. The script
+feeds ``shuf --random-source`` a byte stream made from SHA-256 of a fixed seed (1, 2, 3, 4, 5, 6, 7), so the same RTL
 and the same GNU coreutils (shuf (GNU coreutils) 9.7) draw the same lines again. Each line gets the first operator of a
 fixed list that applies to it: ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``<`` and ``<=``
 swapped (likewise ``>`` and ``>=``), binary ``+`` and ``-`` swapped, the arms of a top-level ternary
@@ -528,3 +528,43 @@ row then goes back to a waiver with its reason.
      - ``users_q[h] <= user_add[h] ? users_q[h] - 1'b1 : users_q[h] - 1'b1;``
      - ``dv/unit/core/test_core.py::test_core_retry``
      - killed (assertion in lmt_core.u_psum.u_lmt_psum_chk)
+   * - M48
+     - rtl/lmt_ram_2p.sv:202
+     - 1 of 2
+     - ram_wrappers
+     - control
+     - invert-condition
+     - ``if (rd_a_en) begin``
+     - ``if (!(rd_a_en)) begin``
+     - ``dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[2p_read_a]``
+     - not run
+   * - M49
+     - rtl/lmt_rate_recovery.sv:262
+     - 1 of 1
+     - rate_recovery
+     - datapath
+     - lt-to-le
+     - ``lane_read[lane]  = COUNT_W'(lane) < gather_count;``
+     - ``lane_read[lane]  = COUNT_W'(lane) <= gather_count;``
+     - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery[1]``
+     - not run
+   * - M50
+     - rtl/lmt_rate_recovery.sv:310
+     - 1 of 1
+     - rate_recovery
+     - control
+     - and-to-or
+     - ``rr_buf_rd_en[bank] = walk_go && lane_read[int'(lane)];``
+     - ``rr_buf_rd_en[bank] = walk_go || lane_read[int'(lane)];``
+     - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery[1]``
+     - not run
+   * - M51
+     - rtl/lmt_rate_recovery.sv:547
+     - 1 of 1
+     - rate_recovery
+     - datapath
+     - lt-to-le
+     - ``llr  = (lane < LANES) ? buf_rr_rd_llr[bank] : buf_rr_rd_a_llr[bank];``
+     - ``llr  = (lane <= LANES) ? buf_rr_rd_llr[bank] : buf_rr_rd_a_llr[bank];``
+     - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery[1]``
+     - not run

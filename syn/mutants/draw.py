@@ -18,8 +18,19 @@ FIRST_SEED = 1
 SEED_FILES = {5: ("lmt_core_dispatch.sv", "lmt_llr_port.sv")}
 
 # seeds that draw only from the lines that a revision added or changed since
-# the named commit, each with the test that exercises that revision
-SEED_SINCE = {6: ("d796514", "bit-flip retry", "dv/unit/core/test_core.py::test_core_retry")}
+# the named commit, each with the test that exercises that revision, or with
+# one such test per file where no one test reaches all its files (a file not
+# named keeps its unit's test)
+SEED_SINCE = {
+    6: ("d796514", "bit-flip retry", "dv/unit/core/test_core.py::test_core_retry"),
+    7: ("f481626", "wide row gather", {
+        "lmt_rate_recovery.sv": "dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery[1]",
+        "lmt_ram_2p.sv": "dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[2p_read_a]",
+        "lmt_ch_mem.sv": "dv/unit/ch_mem/test_ch_mem_lanes.py::test_ch_mem_lanes[random_traffic-1024-16]",
+        "lmt_ch_pack.sv": "dv/unit/ch_mem/test_ch_mem_lanes.py::test_ch_mem_lanes[random_traffic-1024-16]",
+        "lmt_ch_slice.sv": "dv/unit/ch_mem/test_ch_mem_lanes.py::test_ch_mem_lanes[random_traffic-1024-16]",
+    }),
+}
 
 # packages only declare, so they have no statements to mutate
 PACKAGES = {"lmt_pkg.sv", "lmt_dl_pkg.sv", "lmt_ul_pkg.sv", "lmt_ilv_pkg.sv", "lmt_leaf_pkg.sv"}
@@ -421,7 +432,8 @@ def write_table(rows, seeds):
     scope = "".join(f" Seed {seed} drew only from {' and '.join(SEED_FILES[seed])}, which were added after the"
                     f" earlier draws." for seed in seeds if seed in SEED_FILES)
     scope += "".join(f" Seed {seed} drew only from the lines that the {SEED_SINCE[seed][1]} revision added or"
-                     f" changed since commit {SEED_SINCE[seed][0]}, each against the test of that revision."
+                     f" changed since commit {SEED_SINCE[seed][0]}, each against the test of that revision"
+                     + ("." if isinstance(SEED_SINCE[seed][2], str) else " that exercises its file.")
                      for seed in seeds if seed in SEED_SINCE)
     lines = [HEADER.format(seeds=", ".join(str(seed) for seed in seeds), coreutils=coreutils, scope=scope),
              ".. list-table::", "   :header-rows: 1", "", "   * - " + COLUMNS[0]]
@@ -482,9 +494,10 @@ def main():
     if args.seed in SEED_FILES:
         pool = [row for row in pool if Path(row["file"]).name in SEED_FILES[args.seed]]
     if args.seed in SEED_SINCE:
-        commit, _, test = SEED_SINCE[args.seed]
+        commit, _, tests = SEED_SINCE[args.seed]
         changed = changed_lines(commit)
-        pool = [dict(row, test=test) for row in pool if (row["file"], row["line"]) in changed]
+        pool = [dict(row, test=tests if isinstance(tests, str) else tests.get(Path(row["file"]).name, row["test"]))
+                for row in pool if (row["file"], row["line"]) in changed]
     first = len(rows) + 1
     for index, row in enumerate(draw(pool, args.count, args.seed)):
         row["id"] = f"M{first + index:02d}"

@@ -537,7 +537,7 @@ row then goes back to a waiver with its reason.
      - ``if (rd_a_en) begin``
      - ``if (!(rd_a_en)) begin``
      - ``dv/unit/ram_wrappers/test_ram_wrappers.py::test_random_traffic[2p_read_a]``
-     - not run
+     - killed (test failed)
    * - M49
      - rtl/lmt_rate_recovery.sv:262
      - 1 of 1
@@ -547,7 +547,7 @@ row then goes back to a waiver with its reason.
      - ``lane_read[lane]  = COUNT_W'(lane) < gather_count;``
      - ``lane_read[lane]  = COUNT_W'(lane) <= gather_count;``
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery[1]``
-     - not run
+     - killed (test failed)
    * - M50
      - rtl/lmt_rate_recovery.sv:310
      - 1 of 1
@@ -557,7 +557,7 @@ row then goes back to a waiver with its reason.
      - ``rr_buf_rd_en[bank] = walk_go && lane_read[int'(lane)];``
      - ``rr_buf_rd_en[bank] = walk_go || lane_read[int'(lane)];``
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery[1]``
-     - not run
+     - killed (assertion in lmt_rate_recovery.u_lmt_rate_recovery_chk)
    * - M51
      - rtl/lmt_rate_recovery.sv:547
      - 1 of 1
@@ -567,4 +567,4 @@ row then goes back to a waiver with its reason.
      - ``llr  = (lane < LANES) ? buf_rr_rd_llr[bank] : buf_rr_rd_a_llr[bank];``
      - ``llr  = (lane <= LANES) ? buf_rr_rd_llr[bank] : buf_rr_rd_a_llr[bank];``
      - ``dv/unit/rate_recovery/test_rate_recovery.py::test_rate_recovery[1]``
-     - not run
+     - killed (test failed)

@@ -602,7 +602,7 @@ Two limits apply. A proof of both sorters and the merge together did not finish 
 Mutants
 -------
 
-The mutant table (Mutants) lists 47 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines, four with seed 5 from the two files of the two-core revision alone (lmt_core_dispatch and lmt_llr_port), which all fell in the core router, and six with seed 6 from the lines of the bit-flip retry. Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 41 to its own copy of the tree and runs the test named in its row, and CI runs it. 39 are killed, each as its row says, and two survive because they are equivalent to the RTL, which ``make mutant-proofs`` proves outside CI on a mutant copy of the module alone. Both are proved with eqy. M36 is proved by SAT at both sizes of N_MAX. M17 is proved unbounded by abc pdr with lmt_search_rec driving the search start as in lmt_search_ctrl, and the same target shows, with checks that must find a difference, that the mutant differs when those inputs are free and that a dispatch is reachable. So M17's proof must be run again after a change to lmt_search_rec.
+The mutant table (Mutants) lists 51 deliberate one-line faults drawn by syn/mutants/draw.py across the RTL units, half in control logic: 30 with the first seed, and two, three and two more with seeds 2, 3 and 4, each time after rows had lost their lines, four with seed 5 from the two files of the two-core revision alone (lmt_core_dispatch and lmt_llr_port), which all fell in the core router, six with seed 6 from the lines of the bit-flip retry, and four with seed 7 from the lines of the wide row gather. Like seed 6, seed 7 drew only from the lines of rtl/ that its revision added or changed, but no one test reaches them all, so each of its rows runs the revision's test of its file: the port-A traffic case of the two-port RAM wrapper (M48) and the rate recovery bench built with GATHER_WIDE (M49 to M51). Six rows have left the table because their lines are gone from the RTL (M01, M02, M10, M11, M14 and M16). ``make mutants`` applies each of the other 45 to its own copy of the tree and runs the test named in its row, and CI runs it. 43 are killed, each as its row says, and two survive because they are equivalent to the RTL, which ``make mutant-proofs`` proves outside CI on a mutant copy of the module alone. Both are proved with eqy. M36 is proved by SAT at both sizes of N_MAX. M17 is proved unbounded by abc pdr with lmt_search_rec driving the search start as in lmt_search_ctrl, and the same target shows, with checks that must find a difference, that the mutant differs when those inputs are free and that a dispatch is reachable. So M17's proof must be run again after a change to lmt_search_rec. A row proved equivalent is not a waiver, so neither of the two waivers that the table allows is in use. The four rows of seed 7 took 30, 40, 8 and 16 s (M48 to M51, copy and build included, ``syn/mutants/run.py --ids M48 M49 M50 M51 --jobs 2`` with ccache, beside three layout builds), so they add little to the mutant stage.
 
 The Verilator builds run from the tree's root on relative source paths, so a mutant copy generates the same C++ as the tree and ccache serves every object that the mutant leaves unchanged. In CI the mutant stage runs on the coverage builds of the tops, which the test stage left in ccache. The runner starts the rows of earlier survivors and the longest test families first, an order estimated from earlier runs.
 

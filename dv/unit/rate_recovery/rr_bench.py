@@ -101,9 +101,10 @@ class Job:
         return 1 if self.share else math.ceil(max(self.e_size, self.n_size) / LANES)
 
     def need(self, bank, address):
-        """Received LLRs that must be loaded before this buffer entry is read."""
+        """Received LLRs that must be loaded before this buffer entry is read, None outside the job's layout."""
         if self.ilv:
-            return self.entry_index[(bank, address)] + 1
+            index = self.entry_index.get((bank, address))
+            return None if index is None else index + 1
         return address * BANKS + bank - self.base + 1
 
     def load_layout(self):
@@ -213,7 +214,11 @@ class Bench:
             for bank in range(BANKS):
                 if enables >> bank & 1:
                     self.max_address[bank] = max(self.max_address[bank], addresses[bank])
-                    if job.need(bank, addresses[bank]) > self.loaded:
+                    need = job.need(bank, addresses[bank])
+                    if need is None:
+                        self.errors.append(f"cycle {self.cycle}: job {job.seq} read bank {bank} address "
+                                           f"{addresses[bank]} port {port} outside its layout")
+                    elif need > self.loaded:
                         self.errors.append(f"cycle {self.cycle}: job {job.seq} read bank {bank} address "
                                            f"{addresses[bank]} port {port} before it was loaded ({self.loaded})")
         if requests[1][0]:

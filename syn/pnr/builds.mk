@@ -1,12 +1,5 @@
 # Layout builds of make pnr
 #
-# Builds that stopped in detailed routing at 40 % utilization with the
-# flow's 0.60 placement density (search_cand, result_writer_dl, psum_ptr,
-# code_ctor, code_ctor_dl, llr_slice: 20,000 to 40,000 violations after two
-# hours, with several nanoseconds of setup slack) take 30 % and a placement
-# density of 0.40, so that the cells spread over the core and leave the
-# router room. PNR_PLACE_DENSITY sets the placer's target density.
-#
 # Each build is one unit, synthesized from its top's file list with the
 # parameters that its top gives it. Units of lmt_core take N_MAX = 1024, the
 # uplink size and the larger of the two. <name>_LAYOUT sets the floorplan,
@@ -16,6 +9,13 @@
 # ports face other units names in <name>_BUDGET_FROM the top whose timing
 # gives its port budget (make pnr-budgets-<top>), and its ports that face the
 # block's ports keep the constraints' figures there.
+#
+# At 40 % utilization the flow's 0.60 placement density packs the cells into
+# part of the core, and the detailed router of search_cand, result_writer_dl,
+# psum_ptr, code_ctor, code_ctor_dl and llr_slice is left with 20,000 to
+# 40,000 violations after two hours, although their setup slack is several
+# nanoseconds. They take 30 % and a placement density of 0.40
+# (PNR_PLACE_DENSITY), so that the cells spread over the core.
 
 PNR_BUILDS :=
 
@@ -36,18 +36,18 @@ llr_ingest_LAYOUT = PNR_CORE_SIDE=200
 llr_ingest_BUDGET_FROM = lmt_dl
 
 # The result queue is one two-port 256 x 32 macro. At 40 % utilization global
-# routing overflowed on Metal4 and Metal2 around it while the layers as a whole
-# were little used, so the macro gets a wider halo and the cells more room.
+# routing overflows on Metal4 and Metal2 around it while the layers as a whole
+# are little used, so the macro gets a wider halo and the cells more room.
 PNR_BUILDS += csr_dl
 csr_dl_TOP = lmt_csr_dl
 csr_dl_FLIST = rtl/lmt_dl.f
 csr_dl_PARAMS = IHP_MACRO 1 CORES 2
-# The macro's clock comes through a tree of its own, and a route with the
-# flow's 0.2 ns hold margin missed hold by 0.071 ns at its A_ADDR[0], so hold
-# repair aims at 0.4 ns at the macro's pins. The registers keep 0.2 ns,
+# The macro's clock comes through a tree of its own, and with the flow's
+# 0.2 ns hold margin the build misses hold by 0.071 ns at its A_ADDR[0], so
+# hold repair aims at 0.4 ns at the macro's pins. The registers keep 0.2 ns,
 # because over 5,000 of them have less than 0.4 ns of fast hold slack after
-# clock tree synthesis, and a 0.4 ns margin everywhere took the repair to
-# the flow's buffer cap.
+# clock tree synthesis, and 0.4 ns everywhere takes the repair to the flow's
+# buffer cap.
 csr_dl_LAYOUT = PNR_UTILIZATION=30 PNR_MACRO_HALO="70 70" PNR_MACRO_HOLD_MARGIN=0.4
 csr_dl_BUDGET_FROM = lmt_dl
 
@@ -110,8 +110,8 @@ core_dispatch_BUDGET_FROM = lmt_dl
 
 # The LLR buffer's read port, shared by the two cores. Its read addresses
 # pass from the cores to the buffer through a mux only, and their hold budget
-# took more buffers than the flow allows in the first attempt's repair after
-# clock tree synthesis, so the cap is raised as for msg_rows.
+# needs more buffers than the flow allows in the repair after clock tree
+# synthesis, so the cap is raised as for msg_rows.
 PNR_BUILDS += llr_port
 llr_port_TOP = lmt_llr_port
 llr_port_FLIST = rtl/lmt_dl.f
@@ -144,7 +144,7 @@ axi_mgr_LAYOUT = PNR_UTILIZATION=40
 axi_mgr_BUDGET_FROM = lmt_ul
 
 # 24 two-port 512 x 8 macros, 8 banks of 1,152 LLRs. With their halos the
-# macros took 76 % of a 1,800 um core, and the macro placer found no tiling.
+# macros take 76 % of a 1,800 um core, where the macro placer finds no tiling.
 PNR_BUILDS += llr_buffer_ul
 llr_buffer_ul_TOP = lmt_llr_buffer
 llr_buffer_ul_FLIST = rtl/lmt_ul.f
@@ -238,7 +238,7 @@ pe_array_PARAMS =
 pe_array_LAYOUT = PNR_UTILIZATION=40
 pe_array_BUDGET_FROM = lmt_ul
 
-# The leaf reduction was a little over the build size, so its eight
+# The leaf reduction is a little over the build size, so its eight
 # lmt_leaf_group instances (one build) and lmt_leaf_fold have builds of their
 # own, and lmt_leaf_reduce itself is only wiring.
 PNR_WIRING += leaf_reduce
@@ -300,9 +300,9 @@ llr_ctrl_dl_BUDGET_FROM = lmt_dl
 
 # Every operand mux and write lane reaches across the slice, so its wiring
 # grows with the core and a lower density does not help. At 30 % global
-# routing used 41 % of Metal2 and 42 % of Metal3 but only 6 % of Metal4 and
-# Metal5, and detailed routing stopped with 36,000 violations, nearly all of
-# them Metal2 shorts and spacing. Taking 60 % of Metal2 and 50 % of Metal3
+# routing uses 41 % of Metal2 and 42 % of Metal3 but only 6 % of Metal4 and
+# Metal5, and the detailed router is left with about 36,000 violations,
+# nearly all of them Metal2 shorts and spacing. Taking 60 % of Metal2 and 50 % of Metal3
 # out of the global router's count halves the Metal2 wiring and moves it up
 # to Metal4 and Metal5.
 PNR_BUILDS += llr_slice
@@ -315,11 +315,11 @@ llr_slice_BUDGET_FROM = lmt_ul
 # The path LLR banks, each one-port RAM of 128-bit words on two 64 x 64
 # macros. The even banks have one shape in both tops, the odd banks one in
 # each. A 64 x 64 macro is 784 um wide. On a 1,000 um core global routing
-# overflowed on Metal4 and Metal2 at the macro pins while the layers as a whole
-# were under 15 % used, so the core is 1,400 um. With the 70 um halo of the
-# other macro builds, the incremental global route after hold repair stopped
-# with GRT-0183 (heap underflow in the 3D maze router, an OpenROAD fault) at
-# cores of 1,200 to 1,600 um, and with a 100 um halo it routes.
+# overflows on Metal4 and Metal2 at the macro pins while the layers as a whole
+# are under 15 % used, so the core is 1,400 um. With the 70 um halo of csr_dl,
+# the incremental global route after hold repair stops with GRT-0183 (heap
+# underflow in the 3D maze router, an OpenROAD fault) at cores of 1,200 to
+# 1,600 um, so the halo is 100 um.
 PNR_BUILDS += llr_bank_even
 llr_bank_even_TOP = lmt_ram_1p
 llr_bank_even_FLIST = rtl/lmt_core.f
@@ -357,8 +357,8 @@ psum_BUDGET_FROM = lmt_ul
 
 # Every slot's row comes in, so its 9,363 pins at N_MAX = 1024 set a
 # 2,300 um core at about 5 % utilization, and pins far apart make long
-# nets. Its earlier run without a margin had -0.007 ns of setup after global
-# routing, so the repair aims at 0.3 ns.
+# nets. Without a margin its setup slack after global routing is -0.007 ns,
+# so the repair aims at 0.3 ns.
 PNR_BUILDS += psum_slot
 psum_slot_TOP = lmt_psum_slot
 psum_slot_FLIST = rtl/lmt_core.f
@@ -383,7 +383,7 @@ psum_log_BUDGET_FROM = lmt_ul
 
 # 16 one-port 64 x 64 macros. Its input ports reach the macro pins through
 # little logic, as in the LLR buffer, so hold repair gets the larger cap. The
-# flow's macro placer stacked the macros, and global routing overflowed in the
+# flow's macro placer stacks the macros, and global routing overflows in the
 # channels between them with a 40 um and a 70 um halo, so
 # syn/pnr/msg_rows_macros.tcl places them in four bands with every pin edge
 # facing a 280 um channel.
@@ -411,7 +411,7 @@ PNR_BUILDS += pm_ctrl
 pm_ctrl_TOP = lmt_pm_ctrl
 pm_ctrl_FLIST = rtl/lmt_core.f
 pm_ctrl_PARAMS =
-# Timing-driven global placement stopped in its rebuffering with RSZ-2008
+# Timing-driven global placement stops in its rebuffering with RSZ-2008
 # (no wire step options for a pin), so placement here is by wirelength.
 pm_ctrl_LAYOUT = PNR_CORE_SIDE=200 GPL_TIMING_DRIVEN=0
 pm_ctrl_BUDGET_FROM = lmt_ul
@@ -430,10 +430,11 @@ PNR_BUILDS += pm_commit
 pm_commit_TOP = lmt_pm_commit
 pm_commit_FLIST = rtl/lmt_core.f
 pm_commit_PARAMS =
-# Its pm_dp_commit outputs need 0.976 ns of hold from the port budget. On the
-# first attempt the repair after global routing saw +0.235 ns at the fast
-# corner and the routed build -0.060 ns: with extracted parasitics the path
-# is 0.30 ns faster, 0.20 ns of it in the clock tree. The margin is 0.4 ns.
+# Its pm_dp_commit outputs need 0.976 ns of hold from the port budget. With
+# the flow's 0.2 ns margin the repair after global routing sees +0.235 ns
+# there at the fast corner, and the routed build has -0.060 ns, because with
+# extracted parasitics the path is 0.30 ns faster, 0.20 ns of it in the clock
+# tree. The margin is 0.4 ns.
 pm_commit_LAYOUT = PNR_UTILIZATION=40 PNR_HOLD_SLACK_MARGIN=0.4
 pm_commit_BUDGET_FROM = lmt_ul
 
@@ -502,10 +503,9 @@ PNR_BUILDS += result_writer_dl
 result_writer_dl_TOP = lmt_result_writer
 result_writer_dl_FLIST = rtl/lmt_core.f
 result_writer_dl_PARAMS = N_MAX 512 CRC_ILV 1
-# The third attempt routed with 0 DRC and +3.6 ns slow setup but missed fast
-# hold by 0.054 ns (-0.341 ns total). Hold repair aims at its margin on
-# estimated parasitics, so the margin is 0.4 ns instead of 0.2 ns, as in
-# pm_commit.
+# With the flow's 0.2 ns margin it routes clean with +3.6 ns slow setup but
+# misses fast hold by 0.054 ns (-0.341 ns total), because hold repair aims at
+# its margin on estimated parasitics. The margin is 0.4 ns, as in pm_commit.
 result_writer_dl_LAYOUT = PNR_UTILIZATION=30 PNR_PLACE_DENSITY=0.40 PNR_HOLD_SLACK_MARGIN=0.4
 result_writer_dl_BUDGET_FROM = lmt_dl
 

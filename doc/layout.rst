@@ -1,20 +1,23 @@
 Layout
 ======
 
-Both tops are too large to route whole on a shared machine (each is well over 40,000 cells), so we route them unit by unit. A smaller top is not an option without an RTL change, because neither top has an N_MAX parameter (lmt_dl builds its two cores at 512 and lmt_ul its one core at 1024). Every build runs the stock OpenROAD flow on IHP SG13G2 from synthesis to the final report, from the same configuration (syn/config.mk) and constraints (syn/constraints.sdc) as ``make synth``. The layout adds what a floorplan needs, in syn/pnr/config.mk: the core size, the placement density, the macro halo or placement, the power grid script and a report step after the flow's own final report. It also marks the run as a unit build, so that the constraints time the synchronized reset, and passes on the repair settings that single builds take (a raised hold buffer cap, hold and setup margins and a routing layer adjustment). A build passes when every net is routed, the detailed router leaves no DRC violation, and neither setup nor hold slack is negative at the slow (1.08 V, 125 °C) or fast (1.32 V, −40 °C) corner, at the 15.625 ns clock. The flow keeps 0.2 ns of hold margin (``HOLD_SLACK_MARGIN``) when it repairs hold. pm_commit raises it to 0.4 ns (``PNR_HOLD_SLACK_MARGIN``), because the repair after global routing sees the clock tree through estimated parasitics, which put it about 0.2 ns later than the extracted ones, and the hold checks at its output ports see that difference in full. On its first attempt that repair saw +0.235 ns at the pm_dp_commit ports, and the routed build −0.060 ns. result_writer_dl, which missed hold by 0.054 ns, takes the same 0.4 ns. csr_dl missed by 0.071 ns at its result queue macro, whose clock comes through a tree of its own, but a margin of 0.4 ns at every endpoint puts a hold buffer on nearly every one of its 5,520 registers. So csr_dl keeps 0.2 ns and aims at 0.4 ns at the macro's pins alone (``PNR_MACRO_HOLD_MARGIN``). syn/pnr/hold_buffers.tcl sets the difference as a hold uncertainty on the macros' clock pins for the repairs after clock tree synthesis and after global routing, and removes it again, so the final checks are those of every other build.
+Both tops are too large to route whole on a shared machine (each is well over 40,000 cells), so we route them unit by unit. A smaller top is not an option without an RTL change, because neither top has an N_MAX parameter (lmt_dl builds its two cores at 512 and lmt_ul its one core at 1024). Every build runs the stock OpenROAD flow on IHP SG13G2 from synthesis to the final report, from the same configuration (syn/config.mk) and constraints (syn/constraints.sdc) as ``make synth``. syn/pnr/config.mk adds what a floorplan needs, namely the core size, the placement density, the macro halo or placement, the power grid script and a report step after the flow's own final report. It also marks the run as a unit build, so that the constraints time the synchronized reset, and passes on the settings that single builds take (Build settings, below).
+
+A build passes when every net is routed, the detailed router leaves no DRC violation, and neither setup nor hold slack is negative at the slow (1.08 V, 125 °C) or fast (1.32 V, −40 °C) corner, at the 15.625 ns clock. The SRAM macros' fast Liberty files are characterized at −55 °C. The flow keeps 0.2 ns of hold margin (``HOLD_SLACK_MARGIN``) when it repairs hold.
 
 Builds
 ------
 
-syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. Its port budget is taken from lmt_dl's netlist, which instantiates the same module at the downlink's parameters (N_MAX = 512, CRC_ILV = 1), so its budget gives the figures of those instances' ports, and the file is the same as code_ctor_dl's. The partial sums of one slot are built at lmt_ul's 1024, although every slot's row in its ports gives psum_slot 9,363 pins and a 2,300 µm core at about 5 % utilization, because the partial-sum chain has one stage per level and the slot at 512 lacks the longest path of lmt_ul's slot. A module that is instantiated several times with the same parameters has one build, which stands for every instance, so each core unit's build also stands for both cores of lmt_dl. The two-core revision adds two lmt_dl units between the search controller and the cores, the core router (lmt_core_dispatch) and the shared read port of the LLR buffer (lmt_llr_port), each built at CORES = 2 as lmt_dl instantiates them.
+syn/pnr/builds.mk lists the builds. Each is one unit, synthesized with the file list of the top that contains it (so it sees that top's package) and with the parameters that the top passes to it. A unit that both tops contain with the same logic has one build, at the larger N_MAX of 1024 where the size matters, and a unit whose logic differs between the tops (lmt_dl's interleaved CRC, ``CRC_ILV = 1``, changes code construction, the CRC unit and the result writer) has a build of each shape. Code construction at N_MAX = 1024 is over the build size because of its tables in flip-flops, so lmt_ul's version is built at 512 with the same logic. Its port budget is taken from lmt_dl's netlist, which instantiates the same module at the downlink's parameters (N_MAX = 512, CRC_ILV = 1), so its budget gives the figures of those instances' ports, and the file is the same as code_ctor_dl's. The partial sums of one slot are built at lmt_ul's 1024, although every slot's row in its ports gives psum_slot 9,363 pins and a 2,300 µm core at about 5 % utilization, because the partial-sum chain has one stage per level and the slot at 512 lacks the longest path of lmt_ul's slot. A module that is instantiated several times with the same parameters has one build, which stands for every instance, so each core unit's build also stands for both cores of lmt_dl. lmt_dl has two more units between the search controller and the cores, the core router (lmt_core_dispatch) and the shared read port of the LLR buffer (lmt_llr_port), each built at CORES = 2 as lmt_dl instantiates them.
 
-A unit's ports become the build's pins. A port that faces the block's peers is treated as the top's ports are: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A port that faces another unit takes its delays from the top's timing instead, in the build's port budget (next section). Every build except reset_sync has a budget. That includes the register blocks, the ingest, the AXI manager and the LLR buffers, which face the block's ports on one side, because on the other side the top's figures are beyond those defaults. The uplink LLR buffer's read enable, for example, comes combinationally from rate recovery at 6.30 ns, the ingest's job queue push arrives at 8.32 ns, and at the fast corner many of their inputs from other units change 0.10 to 0.30 ns after the edge, earlier than the default allows (``make pnr-budgets-lmt_ul``, ``make pnr-budgets-lmt_dl``). reset_sync faces only the block's reset input, and its output reaches only the units' reset pins, so it has no budget either.
+
+A unit's ports become the build's pins. A port that faces the block's peers is treated as the top's ports are: 40 % of the cycle for the logic outside on the maximum side, 0.3 ns earliest input change and 0.3 ns required hold at the outputs on the minimum side. A port that faces another unit takes its delays from the top's timing instead, in the build's port budget (next section). Every build except reset_sync has a budget. That includes the register blocks, the ingest, the AXI manager and the LLR buffers, which face the block's ports on one side, because on the other side the top's figures are beyond those defaults. The uplink LLR buffer's read enable, for example, comes combinationally from rate recovery at 6.30 ns, the ingest's job queue push arrives at 8.32 ns, and at the fast corner many of their inputs from other units change 0.10 to 0.30 ns after the edge, earlier than the default allows (``make pnr-budgets-lmt_ul``, ``make pnr-budgets-lmt_dl``). reset_sync faces only the block's reset input, and its output reaches only the units' reset pins, so it has no budget.
 
 In every other build rst_n is the synchronized reset, launched in the top by the last flip-flop of lmt_reset_sync (sg13g2_dfrbpq_1). The constraints take its arrival as at most 0.70 ns and at least 0.19 ns after the clock edge at the unit's clk port, at both corners. The minimum is that flip-flop's clock-to-output at the fast corner from the Liberty tables (0.21 ns at 0.17 ns clock slew and 0.04 pF), rounded out. At the slow corner the flip-flop alone takes at most 0.49 ns, but the reset leaves the synchronizer's build only after its clock tree and output buffer as well (Results), so the maximum covers them. The same flip-flop is the driving cell of rst_n (from CLK to Q), so the port sees its transition and the first buffer of the unit's reset tree is timed with it. The flow buffers the reset inside the unit after placement and times recovery and removal at every asynchronous reset pin at both corners. The wiring of the top between the synchronizer and the unit is not in that arrival.
 
 The reset_sync build checks the other side of that assumption. There rst_n is the block's asynchronous reset input, which both flip-flops take at their reset pins without a timing relation to clk, so every path from it is cut. The output rst_sync_n gets a maximum output delay of the cycle less 0.70 ns and a minimum output delay of −0.19 ns, so the build misses setup if the reset arrives later than 0.70 ns and misses hold if it arrives earlier than 0.19 ns, at either corner. Both are measured from the clock edge at the build's clk port with the propagated clock, so the arrival includes the build's own clock tree as well as the flip-flop and the output buffer. That is the reference that a unit's rst_n delay has on the other side, the edge at its own clk port, and the two figures meet if the top delivers the clock to both ports at the same time. The load on rst_sync_n is 0.019 pF, the input of sg13g2_buf_16 at the fast corner, because the net fans out to every unit and the top must buffer it.
 
-The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout. Builds routed before the reset was timed have no recovery or removal figure below, and builds routed before rst_n had its driving cell were timed with an ideal transition at the port and a latest arrival of 0.50 ns.
+The tops' ``make synth`` keeps the cut and switches the recovery and removal checks off (syn/sta_synth.tcl), because before placement the synchronized reset is one unbuffered net, and those checks would measure only its fanout.
 
 .. list-table::
    :header-rows: 1
@@ -183,7 +186,9 @@ The tops' ``make synth`` keeps the cut and switches the recovery and removal che
      - lmt_result_writer, N_MAX = 512, CRC_ILV = 1
      - result writer of lmt_dl
 
-The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them: the search controller, the partial sums, the PM unit, the leaf reduction, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. A parent that is only wiring has no logic of its own to route, and its own build would be its whole hierarchy, several times the build size. So the search controller, the partial sums, the PM unit and the leaf reduction are listed in ``PNR_WIRING``, where ``make pnr-synth-<build>`` gives their cell count and ``make pnr`` does not route them, and lmt_core, the column table, the channel memory and the path LLR memory have no build at all. The wires between units are routed by no build. In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and its total stayed about what the single module had, at 218,574 cells in ``make synth-unit UNIT=lmt_ch_mem UNIT_PARAMS='N_MAX 1024'``. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller, and its own logic came to 101,259 cells less buffers in ``make synth-unit UNIT=lmt_llr_mem UNIT_PARAMS='N_MAX 1024 IHP_MACRO 1'``, against 101,986 as one module in the same target before the split. The leaf reduction was only a little over the build size, at 43,320 cells (542,372 µm²) in ``make pnr-synth-leaf_reduce``. It is now cut into eight lmt_leaf_group instances, one per PE group, which register the group's PE outputs and reduce its eight lanes, and lmt_leaf_fold, which decides which blocks the groups capture, joins their reductions and keeps the running total of every list position. Their shared types are in lmt_leaf_pkg. Here the split saved cells, and the whole leaf_reduce now comes to 37,820 cells (406,396 µm²) in the same target, with 2,583 cells (27,495 µm²) in ``make pnr-synth-leaf_group`` and 17,590 cells (185,145 µm²) in ``make pnr-synth-leaf_fold``. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. Lumut-SCL microarchitecture describes each split with its unit.
+The units above the build size are split into submodules, each of which has a build, and the parent keeps only the wiring between them. They are the search controller, the partial sums, the PM unit, the leaf reduction, lmt_core (whose one counter is lmt_core_idle), the column table, the channel memory and the path LLR memory. A parent that is only wiring has no logic of its own to route, and its own build would be its whole hierarchy, several times the build size. So the search controller, the partial sums, the PM unit and the leaf reduction are listed in ``PNR_WIRING``, where ``make pnr-synth-<build>`` gives their cell count and ``make pnr`` does not route them, and lmt_core, the column table, the channel memory and the path LLR memory have no build at all. The wires between units are routed by no build.
+
+In the synthesis that keeps every module as a level of hierarchy, a split can cost cells, because nothing is optimized across a boundary. The channel memory is cut by columns, since no column ever needs another's data, and at 218,574 cells in ``make synth-unit UNIT=lmt_ch_mem UNIT_PARAMS='N_MAX 1024'`` (eight write lanes) its total is about what the single module had. The path LLR memory is cut into a controller and four slices of two bits of every LLR, with one-hot write selects from the controller. Its own logic comes to 101,259 cells less buffers in ``make synth-unit UNIT=lmt_llr_mem UNIT_PARAMS='N_MAX 1024 IHP_MACRO 1'``, against 101,986 as one module in the same target. The leaf reduction is cut into eight lmt_leaf_group instances, one per PE group, which register the group's PE outputs and reduce its eight lanes, and lmt_leaf_fold, which decides which blocks the groups capture, joins their reductions and keeps the running total of every list position. Their shared types are in lmt_leaf_pkg. As one module it is only a little over the build size, at 43,320 cells (542,372 µm²) in ``make pnr-synth-leaf_reduce``, and here the split saves cells. The whole leaf_reduce comes to 37,820 cells (406,396 µm²) in the same target, with 2,583 cells (27,495 µm²) in ``make pnr-synth-leaf_group`` and 17,590 cells (185,145 µm²) in ``make pnr-synth-leaf_fold``. The PM unit's total varied by about 3,000 cells between two runs of the same RTL in two checkouts, so differences of that size are within the mapping's noise. Lumut-SCL microarchitecture describes each split with its unit.
 
 The next table names, for every module of both tops, the build whose hierarchy contains it. It is kept by hand from the file lists (rtl/lmt_dl.f, rtl/lmt_ul.f and rtl/lmt_core.f), the module instances and syn/pnr/builds.mk, so a new module or build needs its row here. Where a build has another N_MAX than the top gives the module, the build has the same logic and submodules at another size, and the entry names that size. A module that sits in several places has a row for each place. The packages are not modules and are left out. Of the builds that contain a module, only those that pass (Results, below) count as its layout.
 
@@ -522,24 +527,108 @@ The PE array, the leaf evaluation and the search candidate checks have no clock 
 Port budgets
 ------------
 
-The ports of a core unit face other units, and a path between two of them is one register-to-register path of the top, which make synth times whole. Treated as the top's ports, they got only 3.125 ns for a path from an input port to an output port, which crc_unit, path_mgr and the clockless PE array cannot meet although their paths pass in the top. So such a build takes its port delays from the top's own timing. ``make pnr-budgets-lmt_ul`` (and ``-lmt_dl``) reads the netlist that ``make synth-<top>`` wrote, with the same constraints and the same fanout buffering as make synth's timing step, and times it at the slow and the fast corner in one run, so that both corners see the same buffered netlist. syn/pnr/budget.tcl then writes one file per build into syn/pnr/budgets.
+The ports of a core unit face other units, and a path between two of them is one register-to-register path of the top, which make synth times whole. Treated as the top's ports, they would leave only 3.125 ns for a path from an input port to an output port, which crc_unit, path_mgr and the clockless PE array cannot meet although their paths pass in the top. So such a build takes its port delays from the top's own timing. ``make pnr-budgets-lmt_ul`` (and ``-lmt_dl``) reads the netlist that ``make synth-<top>`` wrote, with the same constraints and the same fanout buffering as make synth's timing step, and times it at the slow and the fast corner in one run, so that both corners see the same buffered netlist. syn/pnr/budget.tcl then writes one file per build into syn/pnr/budgets.
 
 The maximum delays are slow-corner figures. For every input of the unit, the maximum input delay is the latest arrival at the pin that drives it in the top. For every output, the maximum output delay is the cycle less the required time of its loads outside the unit. The minimum delays are the earliest arrival at the driving pin and the hold requirement of the loads outside. A build reads its one SDC at both corners, and SDC has no port delay per corner, so each minimum delay is the more demanding figure of the two corners, the earlier arrival and the later hold requirement. The file is then safe at both corners, at the cost of judging slow-corner hold with arrivals that are nearly always the fast corner's. A port that meets a top port keeps the figures of the constraints. A bus gets its worst bit, so a build at a reduced size takes the same file, and a unit with several instances gets the worst of them. ``<build>_BUDGET_PATH`` limits the instances to those whose path matches a pattern, for a module such as lmt_ram_1p that the top also uses elsewhere. The builds name their top in ``<build>_BUDGET_FROM``, and syn/constraints.sdc sources the file after its own port delays. A path through a unit from an input to an output then has the time that the top leaves it, the unit's own delay in the top plus the top's slack on that path, and the wires between units, which no build routes, are not in it.
 
 OpenSTA's pin properties give the worst arrival and slack over all corners, which would pair one corner's arrival with the other corner's slack, so the script walks each pin's timing paths and takes every figure from the paths of one corner. It stops without writing a file if a cell of the netlist has a Liberty cell at one corner only, or if a pin is timed at one corner and not at the other.
 
-The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. Two ``make synth`` runs whose RTL differed only in lmt_llr_ingest and lmt_ul_fetch, with two and three Yosys threads, gave core budgets that differed by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl, because the two netlists of the top differ, so a budget is one sample of the top's timing, not a bound. Every committed file comes from the ``make synth`` netlists of this revision. The routed figures under Results, apart from the first table, were timed with earlier files, whose minimum delays were slow-corner figures, and ``make pnr-recheck-<build>`` times a routed build again with its current file.
+The files are committed, so make pnr needs no make synth first, and they must be written again after a change to the RTL of a unit that has a budget or of a unit beside it. A budget is one sample of the top's timing, not a bound. Two ``make synth`` runs whose RTL differed only in lmt_llr_ingest and lmt_ul_fetch, with two and three Yosys threads, gave core budgets that differed by up to 0.5 ns on most builds and by 4.6 ns on one port of pm_ctrl, because the two netlists of the top differ. The lmt_ul files come from the ``make synth`` netlist of lmt_ul of this revision, and the lmt_dl files from that of lmt_dl of the previous revision (Results). ``make pnr-recheck-<build>`` times a routed build again with its current file.
 
 Because make synth keeps every module as a level of hierarchy, a submodule of a split unit takes its budget from the top directly, like any other unit. Budgets taken from the parent's own build are not an option, because OpenROAD's fanout buffering stopped with a segmentation fault on both parent netlists it was tried on (search_ctrl and psum), in the hierarchical mode (``link_design -hier``) that the budgets need. A build whose module the netlist does not contain, because the netlist is older than the RTL, gets no file, and the target fails after writing the others.
 
 Floorplan and power
 -------------------
 
-A build gives either a core utilization or a square core side. The core starts 20 µm inside the die, which leaves room for the platform's TopMetal1 and TopMetal2 core ring, and the flow places the macros with its default 40 µm halo. csr_dl takes 70 µm and the three path LLR bank builds 100 µm (``PNR_MACRO_HALO``), and msg_rows places its macros itself (below). Units of a few hundred cells, the builds that are nearly all macros and the builds whose pins need a longer die edge than 40 % utilization gives (search_issue, pm_ctrl, pm_lane and psum_slot) get a fixed side, the others a utilization of 30 to 40 %. The default placement density of syn/pnr/config.mk, 0.60, packs the cells of a 40 % build into part of the core. Six builds (search_cand, result_writer_dl, psum_ptr, code_ctor, code_ctor_dl and llr_slice) stopped in detailed routing that way with 20,000 to 40,000 violations after two hours, while they had several nanoseconds of setup slack. They now take 30 % utilization and a placement density of 0.40 (``PNR_PLACE_DENSITY``), so that the cells spread over the core. The ring needs a core of at least 100 µm, and the flow trims the core to whole rows and sites, so the smallest build asks for 110 µm and gets 107 µm (a request of 100 µm gave 97 µm).
+A build gives either a core utilization or a square core side. The core starts 20 µm inside the die, which leaves room for the platform's TopMetal1 and TopMetal2 core ring, and the flow places the macros with its default 40 µm halo. The ring needs a core of at least 100 µm, and the flow trims the core to whole rows and sites, so the smallest builds ask for 110 µm and get 107 µm (a request of 100 µm gives 97 µm). Small units, the builds that are nearly all macros and the builds whose pins need a longer die edge than 40 % utilization gives get a fixed side, and the others a utilization of 30 to 40 %. The default placement density of syn/pnr/config.mk, 0.60, packs the cells of a 40 % build into part of the core. The builds whose detailed routing congests that way take 30 % and a density of 0.40, so that the cells spread over the core.
 
-msg_rows places its 16 macros itself. The flow's macro placer stacked them, and global routing overflowed in the channels between them with a 40 µm and with a 70 µm halo. The build now names syn/pnr/msg_rows_macros.tcl in ``PNR_MACRO_PLACEMENT``, and syn/pnr/config.mk passes it to the flow as ``MACRO_PLACEMENT_TCL``, which places every macro before the flow's placer runs. Every signal pin of the 64 x 64 macro is on one edge, and the four macros of one 64-bit column of the row word (two halves, two copies) share that column's write data and mask. So each column gets a band of its own on the 2,000 µm core. Half 0 sits above a 280 µm channel, half 1 below it mirrored, and the two copies side by side, so every pin edge faces the channel. A shared write bit then crosses the channel to the macro opposite and runs along it to the other copy, and each copy's read data stays on its own side. A channel carries about 420 nets along its length, and 280 µm gives each horizontal layer about 580 tracks. Where two bands meet back to back the gap is blocked for cells, because a cell there would have no way out but along the gap. The script stops with an error if it does not find exactly 16 macros or if the four bands do not fit the core.
+msg_rows places its 16 macros itself, with syn/pnr/msg_rows_macros.tcl, which the build names in ``PNR_MACRO_PLACEMENT`` and syn/pnr/config.mk passes to the flow as ``MACRO_PLACEMENT_TCL``. The script places every macro before the flow's macro placer runs, because that placer stacks them, and global routing then overflows in the channels between them with a 40 µm and with a 70 µm halo. Every signal pin of the 64 x 64 macro is on one edge, and the four macros of one 64-bit column of the row word (two halves, two copies) share that column's write data and mask. So each column gets a band of its own on the 2,000 µm core. Half 0 sits above a 280 µm channel, half 1 below it mirrored, and the two copies side by side, so every pin edge faces the channel. A shared write bit then crosses the channel to the macro opposite and runs along it to the other copy, and each copy's read data stays on its own side. A channel carries about 420 nets along its length, and 280 µm gives each horizontal layer about 580 tracks. Where two bands meet back to back the gap is blocked for cells, because a cell there would have no way out but along the gap. The script stops with an error if it does not find exactly 16 macros or if the four bands do not fit the core.
 
-syn/pnr/pdn.tcl first builds the platform's own grid (Metal1 rails, TopMetal1 and TopMetal2 stripes and ring), then joins the macros to it. An SRAM macro brings its supplies up as vertical Metal4 columns: VDD! (periphery, most columns only 39 to 47 µm tall at one end), VDDARRAY! (array) and VSS!. Both VDD! and VDDARRAY! go to VDD, VSS! to VSS. Over every macro, horizontal Metal5 stripes 2 µm wide, a pair every 20 µm, cross every column at least once, and vias join them to the Metal4 columns below and to the platform's TopMetal1 stripes above.
+The path LLR banks take a 1,400 µm core and a 100 µm macro halo. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, and a 1,000 µm core overflows in global routing at the macro pins while the layers as a whole are under 15 % used. With a 70 µm halo, at cores of 1,200 to 1,600 µm, the incremental global route after hold repair stops with GRT-0183 (a heap underflow in OpenROAD's 3D maze router).
+
+syn/pnr/pdn.tcl first builds the platform's own grid (Metal1 rails, TopMetal1 and TopMetal2 stripes and ring), then joins the macros to it. An SRAM macro brings its supplies up as vertical Metal4 columns, VDD! (periphery, most columns only 39 to 47 µm tall at one end), VDDARRAY! (array) and VSS!. Both VDD! and VDDARRAY! go to VDD, VSS! to VSS. Over every macro, horizontal Metal5 stripes 2 µm wide, a pair every 20 µm, cross every column at least once, and vias join them to the Metal4 columns below and to the platform's TopMetal1 stripes above. llr_buffer_dl, with 16 macros, is the build that checks this grid. In its route every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of its macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected.
+
+Build settings
+--------------
+
+A build sets its floorplan and any repair settings in its ``<build>_LAYOUT`` line of syn/pnr/builds.mk, and syn/pnr/config.mk turns them into the flow's own variables:
+
+- ``PNR_CORE_SIDE`` (a square core in µm) or ``PNR_UTILIZATION`` (40 % unless given), and ``PNR_PLACE_DENSITY`` (``PLACE_DENSITY``, 0.60 unless given).
+- ``PNR_MACRO_HALO`` (``MACRO_PLACE_HALO``) and ``PNR_MACRO_PLACEMENT`` (``MACRO_PLACEMENT_TCL``).
+- ``PNR_MAX_BUFFER_PERCENT``, the cap on the buffers that timing repair may insert, which syn/pnr/hold_buffers.tcl passes to the repair. The flow's own cap is 20 % of the instances.
+- ``PNR_HOLD_SLACK_MARGIN`` (``HOLD_SLACK_MARGIN``) at every endpoint, or ``PNR_MACRO_HOLD_MARGIN`` at the SRAM macros' pins only.
+- ``PNR_SETUP_SLACK_MARGIN`` (``SETUP_SLACK_MARGIN``).
+- ``PNR_LAYER_ADJUSTMENT``, pairs of layer and fraction that syn/pnr/layer_adjust.tcl takes out of the global router's capacity instead of the platform's 5 %.
+- ``GPL_TIMING_DRIVEN``, the flow's own switch for timing-driven global placement.
+
+Hold margins need a word. The repair after global routing sees the clock tree through estimated parasitics, which put it about 0.2 ns later than the extracted ones, and a hold check at an output port sees that difference in full. pm_commit's pm_dp_commit outputs need 0.976 ns of hold from the port budget, and with the flow's 0.2 ns margin the repair sees +0.235 ns there while the routed build has −0.060 ns, because with extracted parasitics the path is 0.30 ns faster, 0.20 ns of it in the clock tree. result_writer_dl misses fast hold by 0.054 ns (−0.341 ns total) with the flow's margin. Both builds take 0.4 ns. In csr_dl the result queue macro's clock comes through a tree of its own, balanced against the registers' tree with delay buffers, and with 0.2 ns the build misses hold by 0.071 ns at the macro's A_ADDR[0]. A margin of 0.4 ns at every endpoint would put a hold buffer on nearly every one of its 5,520 registers and take the repair to the flow's buffer cap, because over 5,000 of them have less than 0.4 ns of fast hold slack after clock tree synthesis. So csr_dl keeps 0.2 ns and aims at 0.4 ns at the macro's pins alone. syn/pnr/hold_buffers.tcl sets the difference as a hold uncertainty on the macros' clock pins for the repairs after clock tree synthesis and after global routing, and removes it again, so that the written constraints and the final checks are those of every other build.
+
+The builds with settings beyond the default 40 % utilization, and the reason for each setting:
+
+.. list-table:: Build settings of syn/pnr/builds.mk
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - build
+     - settings
+     - reason
+   * - llr_ingest
+     - core side 200 µm
+     - a small unit (about 1,800 cells)
+   * - csr_dl
+     - 30 %, macro halo 70 µm, macro hold margin 0.4 ns
+     - At 40 % global routing overflows on Metal4 and Metal2 around the result queue macro while the layers as a whole are little used, so the macro gets a wider halo and the cells more room. The hold margin is explained above.
+   * - search_cand, code_ctor, code_ctor_dl, psum_ptr
+     - 30 %, density 0.40
+     - At 40 % and the default density, the detailed router was left with 20,000 to 40,000 violations after two hours, although setup slack was several nanoseconds.
+   * - search_issue
+     - core side 500 µm
+     - Its 1,905 pins need a die edge of about 1.83 mm, more than 40 % utilization gives.
+   * - search_rec
+     - buffer cap 100 %
+     - Most of its inputs go straight into the record registers, early in the cycle, so hold repair needs more buffers than the flow's cap allows.
+   * - llr_port
+     - core side 110 µm, buffer cap 100 %
+     - A small unit. Its read addresses pass from the cores to the buffer through a mux only, and their hold budget takes the repair after clock tree synthesis to the flow's cap.
+   * - llr_buffer_dl
+     - core side 1,400 µm, buffer cap 100 %
+     - 16 two-port 512 x 8 macros. Every port drives an SRAM pin directly, and its 0.3 ns of earliest input change is far short of the macros' hold time. With the flow's cap, hold repair stops with 0.49 ns still missing.
+   * - llr_buffer_ul
+     - core side 2,300 µm, buffer cap 100 %
+     - 24 two-port 512 x 8 macros. With their halos the macros take 76 % of an 1,800 µm core, where the macro placer finds no tiling. The cap is as in llr_buffer_dl.
+   * - reset_sync, core_idle
+     - core side 110 µm
+     - the smallest core that the power ring allows
+   * - tree_seq
+     - 35 %
+     - two two-port 1024 x 32 macros. No reason for the utilization is recorded.
+   * - llr_slice
+     - 30 %, density 0.40, Metal2 0.6 and Metal3 0.5 taken from the global router
+     - Every operand mux and write lane reaches across the slice, so its wiring grows with the core and a lower density alone does not help. At 30 % global routing uses 41 % of Metal2 and 42 % of Metal3 but only 6 % of Metal4 and Metal5, and detailed routing stopped with about 36,000 violations, nearly all Metal2 shorts and spacing. The adjustment moves about half of the Metal2 wiring up to Metal4 and Metal5.
+   * - llr_bank_even, llr_bank_odd_ul, llr_bank_odd_dl
+     - core side 1,400 µm, macro halo 100 µm, buffer cap 100 %
+     - two 64 x 64 macros, 784 µm wide, for the core and halo given above. Every input drives an SRAM pin directly, so the cap is as in the LLR buffers.
+   * - psum_slot
+     - core side 2,300 µm, setup margin 0.3 ns
+     - Its 9,363 pins at N_MAX = 1024 set the core at about 5 % utilization, and pins far apart make long nets. Without a margin its setup slack after global routing is −0.007 ns, which the detailed route's parasitics can take.
+   * - psum_log
+     - core side 1,000 µm, buffer cap 100 %
+     - four one-port macros (512 x 64 and 512 x 8 for each half of the slot log). No reason for the cap is recorded.
+   * - msg_rows
+     - core side 2,000 µm, buffer cap 100 %, own macro placement
+     - 16 one-port 64 x 64 macros, placed as described above. Its input ports reach the macro pins through little logic, as in the LLR buffers, so hold repair needs the larger cap.
+   * - pm_ctrl
+     - core side 200 µm, ``GPL_TIMING_DRIVEN=0``
+     - 688 cells but 635 pins, so the core is sized for the pins. Timing-driven global placement stops in its rebuffering with RSZ-2008 (no wire step options for a pin), so placement is by wirelength.
+   * - pm_lane
+     - core side 750 µm
+     - Its 3,057 pins need a die edge of about 734 µm, more than 40 % utilization gives.
+   * - pm_commit
+     - hold margin 0.4 ns
+     - the hold of its pm_dp_commit outputs, explained above
+   * - result_writer_dl
+     - 30 %, density 0.40, hold margin 0.4 ns
+     - the same congestion at 40 % as search_cand, and the fast hold miss explained above
 
 Reports
 -------
@@ -754,12 +843,22 @@ Other builds of this revision that do not pass:
 
 The other 15 builds have no route on this revision's files: search_cand, search_dup, code_ctor_dl, rate_recovery, pe_array, leaf_group, ch_slice, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit, path_mgr. rate_recovery and ch_slice contain the wide gather. Their rows in the tables that follow are of earlier revisions and budgets.
 
-The tables that follow give the figures of earlier revisions, routed on budget files whose minimum delays were slow-corner figures. Those routed databases were not kept, so each of those builds needs a new route on the committed files.
+Gate-level results
+~~~~~~~~~~~~~~~~~~
 
+The whole tops leave reset from X with none unknown, lmt_ul on this revision's ``make synth`` netlist (``make gl-reset-lmt_ul``, 16 control outputs, with 1.3 minutes and 7.7 GB of Icarus measured on the previous revision's netlist) and lmt_dl on the previous revision's, since lmt_dl was not synthesized again (``make gl-reset-lmt_dl``, 9 control outputs in 2.2 minutes and 13.3 GB). A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reports that output as unknown in all 16 cycles, so the check does see X. Icarus's options do little for the 13.3 GB that the lmt_dl netlist takes to compile. Compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
 
-The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr_report.py), ``make pnr-synth-<build>`` and ``make gl-reset-<build>``, run on a shared machine whose load average stayed between 15 and 45 on eight cores, so the wall times are several times what an idle machine takes. A build whose unit has not changed since it was routed counts as routed on this revision. A run that had been stopped was continued from its last finished flow step, and its wall time covers only the part after it.
+In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they go to the unit beside them and must be known when the reset ends. Its read-port request id (rr_fe_llr_req_id) reads 0 while no request is raised, because it comes from the job register, which has no reset. The read port looks only at the ids of requesting cores, so that changes none of its decisions. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset. leaf_reduce is only wiring and has no check of its own.
 
-.. list-table:: Routed builds that passed on earlier revisions and budgets (``make pnr-<build>``)
+``make gl-top-lmt_ul`` passes on this revision's lmt_ul netlist of ``make synth``. The job (K = 120, E = 1,600, CRC-11, ilv = 1, N = 1024, L = 8) is bit-exact, with 767 cycles from the last LLR beat to the result's write response, as in RTL, after 5.2 minutes of Icarus simulation. The wide gather's upper lanes take their enables from the gather counters, which start at zero for a job without the interleaver, because otherwise those enables are unknown in an ilv = 0 job on a netlist, and the job never finishes. The pair walk registers of the traceback (lmt_rw_trace) have a reset, because the synthesized next-state logic of the pair address reads the old value even while it loads a new one, and in four-valued simulation an X there would survive the load and reach the result valid. ``make gl-top-lmt_dl`` passes on the two-core netlist. The search ends after 1,673 cycles, exactly as in the RTL run of the same case, with every check of the test, after 1.3 minutes of compilation and 5.3 minutes of simulation, at a peak of 13.3 GB. The case checks the ports only, and a netlist keeps no core signals, so it does not show which core decoded each candidate.
+Run records of earlier revisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The tables and notes below record builds routed, synthesized or checked on releases 1.0 and 1.1 and on earlier files of this revision. None of them counts as a pass on this revision. The routes used budget files whose minimum delays were slow-corner figures, and their databases were not kept, so each of those builds needs a new route on the committed files.
+
+The figures are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr_report.py), ``make pnr-synth-<build>`` and ``make gl-reset-<build>``, run on a shared machine whose load average stayed between 15 and 45 on eight cores, so the wall times are several times what an idle machine takes. The revision of a row is the release whose RTL the figure stands for, and a build whose unit did not change between two releases counts for the later one. A run that had been stopped was continued from its last finished flow step, and a wall time marked resumed covers only the part after that step. Builds routed before the reset was timed have no recovery or removal figure, and builds routed before rst_n had its driving cell were timed with an ideal transition at the port and a latest arrival of 0.50 ns.
+
+.. list-table:: Run record of routed builds that passed on releases 1.0 and 1.1 (``make pnr-<build>``)
    :header-rows: 1
 
    * - build
@@ -777,7 +876,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - power grid
      - wall time
    * - reset_sync
-     - this one
+     - release 1.1
      - 10
      - 196
      - 11,583
@@ -791,7 +890,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 5 min
    * - llr_ingest
-     - this one
+     - release 1.1
      - 1,757
      - 21,316
      - 39,249
@@ -804,8 +903,8 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 7 min
-   * - csr_ul (routed again after the two-core change)
-     - this one
+   * - csr_ul
+     - release 1.1
      - 1,477
      - 21,648
      - 39,060
@@ -819,7 +918,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 5 min
    * - crc_pay_ram (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 1,591
      - 21,479
      - 42,718
@@ -831,9 +930,9 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - 0
      - connected
-     - 23 min after the restart
+     - 23 min, resumed
    * - crc_col_ram (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 5,657
      - 74,804
      - 158,696
@@ -845,9 +944,9 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - 0
      - connected
-     - 46 min after the restart
-   * - search_rec (second attempt, port budget from lmt_dl)
-     - this one
+     - 46 min, resumed
+   * - search_rec (port budget from lmt_dl)
+     - release 1.1
      - 3,289
      - 44,043
      - 67,612
@@ -860,8 +959,8 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 52 min
-   * - llr_buffer_ul (second attempt, 24 macros, 1,377,540 µm²)
-     - this one
+   * - llr_buffer_ul (24 macros, 1,377,540 µm²)
+     - release 1.1
      - 4,935
      - 53,639
      - 5,276,520
@@ -873,9 +972,9 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - 0
      - connected
-     - 89 min after the restart
-   * - search_issue (routed again after the two-core change, port budget from lmt_dl)
-     - this one
+     - 89 min, resumed
+   * - search_issue (port budget from lmt_dl)
+     - release 1.1
      - 6,680
      - 60,732
      - 247,432
@@ -889,7 +988,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 29 min
    * - search_order (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 11,563
      - 105,248
      - 254,588
@@ -901,9 +1000,9 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - 0
      - connected
-     - 177 min after the restart
+     - 177 min, resumed
    * - search_dup (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 8,773
      - 126,865
      - 290,108
@@ -915,9 +1014,9 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - 0
      - connected
-     - 208 min after the restart
+     - 208 min, resumed
    * - child_sort (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 4,601
      - 45,449
      - 105,027
@@ -931,7 +1030,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 16 min
    * - axi_mgr
-     - this one
+     - release 1.1
      - 21,388
      - 271,554
      - 596,662
@@ -945,7 +1044,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 53 min
    * - core_idle
-     - this one
+     - release 1.1
      - 51
      - 639
      - 11,583
@@ -959,7 +1058,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 8 min
    * - leaf_eval
-     - this one
+     - release 1.1
      - 1,788
      - 15,007
      - 33,443
@@ -973,7 +1072,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 39 min
    * - llr_buffer_dl (16 macros, 918,357 µm²)
-     - this one
+     - release 1.1
      - 2,996
      - 30,097
      - 1,952,300
@@ -987,7 +1086,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 20 min
    * - pm_ctrl
-     - this one
+     - release 1.1
      - 1,387
      - 12,839
      - 39,249
@@ -1001,7 +1100,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 34 min
    * - ch_pack (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 5,949
      - 74,710
      - 155,864
@@ -1015,7 +1114,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 36 min
    * - tree_seq (2 macros, 528,335 µm², port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 9,109
      - 122,122
      - 1,766,000
@@ -1029,7 +1128,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 33 min
    * - survivor_sel (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 8,019
      - 85,524
      - 190,294
@@ -1043,7 +1142,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 41 min
    * - psum_log (4 macros, 352,481 µm², port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 5,941
      - 60,151
      - 993,981
@@ -1057,7 +1156,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 47 min
    * - path_mgr (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 3,358
      - 32,951
      - 81,784
@@ -1071,7 +1170,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 32 min
    * - pm_lane (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 11,674
      - 104,756
      - 558,316
@@ -1085,7 +1184,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 47 min
    * - llr_bank_even (2 macros, 100,978 µm², port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 1,142
      - 10,694
      - 1,952,300
@@ -1099,7 +1198,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 11 min
    * - llr_bank_odd_ul (2 macros, 100,978 µm², port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 1,058
      - 9,419
      - 1,952,300
@@ -1113,7 +1212,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 8 min
    * - llr_bank_odd_dl (2 macros, 100,978 µm², port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 1,092
      - 9,965
      - 1,952,300
@@ -1127,7 +1226,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 4 min
    * - crc_cols_ctrl (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 10,603
      - 105,562
      - 239,207
@@ -1141,7 +1240,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 130 min
    * - pm_commit (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 18,858
      - 245,243
      - 451,535
@@ -1155,7 +1254,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 86 min
    * - llr_ctrl (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 15,790
      - 146,435
      - 372,159
@@ -1169,7 +1268,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 142 min
    * - ch_slice (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 29,807
      - 331,320
      - 818,715
@@ -1183,7 +1282,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 145 min
    * - crc_unit_dl (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 23,798
      - 267,981
      - 585,681
@@ -1196,8 +1295,8 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 147 min
-   * - rate_recovery (routed again after the request id change, port budget from lmt_ul)
-     - this one
+   * - rate_recovery (port budget from lmt_ul)
+     - release 1.1
      - 20,117
      - 223,621
      - 519,172
@@ -1211,7 +1310,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 37 min
    * - pe_array (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 20,780
      - 177,701
      - 445,791
@@ -1225,7 +1324,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 41 min
    * - result_writer (port budget from lmt_ul)
-     - previous
+     - release 1.0
      - 34,953
      - 410,668
      - 947,523
@@ -1239,7 +1338,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 193 min
    * - crc_unit (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 23,420
      - 270,307
      - 597,032
@@ -1253,7 +1352,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 62 min
    * - llr_ctrl_dl (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 14,064
      - 131,390
      - 323,326
@@ -1267,7 +1366,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 66 min
    * - code_ctor (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 38,033
      - 479,782
      - 1,411,770
@@ -1281,7 +1380,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 175 min
    * - code_ctor_dl (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 39,484
      - 487,743
      - 1,432,800
@@ -1294,8 +1393,8 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 169 min
-   * - core_dispatch (routed again at ROUTE_DEPTH = 12, port budget from lmt_dl)
-     - this one
+   * - core_dispatch (ROUTE_DEPTH = 12, port budget from lmt_dl)
+     - release 1.1
      - 3,129
      - 37,992
      - 67,242
@@ -1309,7 +1408,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 9 min
    * - llr_port (port budget from lmt_dl)
-     - this one
+     - release 1.1
      - 699
      - 7,907
      - 11,583
@@ -1323,7 +1422,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 3 min
    * - leaf_group (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 2,778
      - 28,063
      - 67,242
@@ -1336,8 +1435,8 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 8 min
-   * - result_writer_dl (fourth attempt, port budget from lmt_dl)
-     - this one
+   * - result_writer_dl (port budget from lmt_dl)
+     - release 1.1
      - 25,542
      - 300,191
      - 821,317
@@ -1351,7 +1450,7 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 63 min
    * - leaf_fold (port budget from lmt_ul)
-     - this one
+     - release 1.1
      - 19,754
      - 200,660
      - 460,210
@@ -1363,9 +1462,9 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - 0
      - connected
-     - 83 min after the restart
-   * - msg_rows (third attempt, 16 macros, 807,826 µm², port budget from lmt_ul)
-     - this one
+     - 83 min, resumed
+   * - msg_rows (16 macros, 807,826 µm², port budget from lmt_ul)
+     - release 1.1
      - 9,411
      - 89,368
      - 3,991,040
@@ -1378,8 +1477,8 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 29 min
-   * - csr_dl (fourth attempt, 1 macro, 96,267 µm²)
-     - this one
+   * - csr_dl (1 macro, 96,267 µm²)
+     - release 1.1
      - 48,927
      - 720,934
      - 2,278,980
@@ -1392,8 +1491,8 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - 0
      - connected
      - 174 min
-   * - llr_slice (third attempt, port budget from lmt_ul)
-     - this one
+   * - llr_slice (port budget from lmt_ul)
+     - release 1.1
      - 29,364
      - 269,092
      - 855,323
@@ -1407,41 +1506,31 @@ The figures below are from ``make pnr-<build>`` (the summary line of syn/pnr/pnr
      - connected
      - 61 min
 
-The path LLR banks take a 1,400 µm core and a 100 µm macro halo. A 600 µm core cannot hold the 784 µm wide 64 x 64 macro, a 1,000 µm core overflowed in global routing at the macro pins, and with a 70 µm halo the incremental global route after hold repair stopped with GRT-0183 (a heap underflow in OpenROAD's 3D maze router) at cores of 1,200 to 1,600 µm.
+The release 1.1 routes of search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram took their port budgets from the ``make synth`` netlist of an intermediate revision. Against those, the release 1.1 budget files were at most 0.23 ns tighter on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind. result_writer's row is of release 1.0, whose traceback (lmt_rw_trace) had no reset on its pair walk registers.
 
-The lmt_dl builds that passed before this revision's budget files were written (search_rec, search_issue, search_order, search_dup, crc_col_ram and crc_pay_ram) took their port budgets from the ``make synth`` netlist of an intermediate revision. This revision's budget files are at most 0.23 ns tighter for them on the maximum side and 0.12 ns on the minimum side, less than each build's worst slack of that kind, but the routed builds have not been timed again with them.
+Summary lines of the release 1.1 routes that give recovery and removal, as slow setup / hold, slow recovery / removal, fast setup / hold and fast recovery / removal, in ns. Each build ran with two cores, two or three builds at a time on eight cores:
 
-llr_buffer_dl is the build that checks the macro power grid. Every shape of VDD and VSS, the VDD!, VDDARRAY! and VSS! pins of its 16 macros among them, reaches the grid. PDN reports 80 places where a Metal5 stripe touches the end of a VDD! column by only 0.04 µm and gets no via, and the connectivity check still finds every shape connected. Every port of the LLR buffers drives an SRAM pin directly and gets only 0.3 ns of earliest input change, so their hold repair needs the raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``).
+- search_cand, at 30 % and a 0.40 density (``make pnr-recheck-search_cand``): 24,248 cells at 29.8 %, +5.102 / +0.938, no reset pin, +8.512 / +0.704, 0 DRC, 121.8 minutes.
+- psum_ptr, at 30 % and a 0.40 density (``make pnr-recheck-psum_ptr``): 19,646 cells at 29.2 %, +2.590 / +0.479, +11.663 / +0.882, +6.921 / +0.199, +13.786 / +0.443, 0 DRC, 148.4 minutes.
+- result_writer_dl, with the 0.4 ns hold margin: 25,542 cells at 36.5 %, +3.119 / +0.675, +11.476 / +1.666, +8.343 / +0.228, +13.711 / +0.742, 0 DRC, 63 minutes.
+- leaf_fold, resumed from its global route: 19,754 cells at 43.6 %, +1.814 / +0.371, +14.096 / +1.182, +7.047 / +0.192, +14.724 / +0.576, 0 DRC, 83 minutes of detailed routing and the steps after it.
+- msg_rows, with its macros placed by syn/pnr/msg_rows_macros.tcl: 9,411 cells and 16 macros on a 2,000 µm core, +1.514 / +0.570, +9.256 / +0.418, 0 DRC, 29 minutes.
+- search_issue: 6,680 cells at 24.5 %, +7.671 / +0.353, +13.838 / +1.008, +11.745 / +0.193, +14.619 / +0.502, 0 DRC, 29 minutes.
+- csr_ul: 1,477 cells at 55.4 %, +1.784 / +0.220, +12.662 / +0.821, +2.594 / +0.165, +14.171 / +0.424, 0 DRC, 5 minutes.
+- core_dispatch at ROUTE_DEPTH = 12: 3,129 cells at 56.5 %, +9.770 / +0.210, +13.991 / +0.841, +12.343 / +0.191, +14.683 / +0.445, 0 DRC, 9 minutes.
+- csr_dl, with a 0.4 ns hold margin at every endpoint: 48,927 cells at 35.9 % with the result queue macro, +0.057 / +0.425, +9.112 / +1.956, +1.830 / +0.197, +12.785 / +0.838, 0 DRC, 174 minutes. Its slow setup slack was the least of any build. The detailed router reached 0 violations in its first pass and then spent about an hour in five rounds of antenna repair (78, 8, 4, 4 and 2 antenna violations), each followed by another detailed route.
+- llr_slice, with 60 % of Metal2 and 50 % of Metal3 taken from the global router: 29,364 cells at 31.5 %, +2.920 / +0.470, +5.132 / +0.188, 0 DRC, 61 minutes. Its detailed router came down from 5,844 violations to 1 in four iterations and to 0 soon after.
+- rate_recovery, with its read-port request id gated by the request: 20,117 cells at 43.1 %, +5.118 / +0.338, +13.238 / +0.873, +7.956 / +0.032, +14.411 / +0.412, 0 DRC, 37 minutes.
+- code_ctor and code_ctor_dl, at 30 % and a 0.40 density, with +5.87 and +5.25 ns setup after global routing and 0 violations at the end of detailed routing: +9.096 / +2.026 and +8.682 / +1.765 ns slow recovery / removal, +12.735 / +0.874 and +12.594 / +0.724 ns fast.
+- core_dispatch at a route FIFO of 14, and llr_port: +13.961 / +0.876 and +15.036 / +0.242 ns slow recovery / removal, +14.673 / +0.459 and +15.094 / +0.206 ns fast. Hold repair adds most of their cells (3,225 against 1,811 synthesized in core_dispatch, 699 against 210 in llr_port), because the port budget asks hold at inputs that reach outputs or registers through little logic.
 
-With 30 % utilization and a 0.40 placement density, search_cand and psum_ptr ran to the end of their flows, each with two cores beside two other builds, and the detailed router reached 0 violations in each. Their summaries with ``make pnr-recheck-<build>``, slow setup / hold, slow recovery / removal, fast setup / hold and fast recovery / removal, in ns:
+msg_rows and llr_slice have no reset port, but the summaries of these runs say that their reset is cut, because their flip-flops without reset are mapped to cells whose reset pin is tied off. syn/pnr/final_checks.tcl reports such a unit as having no reset port. Of the routes above, recovery and removal are timed in core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery, all with positive slack at both corners. reset_sync keeps its cut, and msg_rows, llr_slice and leaf_group have no reset port. The other builds of the table were routed with the reset cut. ``make gl-reset-<build>`` finds every control output known on the release 1.1 routed netlists of core_dispatch (5 outputs), search_issue (2), csr_ul (11), csr_dl (12), result_writer_dl (15) and leaf_fold (3).
 
-- search_cand passes: 24,248 cells at 29.8 %, +5.102 / +0.938, no reset pin, +8.512 / +0.704, 0 DRC, 121.8 minutes.
-- psum_ptr passes: 19,646 cells at 29.2 %, +2.590 / +0.479, +11.663 / +0.882, +6.921 / +0.199, +13.786 / +0.443, 0 DRC, 148.4 minutes.
+The next builds were routed on the last revision of release 1.1, each on its own copy of the tree, three at a time with two or three cores each. They are the units with a reset whose logic the retry leaves alone, together with psum_slot and the two column table RAMs of the downlink. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and the figures are newer than their rows in the table above. A "none" under recovery and removal means the unit has no reset, and lmt_reset_sync keeps its cut. ``make gl-reset-<build>`` finds every control output known on the routed netlists of search_dup (2 outputs), search_order (4), llr_ingest (10), ch_pack (5), path_mgr (2), child_sort (1), pm_commit (5), llr_ctrl_dl (5) and reset_sync (1). llr_ctrl_dl has the job's prep in its ports, whose job token the retry widened by the four bits of ``flips``, which the unit does not read, so its netlist on this revision differs only in four unconnected input pins.
 
-The builds below ran to the end of their flows with two cores each, three builds at a time on eight cores, and a build that had been stopped was continued from its last finished step. Slow setup / hold, slow recovery / removal, fast setup / hold and fast recovery / removal, in ns (``make pnr-<build>``):
+psum_slot is at N_MAX = 512 in this table, on the 1,200 µm core set by its 4,750 pins, and its detailed router came down from 13,149 violations in its first iteration to 0. pm_commit has the 0.4 ns hold margin of its build, with +0.863 ns slow setup.
 
-- result_writer_dl passes on its fourth attempt, with the 0.4 ns hold margin: 25,542 cells at 36.5 %, +3.119 / +0.675, +11.476 / +1.666, +8.343 / +0.228, +13.711 / +0.742, 0 DRC, 63 minutes. The margin took the fast hold from −0.054 to +0.228 ns.
-- leaf_fold passes on its first attempt, continued from its global route: 19,754 cells at 43.6 %, +1.814 / +0.371, +14.096 / +1.182, +7.047 / +0.192, +14.724 / +0.576, 0 DRC, 83 minutes of detailed routing and the steps after it.
-- msg_rows passes on its third attempt, with its macros placed by syn/pnr/msg_rows_macros.tcl: 9,411 cells and 16 macros on a 2,000 µm core, +1.514 / +0.570, +9.256 / +0.418, 0 DRC, 29 minutes. lmt_msg_rows has no reset port. The report of this run said that the reset was cut, because the flip-flops without reset are mapped to cells whose reset pin is tied off. The report now says that the unit has no reset port.
-- search_issue passes: 6,680 cells at 24.5 %, +7.671 / +0.353, +13.838 / +1.008, +11.745 / +0.193, +14.619 / +0.502, 0 DRC, 29 minutes.
-- csr_ul passes: 1,477 cells at 55.4 %, +1.784 / +0.220, +12.662 / +0.821, +2.594 / +0.165, +14.171 / +0.424, 0 DRC, 5 minutes.
-- core_dispatch passes at ROUTE_DEPTH = 12: 3,129 cells at 56.5 %, +9.770 / +0.210, +13.991 / +0.841, +12.343 / +0.191, +14.683 / +0.445, 0 DRC, 9 minutes.
-
-``make gl-reset-<build>`` finds every control output known on the routed netlists of core_dispatch (5 outputs), search_issue (2), csr_ul (11), result_writer_dl (15) and leaf_fold (3).
-
-csr_dl passes on its fourth attempt, with the 0.4 ns hold margin: 48,927 cells at 35.9 % with the result queue macro, +0.057 / +0.425, +9.112 / +1.956, +1.830 / +0.197, +12.785 / +0.838, 0 DRC, 174 minutes. The margin moved the hold misses of the third attempt at the macro's address pin to +0.425 and +0.197 ns, and the slow setup slack came down from +0.179 to +0.057 ns, the least of any build. Its detailed router reached 0 violations in its first pass and then spent about an hour in five rounds of antenna repair (78, 8, 4, 4 and 2 antenna violations), each followed by another detailed route, before it ended clean. llr_slice passes on its third attempt. At 30 % utilization with the platform's routing capacities, global routing put 41 % of Metal2 and 42 % of Metal3 to use against 6 % of Metal4 and Metal5, and nearly all of the detailed router's violations were Metal2 shorts and spacing. The build therefore takes 60 % of Metal2 and 50 % of Metal3 out of the global router's capacity (``PNR_LAYER_ADJUSTMENT``, syn/pnr/layer_adjust.tcl), which moves about half of the Metal2 wiring up to Metal4 and Metal5. Its detailed router then came down from 5,844 violations to 1 in four iterations and to 0 soon after: 29,364 cells at 31.5 %, +2.920 / +0.470, +5.132 / +0.188, 0 DRC, 61 minutes. lmt_llr_slice has no reset port (its report line of this run still says reset cut, as msg_rows' did). ``make gl-reset-csr_dl`` finds its 12 control outputs known.
-
-rate_recovery was routed again after the two-core change and passed (42 minutes, +12.780 / +1.003 slow and +14.226 / +0.471 fast recovery / removal), but ``make gl-reset-rate_recovery`` on that netlist found the read-port request id (rr_fe_llr_req_id) unknown in all 16 cycles after the reset, because it was taken straight from the job register, which has no reset. The id now reads 0 while no request is raised, which changes no decision of the read port, because the port looks only at the ids of requesting cores. Routed again with that change, rate_recovery passes (the row above): 20,117 cells at 43.1 %, +5.118 / +0.338, +13.238 / +0.873, +7.956 / +0.032, +14.411 / +0.412, 0 DRC, 37 minutes, and its gate-level reset check finds all 10 control outputs known. result_writer has not been routed again since the traceback's pair walk got its reset, and its row says previous.
-
-Of the routes above, recovery and removal are timed in core_idle, psum_ptr, result_writer_dl, code_ctor, code_ctor_dl, core_dispatch, llr_port, leaf_fold, search_issue, csr_ul, csr_dl and rate_recovery, all with positive slack at both corners. reset_sync keeps its cut, and msg_rows, llr_slice and leaf_group have no reset port. The other builds above were routed with the reset cut.
-
-code_ctor and code_ctor_dl ran to the end of their flows at 30 % utilization and a 0.40 placement density, each with two cores beside two other builds, and both pass (``make pnr-code_ctor``, ``make pnr-code_ctor_dl``). After global routing they had +5.87 and +5.25 ns setup, and the detailed router ended at 0 violations. Their recovery / removal slack is +9.096 / +2.026 and +8.682 / +1.765 ns at the slow corner and +12.735 / +0.874 and +12.594 / +0.724 ns at the fast corner. The two-core units passed on their first builds (``make pnr-core_dispatch`` then at a route FIFO of 14, ``make pnr-llr_port``), with +13.961 / +0.876 and +15.036 / +0.242 ns slow recovery / removal and +14.673 / +0.459 and +15.094 / +0.206 ns fast. Hold repair adds most of their cells (3,225 against 1,811 synthesized in core_dispatch, 699 against 210 in llr_port), because the port budget asks hold at inputs that reach outputs or registers through little logic. llr_port takes a raised buffer cap (``PNR_MAX_BUFFER_PERCENT=100``), because its repair after clock tree synthesis stopped at the flow's default cap.
-
-The next builds were routed on the last revision of release 1.1, each on its own copy of the tree, three at a time with two or three cores each. They are the units with a reset whose logic the retry leaves alone, together with psum_slot and the two column table RAMs of the downlink, whose routes had used an intermediate revision's budgets. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner, and the figures below are newer than their rows in the table of routed builds above. search_order, search_dup, crc_col_ram and crc_pay_ram now pass on the committed budget files. A "none" under recovery and removal means the unit has no reset, and lmt_reset_sync keeps its cut. ``make gl-reset-<build>`` finds every control output known on the routed netlists of search_dup (2 outputs), search_order (4), llr_ingest (10), ch_pack (5), path_mgr (2), child_sort (1), pm_commit (5), llr_ctrl_dl (5) and reset_sync (1). llr_ctrl_dl has the job's prep in its ports, whose job token the retry widened by the four bits of ``flips``, which the unit does not read, so its netlist on this revision differs only in four unconnected input pins.
-
-psum_slot passes at N_MAX = 512, on the 1,200 µm core set by its 4,750 pins. Its detailed router came down from 13,149 violations in its first iteration to 0. pm_commit passes with the 0.4 ns hold margin of its build, with +0.863 ns slow setup.
-
-.. list-table:: Builds routed again before the bit-flip retry, with recovery and removal timed (``make pnr-<build>``, slack in ns)
+.. list-table:: Run record of builds routed on the last revision of release 1.1, with recovery and removal timed (``make pnr-<build>``, slack in ns)
    :header-rows: 1
 
    * - build
@@ -1549,7 +1638,7 @@ psum_slot passes at N_MAX = 512, on the 1,200 µm core set by its 4,750 pins. It
      - cut
      - 1
 
-.. list-table:: Synthesized, with the Yosys cell count of the flow's synthesis (``make pnr-synth-<build>`` or the synthesis step of ``make pnr-<build>``)
+.. list-table:: Run record of synthesized builds, with the Yosys cell count of the flow's synthesis (``make pnr-synth-<build>`` or the synthesis step of ``make pnr-<build>``)
    :header-rows: 1
 
    * - build
@@ -1557,46 +1646,46 @@ psum_slot passes at N_MAX = 512, on the 1,200 µm core set by its 4,750 pins. It
      - note
    * - csr_dl
      - 37,580
-     - previous revision, with the result queue macro
+     - release 1.0, with the result queue macro
    * - axi_mgr
      - 19,585
-     - this revision
+     - release 1.1
    * - code_ctor_dl
      - 33,729
-     - this revision
+     - release 1.1
    * - search_cand
      - 23,171
-     - this revision, no clock
+     - release 1.1, no clock
    * - search_order
      - 10,556
-     - this revision
+     - release 1.1
    * - search_issue
      - 4,396
-     - previous revision
+     - release 1.0
    * - search_rec
      - 1,878
-     - this revision
+     - release 1.1
    * - search_dup
      - 7,118
-     - this revision
+     - release 1.1
    * - core_dispatch
      - 1,811
-     - this revision at ROUTE_DEPTH = 8, 258 of them in the route FIFO, 679 pins. The build is now at 12. Its routed row above was routed at 14, and the build will be routed again
+     - release 1.1 at ROUTE_DEPTH = 8 (the build is at 12), 258 of them in the route FIFO, 679 pins
    * - llr_port
      - 210
-     - this revision, 332 pins
+     - release 1.1, 332 pins
    * - crc_col_ram
      - 4,583
-     - this revision
+     - release 1.1
    * - crc_cols_ctrl
      - 9,258
-     - this revision, 1,493 of them the interleaver ROM
+     - release 1.1, 1,493 of them the interleaver ROM
    * - core_idle
      - 39
-     - this revision
+     - release 1.1
    * - pm_ctrl
      - 688
-     - this revision
+     - release 1.1
    * - ch_pack
      - 8,614
      - this revision, sixteen write lanes (4,505 at eight)
@@ -1605,68 +1694,68 @@ psum_slot passes at N_MAX = 512, on the 1,200 µm core set by its 4,750 pins. It
      - this revision, sixteen write lanes (26,793 at eight)
    * - llr_ctrl
      - 15,093
-     - this revision
+     - release 1.1
    * - llr_slice
      - 26,035
-     - this revision
+     - release 1.1
    * - result_writer
      - 30,525
-     - previous revision, with its three parts
+     - release 1.0, with its three parts
    * - result_writer_dl
      - 20,653
-     - previous revision, with its three parts
+     - release 1.0, with its three parts
    * - crc_unit
      - 20,445
-     - this revision
+     - release 1.1
    * - tree_seq
      - 6,462
-     - earlier revision, with two macros
+     - before release 1.0, with two macros
    * - survivor_sel
      - 6,945
-     - earlier revision, from the pm_unit run
+     - before release 1.0, from the pm_unit run
    * - psum_slot
      - 7,687
      - release 1.1 at N_MAX = 512, 4,750 pins (15,077 cells and 9,363 pins at 1024 on this revision)
    * - psum_ptr
      - 17,904
-     - this revision
+     - release 1.1
    * - psum_log
      - 3,402
-     - earlier revision, with four macros
+     - before release 1.0, with four macros
    * - rate_recovery
      - 17,827
-     - previous revision
+     - release 1.0
    * - pe_array
      - 19,913
-     - this revision
+     - release 1.1
    * - leaf_reduce
      - 37,820
-     - this revision, 406,396 µm², wiring between its parts (43,320 cells and 542,372 µm² as one module)
+     - release 1.1, 406,396 µm², wiring between its parts (43,320 cells and 542,372 µm² as one module)
    * - leaf_group
      - 2,583
-     - this revision, 27,495 µm²
+     - release 1.1, 27,495 µm²
    * - leaf_fold
      - 17,590
-     - this revision, 185,145 µm²
+     - release 1.1, 185,145 µm²
    * - msg_rows
      - 3,495
-     - this revision, with 16 macros
+     - release 1.1, with 16 macros
    * - pm_lane
      - 7,944
-     - earlier revision, with its lmt_leaf_eval
+     - before release 1.0, with its lmt_leaf_eval
    * - pm_commit
      - 13,187
-     - earlier revision, with the decision queue
+     - before release 1.0, with the decision queue
    * - pm_unit
      - 95,690
-     - this revision, wiring between its parts
+     - release 1.1, wiring between its parts
    * - psum
      - 142,798
-     - earlier revision, wiring between its parts, with 20 macros
+     - before release 1.0, wiring between its parts, with 20 macros
 
-The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the three path LLR bank builds, path_mgr and the LLR buffers) have no cell count of this revision here. A previous revision in the note means the count predates the two-core changes to that unit.
+The builds that are not in the synthesis table (code_ctor, crc_unit_dl, llr_ctrl_dl, the three path LLR bank builds, path_mgr and the LLR buffers) have no cell count in it.
 
-.. list-table:: Reset from X (``make gl-reset-<build>``)
+.. list-table:: Run record of the reset check from X on netlists of earlier revisions (``make gl-reset-<build>``)
    :header-rows: 1
 
    * - build
@@ -1674,138 +1763,132 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - control outputs checked
      - unknown
    * - reset_sync
-     - routed, this revision
+     - routed, release 1.1
      - 1
      - 0
    * - llr_ingest
-     - routed, this revision
+     - routed, release 1.2
      - 11
      - 0
    * - csr_ul
-     - routed, this revision
+     - routed, release 1.1
      - 11
      - 0
    * - csr_dl
-     - routed, this revision
+     - routed, release 1.1
      - 12
      - 0
    * - axi_mgr
-     - routed, this revision
+     - routed, release 1.1
      - 17
      - 0
    * - search_rec
-     - synthesized, this revision
+     - synthesized, release 1.1
      - 5
      - 0
    * - search_issue
-     - routed, this revision
+     - routed, release 1.1
      - 2
      - 0
    * - search_dup
-     - synthesized, this revision
+     - synthesized, release 1.1
      - 2
      - 0
    * - search_order
-     - synthesized, this revision
+     - synthesized, release 1.1
      - 4
      - 0
    * - core_dispatch
-     - routed, this revision
+     - routed, release 1.1
      - 5
      - 0
    * - llr_port
-     - synthesized, this revision
+     - synthesized, release 1.1
      - 1
      - 0
    * - code_ctor_dl
-     - synthesized, this revision
+     - synthesized, release 1.1
      - 4
      - 0
    * - core_idle
-     - routed, this revision
+     - routed, release 1.1
      - 1
      - 0
    * - pm_ctrl
-     - routed, this revision
+     - routed, release 1.2
      - 18
      - 0
    * - crc_cols_ctrl
-     - routed, this revision
+     - routed, release 1.1
      - 4
      - 0
    * - llr_ctrl_dl
-     - routed, this revision
+     - routed, release 1.1
      - 5
      - 0
    * - ch_pack
-     - routed, this revision
+     - routed, release 1.1
      - 5
      - 0
    * - llr_ctrl
-     - routed, this revision
+     - routed, release 1.1
      - 5
      - 0
    * - crc_unit
-     - routed, this revision
+     - routed, release 1.2
      - 6
      - 0
    * - result_writer
-     - routed, previous revision
+     - routed, release 1.0
      - 15
      - 0
    * - result_writer_dl
-     - routed, this revision
+     - routed, release 1.1
      - 15
      - 0
    * - tree_seq
-     - routed, this revision
+     - routed, release 1.1
      - 18
      - 0
    * - psum_log
-     - routed, this revision
+     - routed, release 1.1
      - 1
      - 0
    * - pm_lane
-     - routed, this revision
+     - routed, release 1.1
      - 1
      - 0
    * - pm_commit
-     - routed, this revision
+     - routed, release 1.1
      - 5
      - 0
    * - survivor_sel
-     - routed, this revision
+     - routed, release 1.2
      - 3
      - 0
    * - path_mgr
-     - routed, this revision
+     - routed, release 1.1
      - 2
      - 0
    * - code_ctor
-     - synthesized, this revision
+     - synthesized, release 1.1
      - 4
      - 0
    * - crc_unit_dl
-     - routed, this revision
+     - routed, release 1.2
      - 6
      - 0
    * - rate_recovery
-     - routed, this revision
+     - routed, release 1.1
      - 10
      - 0
    * - child_sort
-     - routed, this revision
+     - routed, release 1.1
      - 1
      - 0
    * - leaf_fold
-     - routed, this revision
+     - routed, release 1.1
      - 3
      - 0
 
-Every build that was checked passes. leaf_reduce is only wiring and has no check of its own. A previous revision in the table means the netlist predates the two-core changes to that unit. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops pass the same check with none unknown, lmt_ul on this revision's ``make synth`` netlist (``make gl-reset-lmt_ul``, 16 control outputs, 1.3 minutes and 7.7 GB of Icarus on the previous revision's netlist) and lmt_dl on the previous revision's, since lmt_dl was not synthesized again (``make gl-reset-lmt_dl``, 9 control outputs in 2.2 minutes and 13.3 GB). psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
-
-A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
-
-Icarus's options do little for the 13.3 GB that the lmt_dl netlist takes to compile. Compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
-
-``make gl-top-lmt_ul`` passes on this revision's lmt_ul netlist of ``make synth``. The job (K = 120, E = 1,600, CRC-11, ilv = 1, N = 1024, L = 8) is bit-exact, with 767 cycles from the last LLR beat to the result's write response, as in RTL, after 5.2 minutes of Icarus simulation. The wide gather's upper lanes take their enables from the gather counters, which a job without the interleaver now starts at zero, because a netlist of the revision before that change left those enables unknown in an ilv = 0 job and the job never finished. The pair walk registers of the traceback (lmt_rw_trace) have a reset, because the synthesized next-state logic of the pair address reads the old value even while it loads a new one, and in four-valued simulation an X there would survive the load and reach the result valid. ``make gl-top-lmt_dl`` passes on the two-core netlist. The search ends after 1,673 cycles, exactly as in the RTL run of the same case, with every check of the test, after 1.3 minutes of compilation and 5.3 minutes of simulation, at a peak of 13.3 GB. The case checks the ports only, and a netlist keeps no core signals, so it does not show which core decoded each candidate.
+Every build that was checked passed.

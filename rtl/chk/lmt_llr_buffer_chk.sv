@@ -11,9 +11,11 @@ module lmt_llr_buffer_chk
   input logic [BUF_BANKS-1:0][BUF_BANK_ADDR_W-1:0] rd_a_addr
 );
 
-  // The buffer has no reset, so these checks run from the first clock edge.
-  // Both enables come from reset control state, and the testbenches assert
-  // reset before that edge.
+  // The buffer has no reset, so these checks run from the first clock edge,
+  // and the testbenches assert reset before it. The write enables come from
+  // reset control state. A port A read also derives from the gather counters,
+  // which have no reset, but it is gated by the walk state of rate recovery,
+  // which is reset, and a job start loads the counters before its walk runs.
   for (genvar bank = 0; bank < BUF_BANKS; bank++) begin : g_bank
     // port A of a bank either writes or reads in one cycle
     a_read_a_no_write :

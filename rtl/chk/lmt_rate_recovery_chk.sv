@@ -4,6 +4,7 @@ module lmt_rate_recovery_chk
 #(
   parameter  int N_MAX       = 1024,
   parameter  bit GATHER_WIDE = 1'b0,
+  parameter  int WIDE_N_LOG  = 9,
   localparam int USER_W      = 3,
   localparam int CH_WR_LANES = GATHER_WIDE ? WIDE_LANES : LANES
 ) (
@@ -104,7 +105,7 @@ module lmt_rate_recovery_chk
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rr_buf_rd_a_en != '0 |-> walk_go && gather_wide && rr_buf_rd_en == '1);
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-    gather_wide |-> walk_gather && fe_rr_llr_loaded >= job_e && job_n_log2 >= N_LOG_W'(9));
+    gather_wide |-> walk_gather && fe_rr_llr_loaded >= job_e && job_n_log2 >= N_LOG_W'(WIDE_N_LOG));
   if (GATHER_WIDE) begin : g_wide
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rr_ch_wr_en[CH_WR_LANES-1:LANES] != '0 |-> $past(
@@ -130,7 +131,8 @@ endmodule
 
 bind lmt_rate_recovery lmt_rate_recovery_chk #(
   .N_MAX      (N_MAX),
-  .GATHER_WIDE(GATHER_WIDE)
+  .GATHER_WIDE(GATHER_WIDE),
+  .WIDE_N_LOG (WIDE_N_LOG)
 ) u_lmt_rate_recovery_chk (
   .clk                   (clk),
   .rst_n                 (rst_n),

@@ -88,6 +88,11 @@ module lmt_ul_top_chk
   // it to all ones.
   assign loaded_in_e = (fe_core_llr_loaded > held_e_q) ? held_e_q : fe_core_llr_loaded;
 
+  // a load takes the buffer only once rate recovery has released it
+  a_load_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    fetch_load_start |-> !held_q || release_held);
+
   // the fetch writes only the buffer it holds, and at most E LLRs of its job
   a_fetch_write_held :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)

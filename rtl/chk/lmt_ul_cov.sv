@@ -1,8 +1,11 @@
-// Cover points of lmt_ul: AXI errors, job outcomes, halts and the writeback queue
+// Cover points of lmt_ul: AXI errors, job outcomes, halts, the writeback queue and the wide gather
 module lmt_ul_cov
   import lmt_pkg::*;
   import lmt_ul_pkg::*;
-(
+  import lmt_ilv_pkg::COL_W;
+#(
+  localparam int COUNT_W = $clog2(WIDE_LANES) + 1
+) (
   input logic clk,
   input logic rst_sync_n,
   input logic m_axi_rvalid,
@@ -27,7 +30,19 @@ module lmt_ul_cov
   input logic [1:0] s_axil_rresp,
   input logic ring_pending,
   input logic fetch_busy,
-  input logic wb_busy
+  input logic wb_busy,
+  input logic [BUF_BANKS-1:0] core_buf_rd_a_en,
+  input logic rr_job_start,
+  input logic rr_walk_go,
+  input logic rr_walk_gather,
+  input logic rr_gather_wide,
+  input logic rr_gather_row_end,
+  input logic [COL_W-1:0] rr_gather_col,
+  input logic [COUNT_W-1:0] rr_gather_count,
+  input logic fetch_load_running,
+  input logic fetch_load_ending,
+  input logic fetch_load_error,
+  input logic fetch_write_idle
 );
 
   // Covers start at the first reset, because state before it is random, and
@@ -113,6 +128,42 @@ module lmt_ul_cov
   c_reset_writeback_busy :
   cover property (disable iff (1'b0) released && rst_sync_n && wb_busy ##1 !rst_sync_n);
 
+  // wide gather
+  c_read_port_a :
+  cover property (core_buf_rd_a_en != '0);
+
+  // a row that eight lanes began and sixteen lanes go on with
+  logic narrow_row_open_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      narrow_row_open_q <= 1'b0;
+    end else if (rr_job_start) begin
+      narrow_row_open_q <= 1'b0;
+    end else if (rr_walk_go && rr_walk_gather) begin
+      narrow_row_open_q <= !rr_gather_wide && !rr_gather_row_end;
+    end
+  end
+
+  c_wide_gather_mid_row :
+  cover property (rr_walk_go && rr_gather_wide && narrow_row_open_q);
+
+  // A wide group shorter than its row allows is cut where the last N LLRs of
+  // a repetition end.
+  logic [COUNT_W-1:0] wide_row_count;
+
+  assign wide_row_count = (rr_gather_col < COL_W'(WIDE_LANES)) ? COUNT_W'(rr_gather_col + 1'b1)
+                                                                : COUNT_W'(WIDE_LANES);
+
+  c_wide_gather_repeat_cut :
+  cover property (rr_walk_go && rr_gather_wide && rr_gather_count < wide_row_count);
+
+  // load finish waiting for the buffer writes, after a clean load and after a read error
+  c_load_finish_write_wait :
+  cover property (fetch_load_running && fetch_load_ending && !fetch_load_error && !fetch_write_idle);
+  c_load_finish_write_wait_error :
+  cover property (fetch_load_running && fetch_load_ending && fetch_load_error && !fetch_write_idle);
+
 endmodule
 
 bind lmt_ul lmt_ul_cov u_ul_cov (
@@ -140,5 +191,18 @@ bind lmt_ul lmt_ul_cov u_ul_cov (
   .s_axil_rresp(s_axil_rresp),
   .ring_pending(u_csr.enable_q && (u_csr.prod_idx_q != u_csr.cons_idx_q)),
   .fetch_busy(u_axi_mgr.fetch_busy),
-  .wb_busy(u_axi_mgr.wb_busy)
+  .wb_busy(u_axi_mgr.wb_busy),
+  .core_buf_rd_a_en(core_buf_rd_a_en),
+  .rr_job_start(u_core.u_rate_recovery.job_start),
+  .rr_walk_go(u_core.u_rate_recovery.walk_go),
+  .rr_walk_gather(u_core.u_rate_recovery.walk_gather_q),
+  .rr_gather_wide(u_core.u_rate_recovery.gather_wide),
+  .rr_gather_row_end(u_core.u_rate_recovery.gather_row_end),
+  .rr_gather_col(u_core.u_rate_recovery.gather_col_q),
+  .rr_gather_count(u_core.u_rate_recovery.gather_count),
+  .fetch_load_running(u_axi_mgr.u_fetch.load_state_q == u_axi_mgr.u_fetch.LOAD_RUN),
+  .fetch_load_ending(u_axi_mgr.u_fetch.outst_q == '0
+                     && (u_axi_mgr.u_fetch.req_left_q == '0 || u_axi_mgr.u_fetch.load_err_q)),
+  .fetch_load_error(u_axi_mgr.u_fetch.load_err_q),
+  .fetch_write_idle(u_axi_mgr.u_fetch.write_idle)
 );

@@ -647,7 +647,7 @@ The test plan's cover points are SystemVerilog cover properties in four cover mo
 
 Verilator counts a cover property under ``--coverage-user`` on the page v_user/<module>, with its label as the comment. It merges the points of one source line over every instance, so a property that several units need (a reset while busy) is written once for each unit, and the points of lmt_core_cov and lmt_pm_unit_cov add up over both tops. The report names a point by its instance and label, for example u_core_cov.c_leaf_spc_l8.
 
-dv/cover_points.txt lists every cover property of the tops, 162 in all, and ``make coverage`` requires the 159 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and the report fails if it is ever hit, because its reason is then wrong.
+dv/cover_points.txt lists every cover property of the tops, 167 in all, and ``make coverage`` requires the 164 that are not excluded. The report fails when a listed point was never hit, when a listed point is not in the data (a build without the cover modules), and when the data hold a point that the list does not name. A point that cannot be reached stays in the list, marked ``excluded`` with its reason, and the report fails if it is ever hit, because its reason is then wrong.
 
 .. list-table::
    :header-rows: 1
@@ -705,6 +705,14 @@ dv/cover_points.txt lists every cover property of the tops, 162 in all, and ``ma
      - The queue from fetch to writeback is full while the fetch side waits, and a job of each kind enters it.
    * - u_ul_cov.c_halt_desc_read, c_halt_result_write, c_halt_status_write, c_restart_halted, c_reg_busy_error, c_axil_write_error, c_axil_read_error
      - The engine halts with each cause, RESTART is written while halted, and a register write is refused while busy. SLVERR on a register write and read.
+   * - u_ul_cov.c_read_port_a
+     - Rate recovery reads a bank of the LLR buffer through port A (a wide gather).
+   * - u_ul_cov.c_wide_gather_mid_row
+     - The first wide group of a job continues a row that an eight-column group began, because the last LLR arrived while that row was being gathered.
+   * - u_ul_cov.c_wide_gather_repeat_cut
+     - A wide group is cut short where the last N LLRs of a repetition end.
+   * - u_ul_cov.c_load_finish_write_wait, c_load_finish_write_wait_error
+     - The fetch has every burst of a job answered but holds its load finish until its write stages are empty (``write_idle``), after a clean load and after an LLR read error.
 
 Three points are excluded, u_pm_unit_cov.c_retry_partial for the reason given under Bit-flip retry and two more. u_core_cov.c_n32_e_below_puncture cannot be hit, because N = 32 comes only from lmt_ul, whose smallest K is 18, and E = 31 punctures only for K of 13 or less (K/E <= 7/16). u_dl_cov.c_cols_rebuild_waited is not reached by lmt_dl as built. The search controller takes a search only after the summary of the search before it, and that summary waits for the record of every dispatched candidate. A job releases the column table when its payload is scattered, before its record leaves the core, so the first job of a new K always finds the table without users. The candidates of one search share its K, so a K change never meets a job in flight. This is argued from the RTL, not proved. A K change while the table still has users is exercised only by the column table's unit testbench (k_change_waits_for_users in dv/unit/code_ctor).
 
@@ -831,6 +839,27 @@ The manager checker needs two internal signals besides the ports of lmt_axi_mgr.
      - After the halt cycle a record burst starts only as the second burst of a record whose first burst started by then, and no record has more than two bursts.
    * - ``jobs_in_flight``
      - At most ten jobs lie between their descriptor read and the OKAY response to their status word, so a halt leaves at most nine behind the halted one. The count is cleared when a drain ends.
+
+The wide gather reads every bank of the lmt_ul LLR buffer through port A, which is the fetch's write port, so lmt_ul_top_chk checks who holds the buffer (Lumut-SCL microarchitecture, Uplink intake). It takes the owner from the fetch's load start (``load_start``, with the job's id and E) to the release by rate recovery (``core_fe_llr_done`` with that id), counts the LLRs the fetch writes in between, and reads rate recovery's current job. The LLR buffer's own checker adds that no bank writes and reads port A in one cycle (``a_read_a_no_write``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - ``a_load_after_release``
+     - A load takes the buffer only when no job holds it, or in the cycle in which rate recovery releases it.
+   * - ``a_fetch_write_held``
+     - The fetch writes only while a job holds the buffer, and at most E LLRs of that job.
+   * - ``a_loaded_after_write``
+     - The loaded count never runs ahead of the LLRs written. The last beat rounds it up to eight, and after a read error it is all ones, which is left out.
+   * - ``a_fetch_quiet_loaded``
+     - Once the loaded count covers E, the fetch writes nothing until rate recovery releases the buffer.
+   * - ``a_read_held_job``
+     - Every read, through port A or port B, is of the job that holds the buffer.
+   * - ``a_wide_read_loaded``
+     - A port A read comes only for a job whose whole E is loaded, while both write stages of the fetch are empty and no LLR burst is outstanding.
 
 Running
 -------

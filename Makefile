@@ -303,17 +303,19 @@ $(GL_RESET_TOPS): gl-reset-%:
 	$(PYTHON) dv/gl/reset_from_x.py --top $* --netlist $$netlist --cells $(GL_CELLS) \
 	  --macros $(GL_MACROS) --out $(BUILD)/gl/reset_$*
 
-# gl-top runs one top-level case on the netlist of each whole top, by
-# default the one that make synth-<top> writes, and GL_TOP_NETLIST_<top>
-# names another. lmt_dl runs a short L = 8 search of the downlink tests and
-# lmt_ul one N = 1024 job at L = 8 (dv/gl/top_ul_job.py). Each netlist takes
-# gigabytes in Icarus (see gl-reset above), so gl-top runs the two one after
-# the other, and it fails when either fails.
+# gl-top runs top-level cases on the netlist of each whole top, by default
+# the one that make synth-<top> writes, and GL_TOP_NETLIST_<top> names
+# another. lmt_dl runs a short L = 8 search of the downlink tests. lmt_ul
+# runs two N = 1024 jobs at L = 8 (dv/gl/top_ul_job.py), the firmware example
+# with the coded-bit interleaver and a target job without it, in one Icarus
+# compile and run. Each netlist takes gigabytes in Icarus (see gl-reset
+# above), so gl-top runs the two tops one after the other, and it fails when
+# either fails.
 GL_TOP := $(addprefix gl-top-,$(TOPS))
 GL_TOP_NETLIST_lmt_dl ?= $(BUILD)/synth/lmt_dl/results/ihp-sg13g2/lmt_dl/base/1_2_yosys.v
 GL_TOP_NETLIST_lmt_ul ?= $(BUILD)/synth/lmt_ul/results/ihp-sg13g2/lmt_ul/base/1_2_yosys.v
 GL_TOP_CASE_lmt_dl := --module test_dl_search --case low_half_then_bit_zero_list_size_8
-GL_TOP_CASE_lmt_ul := --module top_ul_job --case one_job_list_size_8
+GL_TOP_CASE_lmt_ul := --module top_ul_job --case one_job_list_size_8 one_job_without_interleaver
 
 gl-top:
 	@status=0; \

@@ -553,7 +553,12 @@ Both checks run outside CI, in Icarus, on the PDK's cell models without timing (
 
 ``make gl-reset`` runs ``gl-reset-<build>`` for every build that has a reset. It takes the routed netlist of the build, or the synthesized one when the build has not been routed (the target prints which). dv/gl/reset_from_x.py writes a testbench from the netlist's port list, in which every flip-flop starts at X, every input but the clock is held at 0, and the reset is held low for eight cycles. Through the 16 cycles after the reset is released, every control output must be known. A control output is every one-bit output (valid, ready, interrupt, AXI handshakes, flags) and every wider output whose name ends in a handshake or response word (AXI responses, per-bank enables). The builds without a reset are left out: the LLR buffers, the path LLR banks, the PE array, the leaf evaluation, the partial sums of one slot, the message rows, the channel memory's column slice, the path LLR slices, the column table's RAM banks, the search candidate checks and the groups of the leaf reduction. So are the partial sums' pointers, which have a reset but no control output.
 
-``make gl-top`` runs ``make gl-top-lmt_dl`` and then ``make gl-top-lmt_ul``, each one top-level case through cocotb on a netlist of the whole top, and fails when either fails. The two run one after the other because Icarus takes about 10 kB a cell to compile a netlist (13.3 GB for the two-core lmt_dl) and 3.5 kB a cell to run it. By default each takes the netlist that ``make synth-<top>`` writes, and ``GL_TOP_NETLIST_<top>`` names another one. lmt_dl runs ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64). lmt_ul runs ``one_job_list_size_8`` of dv/gl/top_ul_job.py, the firmware example at K = 120, E = 1,600, CRC-11 and ilv = 1 (N = 1024) at L = 8 on an idle core, whose row gather reads the LLR buffer macros through both ports once the job is loaded. A netlist keeps none of the core's internal signals, so that case has no core trace and checks the result record, the status word and the latency from the last LLR beat to the result response against its target. The job takes about 1,000 cycles in RTL, and the case fails if it is not consumed within 4,000.
+``make gl-top`` runs ``make gl-top-lmt_dl`` and then ``make gl-top-lmt_ul``, each with top-level cases through cocotb on a netlist of the whole top, and fails when either fails. The two run one after the other because Icarus takes about 10 kB a cell to compile a netlist (13.3 GB for the two-core lmt_dl) and 3.5 kB a cell to run it. By default each takes the netlist that ``make synth-<top>`` writes, and ``GL_TOP_NETLIST_<top>`` names another one. dv/gl/top_test.py compiles the netlist once and runs all the cases it is given in one simulation. lmt_dl runs ``low_half_then_bit_zero_list_size_8`` of the downlink search tests (four short searches at L = 8, K = 64). lmt_ul runs the two cases of dv/gl/top_ul_job.py, each a job at N = 1024 and L = 8 on an idle core after a reset:
+
+- ``one_job_list_size_8``, the firmware example at K = 120, E = 1,600, CRC-11 and ilv = 1, whose row gather reads the LLR buffer macros through both ports once the job is loaded.
+- ``one_job_without_interleaver``, the target job at K = 512, E = 1,060, CRC-11 and ilv = 0. The wide gather stays idle in it, and the enables of its upper lanes come from the gather counters, which such a job starts at zero.
+
+A netlist keeps none of the core's internal signals, so these cases have no core trace and check the result record, the status word and the latency from the last LLR beat to the result response against its target. In RTL the two cases take about 1,100 and 1,650 cycles, and each fails if its job is not consumed within 4,000 cycles of its submission.
 
 Results
 -------
@@ -1802,10 +1807,10 @@ The builds that are not in this table (code_ctor, crc_unit_dl, llr_ctrl_dl, the 
      - 3
      - 0
 
-Every build that was checked passes. leaf_reduce is only wiring and has no check of its own. A previous revision in the table means the netlist predates the two-core changes to that unit. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops pass the same check with none unknown, lmt_ul on this revision's ``make synth`` netlist (``make gl-reset-lmt_ul``, 16 control outputs, 1.3 minutes and 7.7 GB of Icarus on the previous revision's netlist) and lmt_dl on the previous revision's, since lmt_dl was not synthesized again (``make gl-reset-lmt_dl``, 9 control outputs in 2.2 minutes and 13.3 GB). psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
+Every build that was checked passes. leaf_reduce is only wiring and has no check of its own. A previous revision in the table means the netlist predates the two-core changes to that unit. In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they leave the unit beside them and must be known when the reset ends. The whole tops pass the same check with none unknown, lmt_ul on this revision's ``make synth`` netlist (``make gl-reset-lmt_ul``, 16 control outputs, 1.9 minutes and 7.8 GB of Icarus) and lmt_dl on the previous revision's, since lmt_dl was not synthesized again (``make gl-reset-lmt_dl``, 9 control outputs in 2.2 minutes and 13.3 GB). psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset.
 
 A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reported that output as unknown in all 16 cycles, so the check does see X.
 
 Icarus's options do little for the 13.3 GB that the lmt_dl netlist takes to compile. Compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
 
-``make gl-top-lmt_ul`` passes on this revision's lmt_ul netlist of ``make synth``. The job (K = 120, E = 1,600, CRC-11, ilv = 1, N = 1024, L = 8) is bit-exact, with 767 cycles from the last LLR beat to the result's write response, as in RTL, after 5.2 minutes of Icarus simulation. The wide gather's upper lanes take their enables from the gather counters, which a job without the interleaver now starts at zero, because a netlist of the revision before that change left those enables unknown in an ilv = 0 job and the job never finished. The pair walk registers of the traceback (lmt_rw_trace) have a reset, because the synthesized next-state logic of the pair address reads the old value even while it loads a new one, and in four-valued simulation an X there would survive the load and reach the result valid. ``make gl-top-lmt_dl`` passes on the two-core netlist. The search ends after 1,673 cycles, exactly as in the RTL run of the same case, with every check of the test, after 1.3 minutes of compilation and 5.3 minutes of simulation, at a peak of 13.3 GB. The case checks the ports only, and a netlist keeps no core signals, so it does not show which core decoded each candidate.
+``make gl-top-lmt_ul`` passes on this revision's lmt_ul netlist of ``make synth``. Both jobs at N = 1024 and L = 8 are bit-exact, the firmware example (K = 120, E = 1,600, CRC-11, ilv = 1) with 767 cycles from the last LLR beat to the result's write response and the target job (K = 512, E = 1,060, CRC-11, ilv = 0) with 1,400, both as in RTL, after 1.1 minutes of compilation and 8.7 minutes of Icarus simulation, at a peak of 7.8 GB. The wide gather's upper lanes take their enables from the gather counters, which a job without the interleaver now starts at zero, because a netlist of the revision before that change left those enables unknown in an ilv = 0 job and the job never finished. ``one_job_without_interleaver`` covers that case. The pair walk registers of the traceback (lmt_rw_trace) have a reset, because the synthesized next-state logic of the pair address reads the old value even while it loads a new one, and in four-valued simulation an X there would survive the load and reach the result valid. ``make gl-top-lmt_dl`` passes on the two-core netlist. The search ends after 1,673 cycles, exactly as in the RTL run of the same case, with every check of the test, after 1.3 minutes of compilation and 5.3 minutes of simulation, at a peak of 13.3 GB. The case checks the ports only, and a netlist keeps no core signals, so it does not show which core decoded each candidate.

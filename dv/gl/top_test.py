@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""One top-level cocotb test against a synthesized or routed netlist of the top, in Icarus."""
+"""Top-level cocotb tests against a synthesized or routed netlist of the top, in one Icarus run."""
 
 import argparse
 import sys
@@ -21,7 +21,7 @@ def main():
     parser.add_argument("--cells", required=True, type=Path, nargs="+", help="standard cell models")
     parser.add_argument("--macros", type=Path, nargs="*", default=[], help="SRAM macro models")
     parser.add_argument("--module", required=True, help="cocotb test module in dv/tests or dv/gl")
-    parser.add_argument("--case", required=True, help="cocotb test of that module")
+    parser.add_argument("--case", required=True, nargs="+", help="cocotb tests of that module")
     parser.add_argument("--out", required=True, type=Path)
     args = parser.parse_args()
 
@@ -30,6 +30,7 @@ def main():
             print(f"top_test: FAILED, {path} is missing")
             return 1
     args.out.mkdir(parents=True, exist_ok=True)
+    cases = ", ".join(f"{args.module}.{case}" for case in args.case)
     runner = get_runner("icarus")
     start = time.monotonic()
     runner.build(sources=[args.netlist, *args.cells, *args.macros], hdl_toplevel=args.top,
@@ -44,15 +45,16 @@ def main():
             sys.path.insert(0, str(path))
     try:
         runner.test(test_module=args.module, hdl_toplevel=args.top, hdl_toplevel_lang="verilog",
-                    build_dir=args.out, test_dir=args.out, test_filter=rf"^{args.module}\.{args.case}$",
+                    build_dir=args.out, test_dir=args.out,
+                    test_filter=rf"^{args.module}\.({'|'.join(args.case)})$",
                     extra_env={"LMT_GATE_LEVEL": "1"}, results_xml=str(results), timescale=("1ns", "1ps"),
                     log_file=args.out / "test.log")
     except SystemExit as status:
-        print(f"top_test: FAILED, {args.module}.{args.case} exited with {status.code}, log in {args.out}/test.log")
+        print(f"top_test: FAILED, {cases} exited with {status.code}, log in {args.out}/test.log")
         return 1
     minutes = f"{(built - start) / 60:.1f} min to compile, {(time.monotonic() - built) / 60:.1f} min to run"
     tests, failed = get_results(results)
-    if tests != 1 or failed:
+    if tests != len(args.case) or failed:
         print(f"top_test: FAILED, {tests} tests ran and {failed} failed ({minutes}), log in {args.out}/test.log")
         return 1
 
@@ -63,9 +65,9 @@ def main():
         print("\n".join(errors[:20]))
         print(f"top_test: FAILED, {len(errors)} assertion messages from the simulation, log in {args.out}/test.log")
         return 1
-    stop = ElementTree.parse(results).find(".//property[@name='sim_time_stop']")
-    simulated = f"{float(stop.get('value')) / 1000:.2f} us simulated, " if stop is not None else ""
-    print(f"top_test: {args.module}.{args.case} passed on {args.netlist} ({simulated}{minutes})")
+    stops = ElementTree.parse(results).findall(".//property[@name='sim_time_stop']")
+    simulated = f"{max(float(stop.get('value')) for stop in stops) / 1000:.2f} us simulated, " if stops else ""
+    print(f"top_test: {cases} passed on {args.netlist} ({simulated}{minutes})")
     return 0
 
 

@@ -108,7 +108,7 @@ The test command is `make test`, which is also the test stage of CI, and plain `
 | `make mutant-proofs` | eqy proofs that the surviving mutants are equivalent to the RTL (Mutants) | no |
 | `make synth` | the OpenROAD flow's synthesis of both tops at full size with the SRAM macros, timed at the slow corner after fanout buffering (`make synth-unit UNIT=<module>` for one unit) | no |
 | `make pnr` | the layout builds of syn/pnr/builds.mk, unit by unit, on the port budgets in syn/pnr/budgets (`make pnr-budgets-<top>` writes them from a `make synth` netlist) | no |
-| `make gl-reset`, `make gl-reset-<top>`, `make gl-top` | gate-level checks in Icarus. Every build netlist with a reset and both whole tops must leave reset from X with their control outputs known, and one lmt_dl search test and one lmt_ul job must pass on the tops' `make synth` netlists (`make gl-top-<top>`, Layout, Gate-level checks) | no |
+| `make gl-reset`, `make gl-reset-<top>`, `make gl-top` | gate-level checks in Icarus. Every build netlist with a reset and both whole tops must leave reset from X with their control outputs known, and one lmt_dl search test and two lmt_ul jobs, with and without the coded-bit interleaver, must pass on the tops' `make synth` netlists (`make gl-top-<top>`, Layout, Gate-level checks) | no |
 
 `bash .ci/run` installs the pinned Python packages (and ccache with apt when it is missing) and runs `make lint`, `make test` with `LMT_COVERAGE=1` and `make elab` beside it, `make formal`, `make coverage-report COVERAGE_JUNIT=build/pytest/test.xml` and `make mutants`, with one worker, proof or mutant copy per core. Because the test stage runs the top-level cases once on the coverage builds, the coverage stage only reports the data they left, and it fails when a top-level case left none. Verilator, slang, Yosys and SymbiYosys must be on PATH, eqy for `make mutant-proofs` and Icarus for the gate-level checks. The synthesis, layout and gate-level targets need `FLOW_HOME` (the OpenROAD flow scripts) and `PDK_ROOT` (a folder holding ihp-sg13g2).
 
@@ -190,8 +190,8 @@ A blind search pays for the retry in time and in false alarms, because most of i
 | lmt_ul, the same (`make synth`) | +5.42 / +5.42 / +7.43 / +7.13 ns, no failing endpoint, no input-to-output path | no negative slack |
 | layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, then `make pnr-recheck-<build>` on the committed files, each build in Layout, Results) | 21 of 49 on this revision's constraints and port budgets. psum_slot misses slow setup by 0.080 ns, 11 builds passed on the previous revision and need a new route, and the others have no route on this revision (Known issues) | all 49 |
 | synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | on the 17 routed netlists of the passing builds that have a control output (Layout, Results), none unknown. flip_list and psum_ptr have a reset but no control output. The other builds were checked on earlier revisions' netlists | all |
-| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs on this revision's netlist, lmt_dl: 9 on the previous revision's (lmt_dl was not synthesized again, Known issues), none unknown (lmt_dl 2.2 minutes and 13.3 GB in Icarus, lmt_ul 1.3 minutes and 7.7 GB on the previous revision) | all known |
-| the firmware example at L = 8 (K = 120, E = 1,600, CRC-11, ilv = 1, N = 1024), whose gather reads the LLR buffer macros through both ports, on the `make synth` netlist of lmt_ul in Icarus (`make gl-top-lmt_ul`) | passes bit-exactly on this revision's netlist, 767 cycles from the last LLR beat to the result's write response, as in RTL (5.2 minutes to run) | passes |
+| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs on this revision's netlist, lmt_dl: 9 on the previous revision's (lmt_dl was not synthesized again, Known issues), none unknown (lmt_dl 2.2 minutes and 13.3 GB in Icarus, lmt_ul 1.9 minutes and 7.8 GB) | all known |
+| two N = 1024 jobs at L = 8, each on an idle core after a reset, in one Icarus run on the `make synth` netlist of lmt_ul (`make gl-top-lmt_ul`): the firmware example (K = 120, E = 1,600, CRC-11, ilv = 1), whose gather reads the LLR buffer macros through both ports, and the target job (K = 512, E = 1,060, CRC-11, ilv = 0) | both pass bit-exactly on this revision's netlist, 767 and 1,400 cycles from the last LLR beat to the result's write response, as in RTL (1.1 minutes to compile and 8.7 to run, 7.8 GB peak) | passes |
 | one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the previous revision's two-core netlist, 1,673 cycles as in the RTL run (2,031 at one core), 1.3 minutes to compile and 5.3 to run, 13.3 GB peak | passes |
 
 In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.

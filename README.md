@@ -194,7 +194,7 @@ A blind search pays for the retry in time and in false alarms, because most of i
 | two N = 1024 jobs at L = 8, each on an idle core after a reset, in one Icarus run on the `make synth` netlist of lmt_ul (`make gl-top-lmt_ul`): the firmware example (K = 120, E = 1,600, CRC-11, ilv = 1), whose gather reads the LLR buffer macros through both ports, and the target job (K = 512, E = 1,060, CRC-11, ilv = 0) | both pass bit-exactly on this revision's netlist, 767 and 1,400 cycles from the last LLR beat to the result's write response, as in RTL (1.1 minutes to compile and 8.7 to run, 7.8 GB peak) | passes |
 | one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the previous revision's two-core netlist, 1,673 cycles as in the RTL run (2,031 at one core), 1.3 minutes to compile and 5.3 to run, 13.3 GB peak | passes |
 
-In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and at a path LLR macro in lmt_ul (register to register). The split leaf reduction raised lmt_ul's register-to-register slack from +4.53 ns, where the leaf reduction was the worst path.
+In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and in the leaf reduction of lmt_ul (register to register, from a leaf group into the fold stage).
 
 ## Known issues
 

@@ -63,7 +63,7 @@ define run_pytest
 	exit $$status
 endef
 
-.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf coverage coverage-report bler soak sweep mutants mutant-proofs planted clean
+.PHONY: all format lint lint-tables elab test test-model test-unit test-top perf perf-sweep coverage coverage-report bler soak sweep mutants mutant-proofs planted clean
 .PHONY: synth synth-unit formal $(MUTANT_PROOFS) $(LINT_VERILATOR) $(LINT_SLANG) $(ELAB) $(SYNTH) $(FORMAL)
 .PHONY: pnr pnr-report $(PNR) $(addprefix pnr-recheck-,$(PNR_BUILDS)) $(addprefix pnr-budgets-,$(BUDGET_SOURCES)) $(addprefix pnr-synth-,$(PNR_BUILDS) $(PNR_WIRING)) gl-reset gl-top $(GL_RESET) $(GL_RESET_TOPS) $(GL_TOP)
 
@@ -342,7 +342,7 @@ $(FORMAL): formal-%:
 
 # tests
 test:
-	$(call run_pytest,test,dv,-m "not bler and not soak and not sweep")
+	$(call run_pytest,test,dv,-m "not bler and not soak and not sweep and not perf_sweep")
 
 test-model:
 	$(call run_pytest,test-model,dv/model,-m "not bler and not sweep")
@@ -351,7 +351,7 @@ test-unit:
 	$(call run_pytest,test-unit,dv/unit)
 
 test-top:
-	$(call run_pytest,test-top,dv/tests,-m "not soak")
+	$(call run_pytest,test-top,dv/tests,-m "not soak and not perf_sweep")
 
 # targets
 perf:
@@ -363,6 +363,11 @@ perf:
 	  exit 1; \
 	fi; \
 	exit $$status
+
+# perf-sweep: the uplink latency of N = 1,024, L = 8 jobs over K, E, the CRC
+# and ilv, one job at a time on an idle engine, outside CI
+perf-sweep:
+	$(call run_pytest,perf-sweep,dv/tests,-rP -m perf_sweep)
 
 # coverage
 # The top-level tests run against coverage builds of both tops, and the report

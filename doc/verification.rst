@@ -468,11 +468,18 @@ Targets
    * - lmt_ul, the same at the largest E with the interleaver: E = 8,192, CRC-11, ilv = 1, L = 8, LLRs of magnitude 10 with Gaussian noise of standard deviation 3, one job at a time in a ring of 4 on a memory that answers 2 cycles after each request, at K = 370 (test_ul_perf[perf_ilv_largest_e_k370]) and at K = 361, the slowest decode of K = 65 to 370 at that E (test_ul_perf[perf_ilv_largest_e_slowest_k]). A record that differs from the model or a missing figure fails as well
      - 1,600 cycles each
      - make perf
+   * - lmt_ul, the same for the slowest job that ``make perf-sweep`` found (below), K = 620 at E = 1,023, a shortened code with the slowest decode of every N = 1,024 code (test_ul_perf[perf_ilv_slowest_shortened]), and for its slowest job at E = 1,088 or more, K = 361 at E = 8,133, where the row gather ends latest (test_ul_perf[perf_ilv_longest_gather]), both CRC-11 and ilv = 1
+     - 1,600 cycles each
+     - make perf
    * - Fixed-point model against floating-point CA-SCL at L = 8, BLER 1e-2
      - 0.3 dB loss
      - make bler (outside CI)
 
 ``make perf`` also reports the search mix at L = 1 (test_dl_search[perf_search_mix]), the downlink decode cycles of six codes (test_dl_search[perf_cycles]), the three uplink jobs at L = 1, at L = 8 and at L = 8 with ilv = 1 (test_ul_perf[perf_target_l1], [perf_target_l8] and [perf_target_ilv]), the uplink decode cycles per N at L = 1 (test_ul_perf[perf_decode_by_length]) and the core's decode cycles per codeword (test_core_perf). dv/tests/ul_decode_by_k.py, run by hand, measures the uplink decode cycles for any list of K at E = 8,192, ilv = 1 and L = 8, one job at a time with every record checked against the model. Every tenth K from 65 and then every K from 346 to 370 found the slowest decode at K = 361.
+
+``make perf-sweep`` runs test_ul_latency_sweep outside CI. Its cases are marked ``perf_sweep``, which ``make test`` and ``make test-top`` leave out. It runs 2,067 lmt_ul jobs at L = 8, each alone on an idle engine with the ring and memory of the target cases, and fails when a record differs from the model or a job at N = 1,024 takes more than 1,600 cycles. The decode of a repetition code depends on K alone, so every K from 65 to 1,023 runs once at E = 1,087 without the interleaver. Below N it runs a grid of K at 23 values of E from 513 to 1,023, the 24 slowest shortened codes with both ilv values, and every K from 600 to 640 at E = 1,023 with ilv = 1. We picked them by hand, outside the repository: every code below N was ranked by a least-squares fit of the decode cycles to its leaf schedule, which came within 1.5 cycles on 1,832 measured codes, and the first 100 of the ranking were measured. With ilv = 1 it runs K = 361 at every triangle size T(T + 1)/2 from 1,128 on, at the E after it, at the next multiple of 16 and the E before that, and at every E from 8,129 to 8,192. K = 620 runs at every E from 991 to 1,023 and K = 621 at every E from 1,024 to 1,087, and K from 65 to 370 runs at E = 8,192 and 8,133. The CRC-6 payloads run at their largest N, 256, which the target does not bind. The trace monitor is off for speed, while the scoreboard checks every record. Besides the latency, each job reports the cycles from its last beat to the core's release of the LLR buffer (``core_fe_llr_done``, the end of rate recovery), to its first decode step and to its decode end, taken from nets of lmt_core.
+
+On this revision every record matched the model and every one of the 2,043 jobs at N = 1,024 met the target, in 19 minutes on two workers. The slowest was K = 620 at E = 1,023 with ilv = 1, at 1,572 cycles (decode 1,459, buffer released 41 cycles after the last beat), and 1,535 without the interleaver. At E = 1,088 and above the slowest was K = 361 at E = 8,133, and at every E from 8,129 to 8,192 that is 5 or 7 modulo 8, with 1,542 cycles, two more than at E = 8,192, because the gather ends 266 cycles after the last beat. The slowest repetition code, K = 621, takes 1,484 cycles without the interleaver and 1,523 with it. Four of these jobs, run again by hand with random, all-zero and low-SNR LLRs, took the same cycles, passing their CRC or not.
 
 The early-termination timing that the specification states (the next candidate's first decode step at most eight cycles after the drop, when its preparation is done) is asserted in lmt_tree_seq_chk, so every simulation of the core checks it. The checker takes the three conditions at the drop from the sequencer's inputs for the next job: rate recovery's token (``rr_seq_prep_valid``), the other schedule half claimed with its first leaf written, and the free message half that the next job takes. The result writer frees that half at the end of its traceback, a little before the record's last beat leaves the core, so the checker bounds a few more drops than the specification does. Two cover points of the core (``c_early_drop_next_ready`` and ``c_early_drop_at_bound``) must be hit by ``make coverage``. The bound is tight: the shortest path from a drop to the next first step is eight cycles (drain, end, start grant, start, two cycles of schedule read, leaf load, issue), and every prepared drop takes exactly eight (in the coverage data of ``bash .ci/run``, 583 drops, 480 of them prepared, all 480 at eight cycles). With ``+define+LMT_DROP_LOG`` the checker prints one line per drop with its latency and conditions.
 
@@ -823,7 +830,7 @@ The manager checker needs two internal signals besides the ports of lmt_axi_mgr.
 Running
 -------
 
-``make test`` runs the model, unit and top-level tests in one pytest run, except the soak, sweep and bler cases, and ``make formal`` the proofs. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements, ``make soak`` the soak cases, ``make coverage`` the top-level tests again on coverage builds of both tops, and ``make coverage-report`` only the report of the data already in build/coverage. CI runs ``make test`` with ``LMT_COVERAGE=1``, so that its top-level cases run once, on the coverage builds, and after the proofs reports their data with ``make coverage-report COVERAGE_JUNIT=build/pytest/test.xml``. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.
+``make test`` runs the model, unit and top-level tests in one pytest run, except the soak, sweep, perf-sweep and bler cases, and ``make formal`` the proofs. ``make test-model``, ``make test-unit`` and ``make test-top`` run one group, ``make perf`` only the target measurements, ``make perf-sweep`` the uplink latency sweep (see Targets), ``make soak`` the soak cases, ``make coverage`` the top-level tests again on coverage builds of both tops, and ``make coverage-report`` only the report of the data already in build/coverage. CI runs ``make test`` with ``LMT_COVERAGE=1``, so that its top-level cases run once, on the coverage builds, and after the proofs reports their data with ``make coverage-report COVERAGE_JUNIT=build/pytest/test.xml``. A test that fails on a feature not yet built stays in the suite as an expected failure with its reason, and the README lists it as a known issue.
 
 CI time
 -------

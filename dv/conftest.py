@@ -110,6 +110,13 @@ DURATIONS = {
     "tests/test_ul_retry.py::test_ul_retry[back_to_back_with_retries]": 16,
     "tests/test_dl_perf.py::test_dl_perf_flips": 32,
     "tests/test_ul_jobs.py::test_ul_perf[perf_retry]": 20,
+    "tests/test_ul_latency_sweep.py::test_ul_latency_sweep[interleaver_triangle_steps]": 590,
+    "tests/test_ul_latency_sweep.py::test_ul_latency_sweep[repetition_k_high]": 545,
+    "tests/test_ul_latency_sweep.py::test_ul_latency_sweep[shortened_and_punctured]": 455,
+    "tests/test_ul_latency_sweep.py::test_ul_latency_sweep[repetition_k_low]": 385,
+    "tests/test_ul_latency_sweep.py::test_ul_latency_sweep[interleaver_near_n]": 110,
+    "tests/test_ul_latency_sweep.py::test_ul_latency_sweep[k_spread_largest_e]": 85,
+    "tests/test_ul_latency_sweep.py::test_ul_latency_sweep[crc6]": 21,
 }
 SHORT = 10
 

@@ -533,17 +533,17 @@ def magnitude_job(generator, k_size, e_size, magnitude=10, deviation=3.0, **opti
     return work
 
 
-async def measure_largest_e(dut, seed, k_size, label):
-    """E = 8,192, CRC-11, ilv = 1, L = 8 in a ring of 4 with a fast memory and no backpressure."""
+async def measure_ilv(dut, seed, k_size, e_size, label):
+    """One CRC-11, ilv = 1, L = 8 job in a ring of 4 with a fast memory and no backpressure."""
     (REPORT / f"{label}.json").unlink(missing_ok=True)
     env, generator = await start_env(dut, seed, ring_size=4, timing=MemoryTiming(), watchdog_cycles=600_000)
-    work = magnitude_job(generator, k_size, LARGEST_E, crc_length=11, ilv=True, list_size=8)
+    work = magnitude_job(generator, k_size, e_size, crc_length=11, ilv=True, list_size=8)
     await run_jobs(env, [work])
-    row = {"k": k_size, "e": LARGEST_E, "n": mother_length(k_size, LARGEST_E), "list": 8, "ilv": 1,
+    row = {"k": k_size, "e": e_size, "n": mother_length(k_size, e_size), "list": 8, "ilv": 1,
            "latency": env.latency(work), "decode_cycles": env.decode_cycles(work)}
     REPORT.mkdir(parents=True, exist_ok=True)
     (REPORT / f"{label}.json").write_text(json.dumps([row], indent=1))
-    cocotb.log.info(f"K {k_size} E {LARGEST_E} ilv 1 L 8: last LLR beat to result response {row['latency']} cycles "
+    cocotb.log.info(f"K {k_size} E {e_size} ilv 1 L 8: last LLR beat to result response {row['latency']} cycles "
                     f"(target {LATENCY_TARGET}), decode {row['decode_cycles']} cycles")
     assert row["latency"] is not None and row["latency"] <= LATENCY_TARGET, \
         f"over the {LATENCY_TARGET}-cycle target: {row}"
@@ -552,13 +552,26 @@ async def measure_largest_e(dut, seed, k_size, label):
 @cocotb.test()
 async def perf_ilv_largest_e_k370(dut):
     """K = 370, the largest K that is not segmented at E = 8,192."""
-    await measure_largest_e(dut, 26, 370, "ilv_largest_e_k370")
+    await measure_ilv(dut, 26, 370, LARGEST_E, "ilv_largest_e_k370")
 
 
 @cocotb.test()
 async def perf_ilv_largest_e_slowest_k(dut):
     """The K whose decode is slowest at E = 8,192, ilv = 1, L = 8."""
-    await measure_largest_e(dut, 27, SLOWEST_K, "ilv_largest_e_slowest_k")
+    await measure_ilv(dut, 27, SLOWEST_K, LARGEST_E, "ilv_largest_e_slowest_k")
+
+
+# the slowest jobs of make perf-sweep
+@cocotb.test()
+async def perf_ilv_slowest_shortened(dut):
+    """K = 620, E = 1,023, the slowest decode of every N = 1,024 code, with one position shortened."""
+    await measure_ilv(dut, 46, 620, 1023, "ilv_slowest_shortened")
+
+
+@cocotb.test()
+async def perf_ilv_longest_gather(dut):
+    """E = 8,133 at K = 361, where the row gather ends two cycles later than at E = 8,192."""
+    await measure_ilv(dut, 47, SLOWEST_K, 8133, "ilv_longest_gather")
 
 
 @cocotb.test()
@@ -772,12 +785,15 @@ PERF_CASES = [
     "perf_retry",
     "perf_ilv_largest_e_k370",
     "perf_ilv_largest_e_slowest_k",
+    "perf_ilv_slowest_shortened",
+    "perf_ilv_longest_gather",
 ]
 
 PERF_REPORTS = {"perf_target_l1": "target_l1", "perf_target_l8": "target_l8", "perf_target_ilv": "target_l8_ilv",
                 "perf_target": "target", "perf_decode_by_length": "decode_by_length", "perf_retry": "retry",
                 "perf_ilv_largest_e_k370": "ilv_largest_e_k370",
-                "perf_ilv_largest_e_slowest_k": "ilv_largest_e_slowest_k"}
+                "perf_ilv_largest_e_slowest_k": "ilv_largest_e_slowest_k",
+                "perf_ilv_slowest_shortened": "ilv_slowest_shortened", "perf_ilv_longest_gather": "ilv_longest_gather"}
 
 
 CASES += ["column_handover_l1", "column_handover_l8"]

@@ -104,6 +104,7 @@ The test command is `make test`, which is also the test stage of CI, and plain `
 | `make soak` | the long random runs of both tops (Verification plan, Soak) | no |
 | `make bler` | the BLER comparison of the model against floating-point CA-SCL, and the retry's gain and false alarms, about twelve minutes on two workers | no |
 | `make sweep` | the model checks that sweep every downlink code | no |
+| `make perf-sweep` | lmt_ul jobs at N = 1,024 and L = 8, each alone on an idle engine, over every repetition K, punctured and shortened codes, the interleaver's triangle sizes up to E = 8,192 and CRC-6 at its largest N, with every record against the model, failing on an N = 1,024 job over 1,600 cycles (Verification plan, Targets), about 19 minutes on two workers | no |
 | `make planted` | each deliberate test bug of syn/planted/bugs.toml on its own copy, passing only when the named test fails on the named check (Verification plan, Planted bugs) | no |
 | `make mutant-proofs` | eqy proofs that the surviving mutants are equivalent to the RTL (Mutants) | no |
 | `make synth` | the OpenROAD flow's synthesis of both tops at full size with the SRAM macros, timed at the slow corner after fanout buffering (`make synth-unit UNIT=<module>` for one unit) | no |

@@ -127,6 +127,8 @@ Both tops decode bit-exactly against the model in every record, at list sizes 1,
 | lmt_ul, idle core, L = 8, last LLR beat to result write response, (K, E) = (120, 1,600, ilv = 1), (370, 1,600), (512, 1,060) (`make perf`) | 767 / 1,270 / 1,400 | 1,600 |
 | lmt_ul, the same jobs back to back (`make perf`) | 767 / 1,735 / 2,935 | reported only |
 | lmt_ul, idle core, L = 8, last LLR beat to result write response at the largest E with the interleaver, E = 8,192, ilv = 1, CRC-11, at K = 370 and at K = 361, the slowest decode below the segmentation limit (test_ul_perf[perf_ilv_largest_e_k370] and [perf_ilv_largest_e_slowest_k], `make perf`) | 1,530 / 1,540 (decode 1,206 / 1,215) | 1,600 |
+| lmt_ul, idle core, L = 8, last LLR beat to result write response for the slowest N = 1,024 job that `make perf-sweep` found, (K, E) = (620, 1,023), ilv = 1, CRC-11, a shortened code with the slowest decode of any N = 1,024 code, and its slowest job at E of 1,088 or more, (361, 8,133), ilv = 1 (test_ul_perf[perf_ilv_slowest_shortened] and [perf_ilv_longest_gather], `make perf`) | 1,572 / 1,542 (decode 1,459 / 1,215) | 1,600 |
+| lmt_ul, 2,043 N = 1,024, L = 8 jobs one at a time on an idle engine over every repetition K, the slowest punctured and shortened codes, ilv = 0 and 1 and E up to 8,192 (`make perf-sweep`) | every record bit-exact, every job within 1,600 cycles, slowest 1,572 | 1,600 |
 | lmt_dl, first decode step of the next candidate after an early drop with its preparation done | asserted in every simulation of the core (`make test`), and reached at the bound by `make coverage` (480 of 583 drops with the next candidate prepared, all 480 at 8 cycles, in the coverage data of `bash .ci/run`). test_dl_drop (`make test`) also reaches it with a decision queued in the PM unit (39 prepared drops, all at 8 cycles) and with the result queue full (57, all at 8 cycles) | 8 cycles (specification) |
 | lmt_ul, the target job (K, E) = (512, 1,060) at L = 8 with flips = 8, passing at its first decode on an idle core, last LLR beat to result write response (test_ul_perf[perf_retry], `make perf`) | 1,400, as with flips = 0 | 1,600 |
 | lmt_ul, the same job failing every attempt with flips = 8 (N = 1,024, L = 8, nine decodes) (`make perf`) | 12,088, of which 11,952 decode cycles (1,328 an attempt) | reported only |

@@ -652,7 +652,7 @@ A netlist keeps none of the core's internal signals, so these cases have no core
 Results
 -------
 
-A build counts as signed off on this revision when it was routed on this revision's RTL and then timed with ``make pnr-recheck-<build>`` on the committed constraints and port budget files. The lmt_ul files were written from this revision's ``make synth`` netlist of lmt_ul. lmt_dl was not synthesized again, and its files are those of the previous revision's netlist. This revision changes lmt_dl's logic only in rate recovery, whose gather counters now start at zero for a job without the interleaver (every lmt_dl job), on register inputs that no port delay times. The other modules that it changes are, at lmt_dl's parameters, the logic they had: Yosys proofs show it for lmt_ram_2p without the port-A read and for the channel memory's modules at eight lanes (at N_MAX = 1,024), and rate recovery without the wide gather synthesizes to the same cells, type by type. Every build below was routed on its own copy of the tree, three at a time with three cores each, and rechecked after the last budget files were written. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner. A "none" means the unit has no reset, and reset_sync keeps the cut at its asynchronous input.
+A build counts as signed off on this revision when it was routed on this revision's RTL and then timed with ``make pnr-recheck-<build>`` on the committed constraints and port budget files. The lmt_ul files were written from this revision's ``make synth`` netlist of lmt_ul. The lmt_dl files are those of the previous revision's netlist, kept so that the downlink builds routed on them stay signed off. A ``make pnr-budgets-lmt_dl`` run on this revision's ``make synth`` netlist of lmt_dl, written to another folder, gives the same ports with figures within 0.28 ns of the committed ones. In 13 of its 19 files some figure is tighter than the committed one by more than 0.1 ns, at most by 0.225 ns (search_cand's ctrl_ing_hdr_ok output maximum), and no build was timed with them. This revision changes lmt_dl's logic only in rate recovery, whose gather counters now start at zero for a job without the interleaver (every lmt_dl job), on register inputs that no port delay times. The other modules that it changes are, at lmt_dl's parameters, the logic they had: Yosys proofs show it for lmt_ram_2p without the port-A read and for the channel memory's modules at eight lanes (at N_MAX = 1,024), and rate recovery without the wide gather synthesizes to the same cells, type by type. Every build below was routed on its own copy of the tree, three at a time with three cores each, and rechecked after the last budget files were written. Every one ends with 0 DRC violations, every net routed, a connected power grid and no negative slack at either corner. A "none" means the unit has no reset, and reset_sync keeps the cut at its asynchronous input.
 
 .. list-table:: Builds that pass on this revision's constraints and port budgets (``make pnr-<build>``, then ``make pnr-recheck-<build>``, slack in ns)
    :header-rows: 1
@@ -851,11 +851,11 @@ The other 15 builds have no route on this revision's files: search_cand, search_
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-The whole tops leave reset from X with none unknown, lmt_ul on this revision's ``make synth`` netlist (``make gl-reset-lmt_ul``, 16 control outputs, 1.9 minutes and 7.8 GB of Icarus) and lmt_dl on the previous revision's, since lmt_dl was not synthesized again (``make gl-reset-lmt_dl``, 9 control outputs in 2.2 minutes and 13.3 GB). A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reports that output as unknown in all 16 cycles, so the check does see X. Icarus's options do little for the 13.3 GB that the lmt_dl netlist takes to compile. Compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
+The whole tops leave reset from X with none unknown, lmt_ul on this revision's ``make synth`` netlist (``make gl-reset-lmt_ul``, 16 control outputs, 1.9 minutes and 7.8 GB of Icarus) and lmt_dl on its own (``make gl-reset-lmt_dl``, 9 control outputs in 3.0 minutes and 13.3 GB). A netlist with one unreset flip-flop behind a one-bit output, simulated the same way, reports that output as unknown in all 16 cycles, so the check does see X. Icarus's options do little for the 13.3 GB that the lmt_dl netlist takes to compile. Compiling only the cells in use gains nothing, because Icarus elaborates only the instantiated cells, and no waveform is written.
 
 In rate_recovery the half and accumulate flags of the channel memory write (rr_ch_wr_half, rr_ch_wr_acc) and the job number of the LLR-done report (rr_fe_llr_done_id) have a reset, although they are qualified by valids, because they go to the unit beside them and must be known when the reset ends. Its read-port request id (rr_fe_llr_req_id) reads 0 while no request is raised, because it comes from the job register, which has no reset. The read port looks only at the ids of requesting cores, so that changes none of its decisions. psum_ptr has a reset but no output that the check counts as control (its outputs are slot pointers and stage selects), so reset_from_x.py would find nothing to check and fail, and the build is listed with those that have no reset. leaf_reduce is only wiring and has no check of its own.
 
-``make gl-top-lmt_ul`` passes on this revision's lmt_ul netlist of ``make synth``. Both jobs at N = 1024 and L = 8 are bit-exact, the firmware example (K = 120, E = 1,600, CRC-11, ilv = 1) with 767 cycles from the last LLR beat to the result's write response and the target job (K = 512, E = 1,060, CRC-11, ilv = 0) with 1,400, both as in RTL, after 1.1 minutes of compilation and 8.7 minutes of Icarus simulation, at a peak of 7.8 GB. The wide gather's upper lanes take their enables from the gather counters, which start at zero for a job without the interleaver, because otherwise those enables are unknown in an ilv = 0 job on a netlist, and the job never finishes. ``one_job_without_interleaver`` covers that case. The pair walk registers of the traceback (lmt_rw_trace) have a reset, because the synthesized next-state logic of the pair address reads the old value even while it loads a new one, and in four-valued simulation an X there would survive the load and reach the result valid. ``make gl-top-lmt_dl`` passes on the two-core netlist. The search ends after 1,673 cycles, exactly as in the RTL run of the same case, with every check of the test, after 1.3 minutes of compilation and 5.3 minutes of simulation, at a peak of 13.3 GB. The case checks the ports only, and a netlist keeps no core signals, so it does not show which core decoded each candidate.
+``make gl-top-lmt_ul`` passes on this revision's lmt_ul netlist of ``make synth``. Both jobs at N = 1024 and L = 8 are bit-exact, the firmware example (K = 120, E = 1,600, CRC-11, ilv = 1) with 767 cycles from the last LLR beat to the result's write response and the target job (K = 512, E = 1,060, CRC-11, ilv = 0) with 1,400, both as in RTL, after 1.1 minutes of compilation and 8.7 minutes of Icarus simulation, at a peak of 7.8 GB. The wide gather's upper lanes take their enables from the gather counters, which start at zero for a job without the interleaver, because otherwise those enables are unknown in an ilv = 0 job on a netlist, and the job never finishes. ``one_job_without_interleaver`` covers that case. The pair walk registers of the traceback (lmt_rw_trace) have a reset, because the synthesized next-state logic of the pair address reads the old value even while it loads a new one, and in four-valued simulation an X there would survive the load and reach the result valid. ``make gl-top-lmt_dl`` passes on this revision's two-core netlist. The search ends after 1,673 cycles, exactly as in the RTL run of the same case, with every check of the test, after 1.8 minutes of compilation and 6.4 minutes of simulation, at a peak of 13.3 GB. The case checks the ports only, and a netlist keeps no core signals, so it does not show which core decoded each candidate.
 Run records of earlier revisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

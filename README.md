@@ -185,17 +185,17 @@ A blind search pays for the retry in time and in false alarms, because most of i
 
 | what | measured | target |
 |---|---|---|
-| full-size synthesis of the two-core lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,381,604 cells, 80,159 flip-flops, 123 macros of 7.10 mm², 22.75 mm², against about 23 to 24 mm² that the architecture expects. Each core is about 10.29 mm² | none |
+| full-size synthesis of the two-core lmt_dl (`make synth`): cells, flip-flops, SRAM macros, area with macros | 1,382,479 cells, 80,159 flip-flops, 123 macros of 7.10 mm², 22.75 mm², against about 23 to 24 mm² that the architecture expects. Each core is about 10.30 mm² | none |
 | the one-core lmt_dl of release 1.0, the same (`make synth` before the two-core revision) | 732,445 cells, 43,313 flip-flops, 70 macros of 4.06 mm², 12.48 mm² | none |
 | the same for lmt_ul | 865,297 cells, 47,743 flip-flops, 78 macros of 4.68 mm², 14.63 mm², against about 16 to 18 mm² that the architecture expects. The channel memory takes 3.46 mm² of it with its sixteen write lanes | none |
 | largest units of one core, lmt_dl / lmt_ul (`make synth` of release 1.0, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
-| the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.46 / +5.97 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
+| the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.42 / +5.97 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +5.42 / +5.42 / +7.43 / +7.13 ns, no failing endpoint, no input-to-output path | no negative slack |
 | layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, then `make pnr-recheck-<build>` on the committed files, each build in Layout, Results) | 21 of 49 on this revision's constraints and port budgets. psum_slot misses slow setup by 0.080 ns, 11 builds passed on the previous revision and need a new route, and the others have no route on this revision (Known issues) | all 49 |
 | synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | on the 17 routed netlists of the passing builds that have a control output (Layout, Results), none unknown. flip_list and psum_ptr have a reset but no control output. The other builds were checked on earlier revisions' netlists | all |
-| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs on this revision's netlist, lmt_dl: 9 on the previous revision's (lmt_dl was not synthesized again, Known issues), none unknown (lmt_dl 2.2 minutes and 13.3 GB in Icarus, lmt_ul 1.9 minutes and 7.8 GB) | all known |
+| the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs, lmt_dl: 9, both on this revision's netlists, none unknown (lmt_dl 3.0 minutes and 13.3 GB in Icarus, lmt_ul 1.9 minutes and 7.8 GB) | all known |
 | two N = 1024 jobs at L = 8, each on an idle core after a reset, in one Icarus run on the `make synth` netlist of lmt_ul (`make gl-top-lmt_ul`): the firmware example (K = 120, E = 1,600, CRC-11, ilv = 1), whose gather reads the LLR buffer macros through both ports, and the target job (K = 512, E = 1,060, CRC-11, ilv = 0) | both pass bit-exactly on this revision's netlist, 767 and 1,400 cycles from the last LLR beat to the result's write response, as in RTL (1.1 minutes to compile and 8.7 to run, 7.8 GB peak) | passes |
-| one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on the previous revision's two-core netlist, 1,673 cycles as in the RTL run (2,031 at one core), 1.3 minutes to compile and 5.3 to run, 13.3 GB peak | passes |
+| one L = 8 search test (low_half_then_bit_zero_list_size_8) on the `make synth` netlist of lmt_dl in Icarus (`make gl-top-lmt_dl`) | passes on this revision's two-core netlist, 1,673 cycles as in the RTL run (2,031 at one core on an earlier revision's one-core netlist), 1.8 minutes to compile and 6.4 to run, 13.3 GB peak | passes |
 
 In `make synth` the worst paths start at the result queue macro in lmt_dl (register to output through the AXI4-Lite read data) and in the leaf reduction of lmt_ul (register to register, from a leaf group into the fold stage).
 
@@ -204,7 +204,7 @@ In `make synth` the worst paths start at the result queue macro in lmt_dl (regis
 Layout and timing:
 
 - Layout (`make pnr`): on this revision's constraints and port budgets, 21 of the 49 builds are routed and pass with recovery and removal timed (Layout, Results). Eleven builds that passed on the previous revision need a new route, because their routed databases were not kept and their budget files changed (axi_mgr, tree_seq, llr_bank_even, llr_bank_odd_ul, pm_ctrl, leaf_eval, child_sort, survivor_sel, flip_list and crc_unit) or their RTL gained ports (llr_buffer_dl). psum_slot misses, csr_dl has no finished route, and 15 builds have no route on this revision: search_cand, search_dup, code_ctor_dl, rate_recovery, pe_array, leaf_group, ch_slice, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane, pm_commit and path_mgr. rate_recovery and ch_slice contain the wide gather, so its layout is not signed off (ch_pack, the channel memory's packing stage with sixteen lanes, and llr_buffer_ul with the port-A read pass).
-- lmt_dl was not synthesized again on this revision, so its port budgets and its gate-level checks are of the previous revision's `make synth` netlist. This revision changes lmt_dl's logic only in rate recovery, whose gather counters now start at zero for every lmt_dl job, and proofs or equal cell counts show the other changed modules unchanged at lmt_dl's parameters (Layout, Results), but no make synth of lmt_dl checks it.
+- lmt_dl's port budget files are those of the previous revision's `make synth` netlist, kept so that the downlink builds routed on them stay signed off. This revision changes lmt_dl's logic only in rate recovery's gather-counter start. `make pnr-budgets-lmt_dl` on this revision's netlist, written to a side folder, gives the same ports with figures within 0.28 ns of the committed ones, but 13 of the 19 files have a figure up to 0.225 ns tighter (search_cand's ctrl_ing_hdr_ok output maximum), and no build was timed with those figures.
 - A unit build takes the synchronized reset as arriving 0.19 to 0.70 ns after the edge at its own clk port, and the reset_sync build checks that window from the edge at its clk port. The two meet only if the top clocks both ports at the same time, and reset_sync passes the minimum at the fast corner only through its own 0.10 ns clock tree. Its hold repair also puts a 0.59 ns delay cell between the synchronizer's two flip-flops.
 - lmt_ul's partial-sum slot has no passing layout. psum_slot at lmt_ul's N_MAX = 1,024 (9,363 pins on a 2,300 µm core), with its rebuilt combine and a 0.3 ns setup margin for the repair, misses slow setup by 0.080 ns at one endpoint on the committed budget (`make pnr-recheck-psum_slot`, commit_parent_ptr[0] to row[975], 98 minutes). This was its third attempt at 1,024, and the best figure remains +0.088 ns of the previous logic on the budget before this one. The slot at lmt_dl's 512 passed on release 1.1.
 - csr_dl has no route on this revision. Its first run, started before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, because its 0.4 ns hold margin put a buffer on nearly every register. With 0.4 ns at the result queue macro's pins only, the flow of `make pnr-csr_dl` on the committed budget passes both hold repairs, to global routing, with 739 hold buffers and +0.268 ns of slow setup (Layout, Results). Its passing route is of release 1.1, with +0.057 ns slow setup, the least margin of any build then.

@@ -721,6 +721,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +7.745 / +0.192
      - +14.177 / +0.426
      - 8
+   * - axi_mgr
+     - 21,451
+     - 46.0 %
+     - +4.049 / +0.462
+     - +11.734 / +0.982
+     - +7.246 / +0.078
+     - +13.708 / +0.468
+     - 75
    * - llr_buffer_ul
      - 6,273
      - 27.4 %
@@ -777,6 +785,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +8.720 / +0.191
      - none / none
      - 3
+   * - rate_recovery
+     - 27,965
+     - 43.2 %
+     - +4.842 / +0.460
+     - +12.707 / +0.914
+     - +7.724 / +0.041
+     - +14.069 / +0.443
+     - 96
    * - leaf_fold
      - 20,392
      - 45.9 %

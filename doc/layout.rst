@@ -809,6 +809,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +5.244 / +0.192
      - +14.054 / +0.253
      - 58
+   * - ch_slice
+     - 31,831
+     - 34.5 %
+     - +2.014 / +0.505
+     - none / none
+     - +5.289 / +0.208
+     - none / none
+     - 122
    * - llr_ctrl
      - 16,128
      - 40.9 %

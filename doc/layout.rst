@@ -833,6 +833,30 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +4.636 / +0.405
      - none / none
      - 18
+   * - pm_ctrl
+     - 2,014
+     - 53.6 %
+     - +1.356 / +0.227
+     - +13.634 / +0.418
+     - +2.418 / +0.195
+     - +14.441 / +0.260
+     - 6
+   * - leaf_eval
+     - 1,787
+     - 44.9 %
+     - +5.675 / +0.691
+     - none / none
+     - +8.090 / +0.424
+     - none / none
+     - 8
+   * - survivor_sel
+     - 10,552
+     - 44.1 %
+     - +4.497 / +0.463
+     - +14.438 / +0.640
+     - +7.551 / +0.105
+     - +14.745 / +0.355
+     - 39
    * - crc_unit_dl
      - 24,202
      - 46.7 %

@@ -801,14 +801,14 @@ Results
    :header-rows: 1
    :widths: 40 30 30
 
-   * - coverage report of ``bash .ci/run``, 239 top-level cases, 77 points excluded
+   * - coverage report of ``bash .ci/run``, 259 top-level cases, 77 points excluded
      - Lines
      - Branches
    * - Less the exclusions
      - 949 of 949 (100 %)
      - 1,680 of 1,680 (100 %)
 
-These are the figures of the test stage of ``bash .ci/run`` on this revision with eight workers, counted from the first reset release. Every line and branch point that is not excluded was hit, all 159 cover points that are listed and not excluded were hit, no excluded point was hit, and each of the 31 lines of dv/coverage_exclusions.txt matches at least one point. The one-core and two-core builds of lmt_dl are merged, so a point of lmt_dl counts when either reaches it. Only test_ul_cover[halt_flushes_rejected_jobs] reaches the arm of the uplink writeback that drops the record of a job that never reached the core when the engine halts (lmt_ul_writeback line 256).
+These are the figures of the test stage of ``bash .ci/run`` on this revision with eight workers, counted from the first reset release. Every line and branch point that is not excluded was hit, all 164 cover points that are listed and not excluded were hit, no excluded point was hit, and each of the 31 lines of dv/coverage_exclusions.txt matches at least one point. The one-core and two-core builds of lmt_dl are merged, so a point of lmt_dl counts when either reaches it. Only test_ul_cover[halt_flushes_rejected_jobs] reaches the arm of the uplink writeback that drops the record of a job that never reached the core when the engine halts (lmt_ul_writeback line 256).
 
 Invariants
 ----------

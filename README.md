@@ -176,8 +176,8 @@ A blind search pays for the retry in time and in false alarms, because most of i
 
 | what | measured | target |
 |---|---|---|
-| coverage of rtl/ by the 239 top-level cases, line / branch points counted from the first reset release, 77 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 949 of 949 (100 %) / 1,680 of 1,680 (100 %) | 90 % |
-| the test plan's cover points, three excluded with their reasons (`make coverage`) | 159 of 159 hit | every point |
+| coverage of rtl/ by the 259 top-level cases, line / branch points counted from the first reset release, 77 points excluded with reasons, none of them hit (coverage report of `bash .ci/run`, as `make coverage`) | 949 of 949 (100 %) / 1,680 of 1,680 (100 %) | 90 % |
+| the test plan's cover points, three excluded with their reasons (`make coverage`) | 164 of 164 hit | every point |
 | SymbiYosys proofs (`make formal`): sorter order and permutation (BMC of 3 steps, every input), exact merge, split set and candidate gap at L = 4 in ordinary steps and in retry steps with invalid inputs (BMC of 4 steps each, every input), the retry candidate list's order, count and contents (induction, unbounded), path manager list map at L = 1 to 8 (k-induction of depth 3, unbounded), copy-on-write pointers at N = 32 (PDR, unbounded), core router, route FIFO and merge at lmt_dl's FIFO of 12 (induction, unbounded) and at 4 (PDR, unbounded), read port at two cores (PDR, unbounded), with two cover runs | 9 of 9 proofs and 2 of 2 cover runs pass in the formal stage of `bash .ci/run` (142 s on eight cores beside three layout builds) | all pass |
 | mutant table, 45 rows, six of them drawn from the retry's lines and four from the wide gather's (`make mutants`, in CI) | 43 killed, M17 and M36 proved equivalent (`make mutant-proofs`) | every row killed, or proved equivalent, at most two waived |
 

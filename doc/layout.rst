@@ -857,6 +857,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +7.551 / +0.105
      - +14.745 / +0.355
      - 39
+   * - flip_list
+     - 2,056
+     - 43.8 %
+     - +11.613 / +0.418
+     - +12.325 / +0.731
+     - +12.899 / +0.195
+     - +13.910 / +0.394
+     - 7
    * - crc_unit_dl
      - 24,202
      - 46.7 %

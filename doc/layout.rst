@@ -713,6 +713,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +7.560 / +0.211
      - +14.870 / +0.230
      - 12
+   * - llr_buffer_dl
+     - 3,142 and 16 macros
+     - 48.7 %
+     - +5.641 / +0.739
+     - none / none
+     - +7.352 / +0.314
+     - none / none
+     - 5
    * - csr_ul
      - 1,499
      - 56.1 %
@@ -865,6 +873,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +12.899 / +0.195
      - +13.910 / +0.394
      - 7
+   * - crc_unit
+     - 24,074
+     - 46.7 %
+     - +4.748 / +0.461
+     - +13.462 / +0.984
+     - +10.410 / +0.187
+     - +14.393 / +0.460
+     - 79
    * - crc_unit_dl
      - 24,202
      - 46.7 %

@@ -793,6 +793,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +8.720 / +0.191
      - none / none
      - 3
+   * - tree_seq
+     - 9,486 and 2 macros
+     - 37.0 %
+     - +1.951 / +0.461
+     - +10.571 / +1.084
+     - +2.637 / +0.016
+     - +13.263 / +0.494
+     - 21
    * - rate_recovery
      - 27,965
      - 43.2 %
@@ -857,6 +865,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +8.090 / +0.424
      - none / none
      - 8
+   * - child_sort
+     - 4,594
+     - 43.2 %
+     - +1.638 / +0.458
+     - +14.485 / +0.593
+     - +9.790 / +0.190
+     - +14.769 / +0.331
+     - 11
    * - survivor_sel
      - 10,552
      - 44.1 %

@@ -809,6 +809,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +7.724 / +0.041
      - +14.069 / +0.443
      - 96
+   * - leaf_group
+     - 2,806
+     - 42.4 %
+     - +2.942 / +0.198
+     - none / none
+     - +6.583 / +0.199
+     - none / none
+     - 6
    * - leaf_fold
      - 20,392
      - 45.9 %
@@ -841,6 +849,22 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +6.205 / +0.159
      - +13.608 / +0.250
      - 111
+   * - llr_bank_even
+     - 1,286 and 2 macros
+     - 5.9 %
+     - +2.774 / +0.271
+     - none / none
+     - +4.974 / +0.376
+     - none / none
+     - 10
+   * - llr_bank_odd_ul
+     - 1,281 and 2 macros
+     - 5.8 %
+     - +2.679 / +0.272
+     - none / none
+     - +5.012 / +0.372
+     - none / none
+     - 7
    * - llr_bank_odd_dl
      - 1,264 and 2 macros
      - 5.9 %

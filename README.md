@@ -226,7 +226,7 @@ Area and cycles:
 - The channel memory is the largest array outside the macros (1.55 mm² in lmt_dl of release 1.0, 3.46 mm² in lmt_ul with the sixteen write lanes of its wide gather, `make synth`), because a root step reads 1,024 bits a cycle, which keeps it in flip-flops.
 - The downlink column table is in registers, 0.75 mm² with its walk (`make synth`), because the CRC unit reads eight columns a cycle.
 - The path LLR banks leave 62 % of the even banks' macro bits and 75 % of lmt_dl's odd banks' empty, because 64 words is the shallowest SG13G2 macro.
-- With ilv = 1, rate recovery gathers a triangle row only once the row is complete, so up to about 260 cycles of gathering remain after the last LLR beat at E = 8,192, even at sixteen columns a cycle (257 in the cycle model dv/unit/rate_recovery/gather_schedule.py, which no make target runs, and 47, 67 and 284 cycles at E = 1,060, 1,600 and 8,192 in the rate recovery unit testbench, whose loads come eight a cycle, `make test-unit`). At the top level the LLR buffer is released at most 266 cycles after the last beat, at E = 8,133 (`make perf-sweep`). At N = 256 the gather stays at eight columns a cycle, which ends 497 cycles after the last beat at E = 8,192 in the cycle model, but the target binds only N = 1,024.
+- With ilv = 1, rate recovery gathers a triangle row only once the row is complete, so up to about 260 cycles of gathering remain after the last LLR beat at E = 8,192, even at sixteen columns a cycle (257 in the cycle model dv/unit/rate_recovery/gather_schedule.py, which no make target runs, and 47, 67 and 284 cycles at E = 1,060, 1,600 and 8,192 in the rate recovery unit testbench, whose loads come eight a cycle, `make test-unit`). At the top level the latest release of the LLR buffer in the jobs of `make perf-sweep` is 266 cycles after the last beat, at E = 8,133. At N = 256 the gather stays at eight columns a cycle, which ends 497 cycles after the last beat at E = 8,192 in the cycle model, but the target binds only N = 1,024.
 - Punctured and shortened uplink jobs can trail the fetch by up to (N - E)/8 cycles, because the fill positions are written first.
 - A job's tables wait for the result writer of the job two places earlier to release its table half, which can stall a job after a very short decode.
 - The schedule builder starts only after the information scan, about K/8 cycles later than it could.

@@ -880,7 +880,7 @@ Running
 CI time
 -------
 
-``bash .ci/run`` on this tree passed every stage in 2,384 s beside three layout builds, 2,028 s of it in the test stage with elab beside it, where 754 tests ran (the top-level cases on the coverage builds), 112 s in formal and 209 s in mutants. It was not run alone on the machine. Alone on eight cores, the tree before the 19 top-level cases and four mutant rows added since passed in 788 s, 519 s of it in the test stage with 735 tests, which misses the ten-minute aim by about three minutes and stays inside the half hour that CI aims at once every unit runs at the top level.
+``bash .ci/run`` on this tree passed every stage in 2,384 s beside three layout builds, 2,028 s of it in the test stage with elab beside it, where 754 tests ran (the top-level cases on the coverage builds), 112 s in formal and 209 s in mutants. It was not run alone on the machine. Alone on eight cores, the tree before the 19 tests and four mutant rows added since passed in 788 s, 519 s of it in the test stage with 735 tests, which misses the ten-minute aim by about three minutes and stays inside the half hour that CI aims at once every unit runs at the top level.
 
 Because the test stage runs the top-level cases once, on the coverage builds, the coverage stage only reports their data, and the mutant stage reuses those builds from ccache. The test stage keeps every core busy throughout, so the time left is simulation. Each Verilator build writes its wall and processor seconds to ``build_seconds.txt`` in its folder. The model's C++ is compiled at -O1, which in one comparison on the 512 core built faster than -O2 and simulated as fast, where -O0 simulated several times slower.
 

@@ -251,7 +251,7 @@ Proofs and mutants:
 - The sorters and the merge network are proved apart, because a proof of both together did not finish, and the merge proof assumes ordered inputs.
 - The survivor ranks are proved only for inputs whose valid children are distinct, which the PM unit always delivers.
 - The pointer proof at N = 32 has no RAM stages and leaves out the 32-bit root leaf.
-- `bash .ci/run` on this tree passed every stage in 2,384 s beside three layout builds, 2,028 s of it in the test stage (754 tests). It was not run alone on the machine. Alone on eight cores, the tree before the 19 top-level cases and four mutant rows added since took 788 s (519 s in the test stage, 735 tests), so the ten-minute aim is missed.
+- `bash .ci/run` on this tree passed every stage in 2,384 s beside three layout builds, 2,028 s of it in the test stage (754 tests). It was not run alone on the machine. Alone on eight cores, the tree before the 19 tests and four mutant rows added since took 788 s (519 s in the test stage, 735 tests), so the ten-minute aim is missed.
 - At a load average of about 40 on eight cores llr_ptr reached its 600 s timeout in a serial `make formal`, so a busy CI machine can fail the formal stage on time alone.
 - The eqy proof of mutant M17 holds only with lmt_search_rec driving the search start, so it must be run again after a change to that module.
 - The planted bug of `make planted` is tied to the stimulus of its test case, so a change to that case needs the row updated (a stale row fails).

@@ -809,6 +809,14 @@ A build counts as signed off on this revision when it was routed on this revisio
      - +7.724 / +0.041
      - +14.069 / +0.443
      - 96
+   * - pe_array
+     - 22,032
+     - 44.5 %
+     - +1.874 / +0.771
+     - none / none
+     - +5.563 / +0.050
+     - none / none
+     - 39
    * - leaf_group
      - 2,806
      - 42.4 %
@@ -955,7 +963,7 @@ A build counts as signed off on this revision when it was routed on this revisio
      - 56
 
 
-36 of the 49 builds pass in this way. axi_mgr, tree_seq, llr_buffer_ul, llr_buffer_dl, rate_recovery, leaf_group, leaf_fold, ch_pack, ch_slice, llr_ctrl, llr_bank_even, llr_bank_odd_ul, pm_ctrl, leaf_eval, child_sort, survivor_sel, flip_list, path_mgr, crc_unit and result_writer were routed on this revision. The others were routed on the previous one, and neither their RTL nor their budget files have changed since. reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner and 0.276 ns after it at the fast corner, inside the 0.19 to 0.70 ns that the unit builds assume. The worst path of its final report gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8. Hold repair also put a delay cell (sg13g2_dlygate4sd3_1, 0.59 ns at the slow corner) between the synchronizer's two flip-flops, because the flow's 0.2 ns hold margin is more than that path's own 0.13 ns. That costs the first stage about 0.6 ns of its 15.6 ns to settle.
+37 of the 49 builds pass in this way. axi_mgr, tree_seq, llr_buffer_ul, llr_buffer_dl, rate_recovery, pe_array, leaf_group, leaf_fold, ch_pack, ch_slice, llr_ctrl, llr_bank_even, llr_bank_odd_ul, pm_ctrl, leaf_eval, child_sort, survivor_sel, flip_list, path_mgr, crc_unit and result_writer were routed on this revision. The others were routed on the previous one, and neither their RTL nor their budget files have changed since. reset_sync delivers rst_sync_n 0.656 ns after the clock edge at the slow corner and 0.276 ns after it at the fast corner, inside the 0.19 to 0.70 ns that the unit builds assume. The worst path of its final report gives 0.24 ns to the build's clock tree (two sg13g2_buf_4), 0.29 ns to the flip-flop and 0.13 ns to the output buffer, which the repair sized up to sg13g2_buf_8. Hold repair also put a delay cell (sg13g2_dlygate4sd3_1, 0.59 ns at the slow corner) between the synchronizer's two flip-flops, because the flow's 0.2 ns hold margin is more than that path's own 0.13 ns. That costs the first stage about 0.6 ns of its 15.6 ns to settle.
 
 ``make gl-reset-<build>`` finds every control output known on the routed netlists of pm_ctrl (18 outputs), tree_seq (18), axi_mgr (17), result_writer_dl (15), result_writer (15), llr_ingest (11), csr_ul (11), rate_recovery (11), crc_unit_dl (6), crc_unit (6), core_dispatch (5), search_order (5), search_rec (5), llr_ctrl (5), ch_pack (5), crc_cols_ctrl (4), code_ctor (4), leaf_fold (3), survivor_sel (3), search_issue (2), path_mgr (2), llr_port (1), core_idle (1), child_sort (1) and reset_sync (1).
 
@@ -964,7 +972,7 @@ Other builds of this revision that do not pass:
 - psum_slot at N_MAX = 1,024, with its rebuilt combine (Lumut-SCL microarchitecture, Partial sums) and the 0.3 ns setup margin, routes with 0 DRC violations but misses slow setup by 0.058 ns on its own budget and by 0.080 ns in ``make pnr-recheck-psum_slot`` on the committed one, at one endpoint, from commit_parent_ptr[0] to row[975] (25,747 cells at 5.3 % of the 2,300 µm core, +0.482 ns slow hold, +6.585 / +0.199 ns fast, 98 minutes). It has missed in three routes at 1,024, and the best figure is still that of the previous logic on the budget before the two-corner one, +0.088 ns, which the current budget turns into −0.160 ns. Before placement the rebuilt combine has +9.865 ns on its worst path into the row registers, against +9.036 ns before, so the miss comes from the hold delay cells that the repair stacks on the combine chain for inputs whose budget gives them an earliest arrival of about 0.1 ns against about 1 ns of clock tree at the capturing flip-flops.
 - csr_dl has not been routed on this revision. Its last run, started before it had a budget, stopped in the hold repair after clock tree synthesis at the flow's buffer cap, with −0.680 ns of hold at a data pin of the result queue macro (A_DIN[12]) after 7,979 hold buffers. Its 0.4 ns hold margin then applied to every endpoint, and after clock tree synthesis 5,203 of its register-to-register endpoints have less than 0.4 ns of fast hold slack, against 290 under 0.2 ns. The build now aims at 0.4 ns at the macro's pins only. Run from synthesis to global routing on the committed budget (the flow of ``make pnr-csr_dl`` stopped after its ``grt`` step), both repairs end without a hold violation, with 739 hold buffers in 40,866 instances. On global-route parasitics it has +0.268 / +0.456 ns slow and +5.783 / +0.153 ns fast setup / hold, and at least +0.305 ns of fast hold at every pin of the macro. Detailed routing has not been run.
 
-The other 11 builds have no route on this revision's files: search_cand, search_dup, code_ctor_dl, pe_array, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane and pm_commit. Their routed databases of earlier revisions were not kept, so ``make pnr-recheck`` cannot time them on the current files. Their rows in the tables that follow are of earlier revisions and budgets.
+The other 10 builds have no route on this revision's files: search_cand, search_dup, code_ctor_dl, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane and pm_commit. Their routed databases of earlier revisions were not kept, so ``make pnr-recheck`` cannot time them on the current files. Their rows in the tables that follow are of earlier revisions and budgets.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~

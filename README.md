@@ -191,7 +191,7 @@ A blind search pays for the retry in time and in false alarms, because most of i
 | largest units of one core, lmt_dl / lmt_ul (`make synth` of release 1.0, area with macros, every unit in Lumut-SCL microarchitecture, Area by unit) | path LLR and channel memory 4.32 / 5.49 mm² (of which the channel memory 1.55 / 2.70 mm²), partial sums and message rows 2.09 / 2.75 mm², PM unit with survivor selection 1.00 / 0.99 mm², code construction with the downlink column table 1.18 / 0.77 mm², LLR buffer 0.92 / 1.38 mm² | code construction at most 1.5 mm² (architecture) |
 | the two-core lmt_dl, slow-corner setup slack at 15.625 ns after fanout buffering, before placement (`make synth`): worst / register to register / input to register / register to output | +3.88 / +5.42 / +5.97 / +3.88 ns, no failing endpoint, no input-to-output path | no negative slack |
 | lmt_ul, the same (`make synth`) | +5.42 / +5.42 / +7.43 / +7.13 ns, no failing endpoint, no input-to-output path | no negative slack |
-| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, then `make pnr-recheck-<build>` on the committed files, each build in Layout, Results) | 36 of 49 on this revision's constraints and port budgets, among them every build that contains the wide gather. psum_slot misses slow setup by 0.080 ns, csr_dl has no finished route, and 11 builds have no route on this revision (Known issues) | all 49 |
+| layout builds that pass with every net routed, no router DRC violation and no negative setup or hold slack at the slow and fast corners (`make pnr`, then `make pnr-recheck-<build>` on the committed files, each build in Layout, Results) | 37 of 49 on this revision's constraints and port budgets, among them every build that contains the wide gather. psum_slot misses slow setup by 0.080 ns, csr_dl has no finished route, and 10 builds have no route on this revision (Known issues) | all 49 |
 | synthesized or routed build netlists that leave reset from X with every control output known (`make gl-reset`) | on the 25 routed netlists of the passing builds that have a control output (Layout, Results), none unknown. flip_list and psum_ptr have a reset but no control output. The other builds were checked on earlier revisions' netlists | all |
 | the whole tops on their `make synth` netlists, the same check (`make gl-reset-lmt_dl`, `make gl-reset-lmt_ul`) | lmt_ul: 16 control outputs, lmt_dl: 9, both on this revision's netlists, none unknown (lmt_dl 3.0 minutes and 13.3 GB in Icarus, lmt_ul 1.9 minutes and 7.8 GB) | all known |
 | two N = 1024 jobs at L = 8, each on an idle core after a reset, in one Icarus run on the `make synth` netlist of lmt_ul (`make gl-top-lmt_ul`): the firmware example (K = 120, E = 1,600, CRC-11, ilv = 1), whose gather reads the LLR buffer macros through both ports, and the target job (K = 512, E = 1,060, CRC-11, ilv = 0) | both pass bit-exactly on this revision's netlist, 767 and 1,400 cycles from the last LLR beat to the result's write response, as in RTL (1.1 minutes to compile and 8.7 to run, 7.8 GB peak) | passes |
@@ -203,7 +203,7 @@ In `make synth` the worst paths start at the result queue macro in lmt_dl (regis
 
 Layout and timing:
 
-- Layout (`make pnr`): on this revision's constraints and port budgets, 36 of the 49 builds are routed and pass with recovery and removal timed (Layout, Results), among them every build that contains the wide gather (rate_recovery, ch_pack, ch_slice and llr_buffer_ul). psum_slot misses, csr_dl has no finished route, and 11 builds have no route on this revision: search_cand, search_dup, code_ctor_dl, pe_array, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane and pm_commit. Their routed databases of earlier revisions were not kept, so they cannot be timed again on the current budget files.
+- Layout (`make pnr`): on this revision's constraints and port budgets, 37 of the 49 builds are routed and pass with recovery and removal timed (Layout, Results), among them every build that contains the wide gather (rate_recovery, ch_pack, ch_slice and llr_buffer_ul). psum_slot misses, csr_dl has no finished route, and 10 builds have no route on this revision: search_cand, search_dup, code_ctor_dl, llr_ctrl_dl, llr_slice, psum_ptr, psum_log, msg_rows, pm_lane and pm_commit. Their routed databases of earlier revisions were not kept, so they cannot be timed again on the current budget files.
 - lmt_dl's port budget files are those of the previous revision's `make synth` netlist, kept so that the downlink builds routed on them stay signed off. This revision changes lmt_dl's logic only in rate recovery's gather-counter start. `make pnr-budgets-lmt_dl` on this revision's netlist, written to a side folder, gives the same ports with figures within 0.28 ns of the committed ones, but 13 of the 19 files have a figure up to 0.225 ns tighter (search_cand's ctrl_ing_hdr_ok output maximum), and no build was timed with those figures.
 - A unit build takes the synchronized reset as arriving 0.19 to 0.70 ns after the edge at its own clk port, and the reset_sync build checks that window from the edge at its clk port. The two meet only if the top clocks both ports at the same time, and reset_sync passes the minimum at the fast corner only through its own 0.10 ns clock tree. Its hold repair also puts a 0.59 ns delay cell between the synchronizer's two flip-flops.
 - lmt_ul's partial-sum slot has no passing layout. psum_slot at lmt_ul's N_MAX = 1,024 (9,363 pins on a 2,300 µm core), with its rebuilt combine and a 0.3 ns setup margin for the repair, misses slow setup by 0.080 ns at one endpoint on the committed budget (`make pnr-recheck-psum_slot`, commit_parent_ptr[0] to row[975], 98 minutes). This was its third attempt at 1,024, and the best figure remains +0.088 ns of the previous logic on the budget before this one. The slot at lmt_dl's 512 passed on release 1.1.
